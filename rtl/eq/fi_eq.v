@@ -1,0 +1,41 @@
+`include "fi_defs.vh"
+
+module fi_eq (
+    input wire aclk,
+    input wire aresetn,
+    input wire flush,
+    output wire idle,
+    input wire wi_valid,
+    output wire wi_ready,
+    input wire [`FI_EQWI_W-1:0] wi,
+    output wire done_valid,
+    output wire [`FI_TAG_W-1:0] done_tag,
+    output wire rd_valid,
+    input wire rd_ready,
+    output wire [`FI_PAGE_W-1:0] rd_page,
+    output wire [`FI_SC_W-1:0] rd_addr,
+    input wire rd_rvalid,
+    input wire [`FI_PAGE_WORD_W-1:0] rd_rdata,
+    input wire [`FI_NPAGE*`FI_HDR_W-1:0] page_hdr,
+    output wire ti_set_valid,
+    input wire ti_set_ready,
+    output wire [`FI_TISET_W-1:0] ti_set,
+    output wire ti_rd_valid,
+    input wire ti_rd_ready,
+    output wire [`FI_SC_W-1:0] ti_rd_sc,
+    input wire ti_rsp_valid,
+    input wire [`FI_NLINK*`FI_CPLX_W-1:0] ti_rsp_h,
+    input wire [`FI_NLAYER*`FI_EXP_W-1:0] ti_rsp_exp,
+    input wire [`FI_COV_REC_W-1:0] ti_rsp_cov,
+    input wire ti_rsp_bstart,
+    output wire m_eq_tvalid,
+    input wire m_eq_tready,
+    output wire [`FI_EQ_TDATA_W-1:0] m_eq_tdata,
+    output wire [`FI_EQ_TUSER_W-1:0] m_eq_tuser,
+    output wire m_eq_tlast,
+    output wire rep_valid,
+    input wire rep_ready,
+    output wire [`FI_REP_W-1:0] rep_data
+);
+
+endmodule
