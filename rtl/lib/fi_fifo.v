@@ -2,15 +2,15 @@ module fi_fifo #(
     parameter WIDTH      = 32,
     parameter DEPTH_LOG2 = 4
 ) (
-    input  wire                  aclk,
-    input  wire                  aresetn,
-    input  wire                  s_valid,
-    output wire                  s_ready,
-    input  wire [     WIDTH-1:0] s_data,
-    output wire                  m_valid,
-    input  wire                  m_ready,
-    output wire [     WIDTH-1:0] m_data,
-    output wire [DEPTH_LOG2:0]   count
+    input  wire                aclk,
+    input  wire                aresetn,
+    input  wire                s_valid,
+    output wire                s_ready,
+    input  wire [   WIDTH-1:0] s_data,
+    output wire                m_valid,
+    input  wire                m_ready,
+    output wire [   WIDTH-1:0] m_data,
+    output wire [DEPTH_LOG2:0] count
 );
 
   localparam DEPTH = 1 << DEPTH_LOG2;
@@ -31,7 +31,7 @@ module fi_fifo #(
   generate
     if (USE_RAM == 0) begin : g_flop
 
-      reg  [     WIDTH-1:0] mem_reg      [0:DEPTH-1];
+      reg  [     WIDTH-1:0] mem_reg     [0:DEPTH-1];
       reg  [DEPTH_LOG2-1:0] wr_ptr_reg;
       reg  [DEPTH_LOG2-1:0] rd_ptr_reg;
       reg                   m_valid_reg;

@@ -11,18 +11,18 @@ module fi_reg_slice #(
     output wire [WIDTH-1:0] m_data
 );
 
-  reg             m_valid_reg;
-  reg             m_valid_next;
-  reg [WIDTH-1:0] m_data_reg;
-  reg [WIDTH-1:0] m_data_next;
-  reg             skid_valid_reg;
-  reg             skid_valid_next;
-  reg [WIDTH-1:0] skid_data_reg;
-  reg [WIDTH-1:0] skid_data_next;
-  reg             s_ready_reg;
+  reg              m_valid_reg;
+  reg              m_valid_next;
+  reg  [WIDTH-1:0] m_data_reg;
+  reg  [WIDTH-1:0] m_data_next;
+  reg              skid_valid_reg;
+  reg              skid_valid_next;
+  reg  [WIDTH-1:0] skid_data_reg;
+  reg  [WIDTH-1:0] skid_data_next;
+  reg              s_ready_reg;
 
-  wire            s_fire;
-  wire            m_open;
+  wire             s_fire;
+  wire             m_open;
 
   assign s_fire  = s_valid && s_ready_reg;
   assign m_open  = m_ready || !m_valid_reg;

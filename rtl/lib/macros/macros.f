@@ -1,0 +1,12 @@
+rtl/lib/macros/fakeram7_128x64.v
+rtl/lib/macros/fakeram7_2048x39.v
+rtl/lib/macros/fakeram7_256x256.v
+rtl/lib/macros/fakeram7_256x32.v
+rtl/lib/macros/fakeram7_256x34.v
+rtl/lib/macros/fakeram7_64x21.v
+rtl/lib/macros/fakeram7_64x25.v
+rtl/lib/macros/fakeram7_64x256.v
+rtl/lib/macros/fakeram7_64x28.v
+rtl/lib/macros/fakeregfile_128x64.v
+rtl/lib/macros/fakeregfile_32x46.v
+rtl/lib/macros/fakeregfile_64x64.v
