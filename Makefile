@@ -1,0 +1,46 @@
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+TOP := fi_irx
+RTL_F := rtl/fi_irx.f
+BUILD := build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+PYTHON ?= python3
+
+UNIT_MK := $(sort $(wildcard dv/unit/*/unit.mk))
+UNITS := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MK))
+TEST_TARGETS := $(addprefix test_,$(UNITS)) $(if $(wildcard dv/tb/top.mk),test_top)
+
+.PHONY: all lint lint_verilator lint_slang test elab synth pnr clean $(TEST_TARGETS)
+
+all: lint elab test
+
+lint: lint_verilator lint_slang
+
+lint_verilator:
+	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP -f $(RTL_F) -f rtl/lib/macros/macros.f --top-module $(TOP)
+
+lint_slang:
+	slang -q -f $(RTL_F) -f rtl/lib/macros/macros.f --top $(TOP)
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	bash scripts/check_elab.sh $(BUILD)/elab/elab.log
+
+test:
+	bash scripts/run_tests.sh $(JOBS) $(TEST_TARGETS)
+
+synth:
+	mkdir -p $(BUILD)/synth
+	yosys -l $(BUILD)/synth/synth.log -s syn/synth.ys
+
+pnr:
+	bash syn/pnr.sh
+
+clean:
+	rm -rf $(BUILD)
+
+include $(UNIT_MK)
+-include dv/tb/top.mk
