@@ -1,50 +1,745 @@
 `include "fi_defs.vh"
 
+`ifndef FI_ACQ_W
+`define FI_ACQ_RE_LSB 0
+`define FI_ACQ_IM_LSB 32
+`define FI_ACQ_ENERGY_LSB 64
+`define FI_ACQ_COUNT_LSB 96
+`define FI_ACQ_W 112
+`endif
+
 module fi_loops (
-    input wire aclk,
-    input wire aresetn,
-    input wire flush,
-    input wire sv_valid,
-    input wire [`FI_IDX_W-1:0] sv_index,
-    input wire est_valid,
-    input wire [`FI_EST_W-1:0] est,
-    input wire pil_cfo_valid,
-    input wire [15:0] pil_cfo,
-    input wire fpt_valid,
-    input wire [15:0] fpt_timing,
-    input wire cfg_scs,
-    input wire [`FI_FFT_LOG2_W-1:0] cfg_fft_log2,
-    input wire [`FI_PRB_W-1:0] cfg_n_prb,
-    input wire [`FI_BACKOFF_W-1:0] cfg_backoff,
-    input wire [15:0] cfg_afc_gain,
-    input wire [15:0] cfg_tim_gain,
-    input wire [1:0] cfg_loop_en,
-    input wire [`FI_PHASE_W-1:0] cfg_carrier_step,
-    input wire place_valid,
-    input wire [`FI_IDX_W-1:0] place_index,
-    input wire [`FI_SYM_W-1:0] place_sym,
-    input wire [`FI_SLOT_W-1:0] place_slot,
-    input wire renum_valid,
-    input wire [`FI_SLOT_W-1:0] renum_slot,
-    input wire fw_nco_valid,
-    input wire [`FI_PHASE_W-1:0] fw_nco_word,
-    input wire tl_stop,
-    output wire tl_valid,
-    output wire [`FI_TL_W-1:0] tl_event,
-    output wire tl_boundary,
-    output wire tl_running,
-    output wire nco_valid,
-    output wire [`FI_PHASE_W-1:0] nco_word,
-    output wire nco_immediate,
-    output wire [`FI_IDX_W-1:0] nco_index,
-    output wire slip_valid,
-    output wire slip_insert,
-    output wire [`FI_IDX_W-1:0] slip_index,
-    output wire [`FI_PHASE_W-1:0] afc_word,
-    output wire [15:0] tim_err,
-    output wire rep_valid,
-    input wire rep_ready,
-    output wire [`FI_REP_W-1:0] rep_data
+    input  wire                      aclk,
+    input  wire                      aresetn,
+    input  wire                      flush,
+    input  wire                      sv_valid,
+    input  wire [     `FI_IDX_W-1:0] sv_index,
+    input  wire                      est_valid,
+    input  wire [     `FI_EST_W-1:0] est,
+    input  wire                      pil_cfo_valid,
+    input  wire [              15:0] pil_cfo,
+    input  wire                      fpt_valid,
+    input  wire [              15:0] fpt_timing,
+    input  wire                      cfg_scs,
+    input  wire [`FI_FFT_LOG2_W-1:0] cfg_fft_log2,
+    input  wire [     `FI_PRB_W-1:0] cfg_n_prb,
+    input  wire [ `FI_BACKOFF_W-1:0] cfg_backoff,
+    /* verilator lint_off UNUSEDSIGNAL */  // two 5-bit shifts in each gain word
+    input  wire [              15:0] cfg_afc_gain,
+    input  wire [              15:0] cfg_tim_gain,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [               1:0] cfg_loop_en,
+    input  wire [   `FI_PHASE_W-1:0] cfg_carrier_step,
+    input  wire                      place_valid,
+    input  wire [     `FI_IDX_W-1:0] place_index,
+    input  wire [     `FI_SYM_W-1:0] place_sym,
+    input  wire [    `FI_SLOT_W-1:0] place_slot,
+    input  wire                      renum_valid,
+    input  wire [    `FI_SLOT_W-1:0] renum_slot,
+    input  wire                      fw_nco_valid,
+    input  wire [   `FI_PHASE_W-1:0] fw_nco_word,
+    input  wire                      tl_stop,
+    input  wire                      acq_valid,
+    input  wire [     `FI_ACQ_W-1:0] acq_data,
+    output wire                      tl_valid,
+    output wire [      `FI_TL_W-1:0] tl_event,
+    output wire                      tl_boundary,
+    output wire                      tl_running,
+    output wire                      nco_valid,
+    output wire [   `FI_PHASE_W-1:0] nco_word,
+    output wire                      nco_immediate,
+    output wire [     `FI_IDX_W-1:0] nco_index,
+    output wire                      slip_valid,
+    output wire                      slip_insert,
+    output wire [     `FI_IDX_W-1:0] slip_index,
+    output wire [   `FI_PHASE_W-1:0] afc_word,
+    output wire [              15:0] tim_err,
+    output wire                      rep_valid,
+    input  wire                      rep_ready,
+    output wire [     `FI_REP_W-1:0] rep_data
 );
+
+  localparam IDX_W = `FI_IDX_W;
+  localparam SYM_W = `FI_SYM_W;
+  localparam SLOT_W = `FI_SLOT_W;
+  localparam CP_W = `FI_CP_W;
+  localparam W = 32;
+  localparam K_W = 12;
+  localparam P_W = W + K_W;
+  localparam NTAG = 4;
+  localparam [SYM_W-1:0] LAST_SYM = 4'd13;
+  localparam [3:0] LOOP_WORDS = 4'd7;
+  localparam [4:0] SHIFT_OFF = 5'd31;
+
+  localparam S_IDLE = 4'd0;
+  localparam S_NEXT = 4'd1;
+  localparam S_SLIP = 4'd2;
+  localparam S_REF = 4'd3;
+  localparam S_REF_WAIT = 4'd4;
+  localparam S_WIN = 4'd5;
+  localparam S_WIN_WAIT = 4'd6;
+  localparam S_CAR = 4'd7;
+  localparam S_CAR_WAIT = 4'd8;
+  localparam S_EMIT = 4'd9;
+  localparam S_EST = 4'd10;
+  localparam S_EST_APPLY = 4'd11;
+  localparam S_PIL = 4'd12;
+  localparam S_FPT = 4'd13;
+  localparam S_EST_ERR = 4'd14;
+
+  reg        [          3:0] state_reg;
+
+  // timeline
+  reg                        running_reg;
+  reg                        first_reg;
+  reg                        armed_reg;
+  reg                        due_reg;
+  reg        [    IDX_W-1:0] ann_start_reg;
+  reg        [    IDX_W-1:0] ann_len_reg;
+  reg        [    SYM_W-1:0] ann_sym_reg;
+  reg        [   SLOT_W-1:0] ann_slot_reg;
+  reg        [          3:0] ann_class_reg;
+  reg                        renum_pend_reg;
+  reg        [   SLOT_W-1:0] renum_slot_reg;
+  reg                        place_pend_reg;
+  reg        [    IDX_W-1:0] new_start_reg;
+  reg        [    SYM_W-1:0] new_sym_reg;
+  reg        [   SLOT_W-1:0] new_slot_reg;
+  reg        [          3:0] new_class_reg;
+  reg        [     CP_W-1:0] new_cp_reg;
+  reg        [          2:0] shift_h_reg;
+  reg                        new_first_reg;
+
+  reg        [    IDX_W-1:0] place_index_reg;
+  reg        [    SYM_W-1:0] place_sym_reg;
+  reg        [   SLOT_W-1:0] place_slot_reg;
+
+  // loop state
+  reg signed [        W-1:0] freq_reg;
+  reg signed [        W-1:0] freq_int_reg;
+  reg signed [        W-1:0] time_reg;
+  reg signed [        W-1:0] time_int_reg;
+  reg        [         15:0] net_slip_reg;
+  reg        [         15:0] slips_reg;
+  reg        [         15:0] inserts_reg;
+  reg        [        W-1:0] base_reg;
+  reg                        base_pend_reg;
+  reg        [        W-1:0] base_new_reg;
+  reg signed [        W-1:0] fn_cur_reg;
+  reg signed [        W-1:0] fn_next_reg;
+  reg                        fn_switch_reg;
+  reg                        acq_done_reg;
+  reg signed [        W-1:0] time_ref_reg;
+  reg        [        W-1:0] phase_res_reg;
+  reg        [        W-1:0] phase_win_reg;
+  reg signed [        W-1:0] delta_prev_reg;
+  reg signed [        W-1:0] delta_reg;
+  reg        [        W-1:0] carrier_reg;
+  reg        [          1:0] slip_adj_reg;
+
+  // estimates by symbol
+  reg        [    SYM_W-1:0] tag_sym_reg        [0:NTAG-1];
+  reg        [   SLOT_W-1:0] tag_slot_reg       [0:NTAG-1];
+  reg        [         15:0] tag_slip_reg       [0:NTAG-1];
+  reg signed [        W-1:0] tag_fn_reg         [0:NTAG-1];
+  reg        [     NTAG-1:0] tag_valid_reg;
+  reg        [          1:0] tag_ptr_reg;
+
+  // pending inputs
+  reg                        est_pend_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // metric and drift are for the record only
+  reg        [`FI_EST_W-1:0] est_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                        pil_pend_reg;
+  reg        [         15:0] pil_reg;
+  reg                        fpt_pend_reg;
+  reg        [         15:0] fpt_reg;
+  reg                        est_hit_reg;
+  reg        [         15:0] est_slip_reg;
+  reg signed [        W-1:0] est_fn_reg;
+  reg signed [        W-1:0] freq_err_reg;
+  reg signed [        W-1:0] time_err_reg;
+
+  // outputs
+  reg                        tl_valid_reg;
+  reg        [ `FI_TL_W-1:0] tl_event_reg;
+  reg                        tl_boundary_reg;
+  reg                        nco_valid_reg;
+  reg        [        W-1:0] nco_word_reg;
+  reg                        nco_immediate_reg;
+  reg        [    IDX_W-1:0] nco_index_reg;
+  reg                        slip_valid_reg;
+  reg                        slip_insert_reg;
+  reg        [    IDX_W-1:0] slip_index_reg;
+  reg        [        W-1:0] afc_word_reg;
+  reg        [         15:0] tim_err_reg;
+  reg                        loop_rec_valid_reg;
+  reg        [`FI_REP_W-1:0] loop_rec_reg;
+
+  // shift-and-add multiplier, one bit of k per cycle
+  reg                        mul_busy_reg;
+  reg        [          3:0] mul_count_reg;
+  reg signed [      P_W-1:0] mul_acc_reg;
+  reg signed [      P_W-1:0] mul_a_reg;
+  reg        [      K_W-1:0] mul_k_reg;
+  reg                        mul_start;
+  reg signed [        W-1:0] mul_a;
+  reg signed [      K_W-1:0] mul_k;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      mul_busy_reg <= 1'b0;
+    end else if (mul_start) begin
+      mul_busy_reg <= 1'b1;
+    end else if (mul_busy_reg && mul_count_reg == K_W - 1) begin
+      mul_busy_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (mul_start) begin
+      mul_acc_reg   <= {P_W{1'b0}};
+      mul_a_reg     <= {{K_W{mul_a[W-1]}}, mul_a};
+      mul_k_reg     <= mul_k;
+      mul_count_reg <= 4'd0;
+    end else if (mul_busy_reg) begin
+      if (mul_k_reg[0]) begin
+        mul_acc_reg <= (mul_count_reg == K_W - 1) ? mul_acc_reg - mul_a_reg : mul_acc_reg + mul_a_reg;
+      end
+      mul_a_reg     <= mul_a_reg <<< 1;
+      mul_k_reg     <= {1'b0, mul_k_reg[K_W-1:1]};
+      mul_count_reg <= mul_count_reg + 1'b1;
+    end
+  end
+
+  wire mul_done;
+
+  assign mul_done = !mul_start && !mul_busy_reg;
+
+  // symbol classes, cp = c * N / 128
+  function [3:0] cp_class;
+    input scs;
+    input [SYM_W-1:0] sym;
+    begin
+      if (scs) begin
+        cp_class = (sym == 4'd0) ? 4'd11 : 4'd9;
+      end else begin
+        cp_class = (sym == 4'd0 || sym == 4'd7) ? 4'd10 : 4'd9;
+      end
+    end
+  endfunction
+
+  // shifts of 31 remove a loop term
+  function signed [W-1:0] scaled;
+    input signed [W-1:0] value;
+    input [4:0] shift;
+    begin
+      scaled = (shift == SHIFT_OFF) ? $signed({W{1'b0}}) : (value >>> shift);
+    end
+  endfunction
+
+  wire        [ IDX_W-1:0] from_ann;
+  wire        [ SYM_W-1:0] next_sym;
+  wire                     wraps;
+  wire        [       3:0] next_class;
+  wire        [SLOT_W-1:0] next_slot;
+  wire        [ IDX_W-1:0] fft_len;
+  wire signed [     W-1:0] slip_scaled;
+  wire signed [     W-1:0] time_dev;
+  wire signed [     W-1:0] freq_rounded;
+  wire        [     W-1:0] half_h;
+  wire                     freq_en;
+  wire                     time_en;
+  wire        [       1:0] tag_hit_index;
+  wire                     tag_hit;
+  wire        [ SYM_W-1:0] est_sym;
+  wire        [SLOT_W-1:0] est_slot;
+  wire signed [       7:0] est_time;
+  wire signed [      15:0] est_cfo;
+  wire                     est_gate;
+
+  assign from_ann = sv_index - ann_start_reg;
+  assign wraps = (ann_sym_reg == LAST_SYM);
+  assign next_sym = first_reg ? place_sym_reg : (wraps ? 4'd0 : ann_sym_reg + 1'b1);
+  assign next_slot  = first_reg ? place_slot_reg : (!wraps ? ann_slot_reg : (renum_pend_reg ? renum_slot_reg : ann_slot_reg + 1'b1));
+  assign next_class = cp_class(cfg_scs, next_sym);
+  assign fft_len = {{(IDX_W - 1) {1'b0}}, 1'b1} << cfg_fft_log2;
+  assign half_h     = (shift_h_reg == 3'd0) ? {W{1'b0}} : ({{(W - 1) {1'b0}}, 1'b1} << (shift_h_reg - 1'b1));
+  assign freq_rounded = (freq_reg + $signed(half_h)) >>> shift_h_reg;
+  assign slip_scaled = {net_slip_reg, 16'd0};
+  assign time_dev = time_reg - slip_scaled;
+  assign freq_en = cfg_loop_en[0];
+  assign time_en = cfg_loop_en[1];
+  assign est_sym = est_reg[`FI_EST_SYM_LSB+:SYM_W];
+  assign est_slot = est_reg[`FI_EST_SLOT_LSB+:SLOT_W];
+  assign est_time = est_reg[`FI_EST_TIME_LSB+:8];
+  assign est_cfo = est_reg[`FI_EST_CFO_LSB+:16];
+  assign est_gate = est_reg[`FI_EST_GATE_LSB];
+
+
+  integer       t;
+  reg     [1:0] hit_index;
+  reg           hit;
+
+  always @(*) begin
+    hit_index = 2'd0;
+    hit = 1'b0;
+    for (t = 0; t < NTAG; t = t + 1) begin
+      if (tag_valid_reg[t] && tag_sym_reg[t] == est_sym && tag_slot_reg[t] == est_slot) begin
+        hit_index = t[1:0];
+        hit = 1'b1;
+      end
+    end
+  end
+
+  assign tag_hit_index = hit_index;
+  assign tag_hit = hit;
+
+  // the log2 N - 8 conversion shift
+  /* verilator lint_off UNUSEDSIGNAL */  // log2 N is 8 to 12
+  wire [`FI_FFT_LOG2_W-1:0] log2_less;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign log2_less = cfg_fft_log2 - 4'd8;
+
+  // sequencer
+  wire signed [  W-1:0] cfo_scaled;
+  wire signed [  W-1:0] acq_sum;
+  wire signed [  W-1:0] acq_fold;
+  wire signed [  W-1:0] mul_low;
+  /* verilator lint_off UNUSEDSIGNAL */  // the phase wraps at one turn
+  wire signed [P_W-1:0] mul_shifted;
+  wire        [  W-1:0] cpe_sum;
+  wire        [  W-1:0] ramp_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        [  W-1:0] step_shifted;
+  wire        [   15:0] cpe_value;
+  wire        [  W-1:0] ramp_sum;
+  wire signed [  W-1:0] nco_offset;
+
+  assign cfo_scaled = {{8{est_cfo[15]}}, est_cfo, 8'd0};
+  assign acq_sum = est_fn_reg + cfo_scaled;
+  assign acq_fold = acq_sum - (((acq_sum + 32'sd8388608) >>> 24) <<< 24);
+  assign mul_low = mul_acc_reg[W-1:0];
+  assign mul_shifted = mul_acc_reg >>> shift_h_reg;
+  assign step_shifted = cfg_carrier_step << (shift_h_reg + 1'b1);
+  assign cpe_sum = carrier_reg - phase_win_reg + 32'd32768;
+  assign cpe_value = cpe_sum[31:16];
+  assign ramp_sum     = {8'd0, cfg_backoff, 16'd0} + time_ref_reg - slip_scaled + (32'd1 << (shift_h_reg + 2'd3));
+  assign ramp_value = ramp_sum >> (shift_h_reg + 3'd4);
+  assign nco_offset = freq_rounded <<< shift_h_reg;
+
+  always @(*) begin
+    mul_start = 1'b0;
+    mul_a     = {W{1'b0}};
+    mul_k     = {K_W{1'b0}};
+    case (state_reg)
+      S_REF: begin
+        mul_start = !(new_first_reg || new_sym_reg == 4'd0);
+        mul_a     = delta_prev_reg;
+        mul_k     = {K_W{1'b0}} + 12'd256 + {7'd0, ann_class_reg, 1'b0};
+      end
+      S_WIN: begin
+        mul_start = 1'b1;
+        mul_a     = delta_reg;
+        mul_k     = ({7'd0, new_class_reg, 1'b0} << shift_h_reg) - {4'd0, cfg_backoff};
+      end
+      S_CAR: begin
+        mul_start = 1'b1;
+        mul_a     = step_shifted;
+        mul_k     = new_first_reg ? {8'd0, new_class_reg} : 12'd128 + {8'd0, new_class_reg};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      state_reg          <= S_IDLE;
+      running_reg        <= 1'b0;
+      first_reg          <= 1'b0;
+      armed_reg          <= 1'b0;
+      due_reg            <= 1'b0;
+      renum_pend_reg     <= 1'b0;
+      place_pend_reg     <= 1'b0;
+      freq_reg           <= {W{1'b0}};
+      freq_int_reg       <= {W{1'b0}};
+      time_reg           <= {W{1'b0}};
+      time_int_reg       <= {W{1'b0}};
+      net_slip_reg       <= 16'd0;
+      slips_reg          <= 16'd0;
+      inserts_reg        <= 16'd0;
+      base_pend_reg      <= 1'b0;
+      fn_cur_reg         <= {W{1'b0}};
+      fn_next_reg        <= {W{1'b0}};
+      fn_switch_reg      <= 1'b0;
+      acq_done_reg       <= 1'b0;
+      tag_valid_reg      <= {NTAG{1'b0}};
+      tag_ptr_reg        <= 2'd0;
+      est_pend_reg       <= 1'b0;
+      pil_pend_reg       <= 1'b0;
+      fpt_pend_reg       <= 1'b0;
+      tl_valid_reg       <= 1'b0;
+      tl_boundary_reg    <= 1'b0;
+      nco_valid_reg      <= 1'b0;
+      nco_immediate_reg  <= 1'b0;
+      slip_valid_reg     <= 1'b0;
+      loop_rec_valid_reg <= 1'b0;
+      if (!aresetn) begin
+        base_reg <= {W{1'b0}};
+      end
+    end else begin
+      tl_valid_reg       <= 1'b0;
+      tl_boundary_reg    <= 1'b0;
+      nco_valid_reg      <= 1'b0;
+      nco_immediate_reg  <= 1'b0;
+      slip_valid_reg     <= 1'b0;
+      loop_rec_valid_reg <= 1'b0;
+
+      // inputs wait for the sequencer
+      if (est_valid) begin
+        est_pend_reg <= 1'b1;
+      end
+      if (pil_cfo_valid) begin
+        pil_pend_reg <= 1'b1;
+      end
+      if (fpt_valid) begin
+        fpt_pend_reg <= 1'b1;
+      end
+      if (renum_valid) begin
+        renum_pend_reg <= 1'b1;
+      end
+      if (place_valid) begin
+        place_pend_reg <= 1'b1;
+      end
+      if (armed_reg && sv_valid && !from_ann[IDX_W-1]) begin
+        due_reg   <= 1'b1;
+        armed_reg <= 1'b0;
+      end
+
+      // firmware nco word
+      if (fw_nco_valid) begin
+        if (running_reg) begin
+          base_pend_reg <= 1'b1;
+        end else begin
+          base_reg          <= fw_nco_word;
+          freq_reg          <= {W{1'b0}};
+          freq_int_reg      <= {W{1'b0}};
+          fn_cur_reg        <= {W{1'b0}};
+          fn_next_reg       <= {W{1'b0}};
+          fn_switch_reg     <= 1'b0;
+          nco_valid_reg     <= 1'b1;
+          nco_immediate_reg <= 1'b1;
+          nco_word_reg      <= fw_nco_word;
+        end
+      end
+
+      case (state_reg)
+        S_IDLE: begin
+          if (place_pend_reg) begin
+            place_pend_reg <= place_valid;
+            running_reg    <= 1'b1;
+            first_reg      <= 1'b1;
+            due_reg        <= 1'b1;
+            armed_reg      <= 1'b0;
+            time_reg       <= {W{1'b0}};
+            time_int_reg   <= {W{1'b0}};
+            net_slip_reg   <= 16'd0;
+            slips_reg      <= 16'd0;
+            inserts_reg    <= 16'd0;
+            acq_done_reg   <= 1'b0;
+            tag_valid_reg  <= {NTAG{1'b0}};
+            renum_pend_reg <= 1'b0;
+          end else if (due_reg && running_reg) begin
+            state_reg <= S_NEXT;
+            due_reg   <= 1'b0;
+          end else if (est_pend_reg) begin
+            state_reg    <= S_EST;
+            est_pend_reg <= est_valid;
+          end else if (pil_pend_reg) begin
+            state_reg    <= S_PIL;
+            pil_pend_reg <= pil_cfo_valid;
+          end else if (fpt_pend_reg) begin
+            state_reg    <= S_FPT;
+            fpt_pend_reg <= fpt_valid;
+          end
+        end
+
+        // next symbol and propagation
+        S_NEXT: begin
+          new_first_reg <= first_reg;
+          new_sym_reg   <= next_sym;
+          new_slot_reg  <= next_slot;
+          new_class_reg <= next_class;
+          new_cp_reg    <= {6'd0, next_class} << (cfg_fft_log2 - 4'd7);
+          new_start_reg <= first_reg ? place_index_reg : ann_start_reg + ann_len_reg;
+          shift_h_reg   <= log2_less[2:0];
+          if (!first_reg && wraps) begin
+            renum_pend_reg <= 1'b0;
+          end
+          if (!first_reg && freq_en) begin
+            freq_reg <= freq_reg + freq_int_reg;
+          end
+          if (!first_reg && time_en) begin
+            time_reg <= time_reg + time_int_reg;
+          end
+          if (!first_reg && wraps && fn_switch_reg) begin
+            fn_cur_reg    <= fn_next_reg;
+            fn_switch_reg <= 1'b0;
+          end
+          first_reg <= 1'b0;
+          state_reg <= S_SLIP;
+        end
+
+        // at most one slip or insert, at the cp start
+        S_SLIP: begin
+          slip_adj_reg <= 2'd0;
+          if (time_en && !new_first_reg) begin
+            if (time_dev >= 32'sd65536) begin
+              net_slip_reg    <= net_slip_reg + 1'b1;
+              slips_reg       <= slips_reg + 1'b1;
+              slip_valid_reg  <= 1'b1;
+              slip_insert_reg <= 1'b0;
+              slip_index_reg  <= new_start_reg;
+              slip_adj_reg    <= 2'b01;
+            end else if (time_dev <= -32'sd65536) begin
+              net_slip_reg    <= net_slip_reg - 1'b1;
+              inserts_reg     <= inserts_reg + 1'b1;
+              slip_valid_reg  <= 1'b1;
+              slip_insert_reg <= 1'b1;
+              slip_index_reg  <= new_start_reg;
+              slip_adj_reg    <= 2'b11;
+            end
+          end
+          delta_reg <= freq_reg - fn_cur_reg;
+          state_reg <= S_REF;
+        end
+
+        // residual phase at the symbol start
+        S_REF: begin
+          if (new_first_reg || new_sym_reg == 4'd0) begin
+            time_ref_reg  <= time_reg;
+            phase_res_reg <= {W{1'b0}};
+            state_reg     <= S_WIN;
+          end else begin
+            state_reg <= S_REF_WAIT;
+          end
+        end
+        S_REF_WAIT: begin
+          if (mul_done) begin
+            phase_res_reg <= phase_res_reg + mul_low;
+            state_reg     <= S_WIN;
+          end
+        end
+
+        // and at the fft window
+        S_WIN: begin
+          state_reg <= S_WIN_WAIT;
+        end
+        S_WIN_WAIT: begin
+          if (mul_done) begin
+            phase_win_reg <= phase_res_reg + mul_shifted[W-1:0];
+            state_reg     <= S_CAR;
+          end
+        end
+
+        // nr carrier phase at the useful part
+        S_CAR: begin
+          state_reg <= S_CAR_WAIT;
+        end
+        S_CAR_WAIT: begin
+          if (mul_done) begin
+            carrier_reg <= (new_first_reg ? {W{1'b0}} : carrier_reg) + mul_low +
+                ((slip_adj_reg == 2'b01) ? cfg_carrier_step : (slip_adj_reg == 2'b11) ? -cfg_carrier_step : {W{1'b0}});
+            state_reg <= S_EMIT;
+          end
+        end
+
+        S_EMIT: begin
+          tl_valid_reg <= 1'b1;
+          tl_event_reg <= {
+            cfg_n_prb,
+            cfg_backoff,
+            cpe_value,
+            ramp_value[19:0],
+            new_slot_reg,
+            new_sym_reg,
+            cfg_scs,
+            cfg_fft_log2,
+            new_cp_reg,
+            new_start_reg
+          };
+          ann_start_reg <= new_start_reg;
+          ann_len_reg <= fft_len + {{(IDX_W - CP_W) {1'b0}}, new_cp_reg};
+          ann_sym_reg <= new_sym_reg;
+          ann_slot_reg <= new_slot_reg;
+          ann_class_reg <= new_class_reg;
+          delta_prev_reg <= delta_reg;
+          armed_reg <= 1'b1;
+          tag_sym_reg[tag_ptr_reg] <= new_sym_reg;
+          tag_slot_reg[tag_ptr_reg] <= new_slot_reg;
+          tag_slip_reg[tag_ptr_reg] <= net_slip_reg;
+          tag_fn_reg[tag_ptr_reg] <= fn_cur_reg;
+          tag_valid_reg[tag_ptr_reg] <= 1'b1;
+          tag_ptr_reg <= tag_ptr_reg + 1'b1;
+          state_reg <= S_IDLE;
+          if (new_sym_reg == LAST_SYM) begin
+            tl_boundary_reg    <= 1'b1;
+            nco_valid_reg      <= 1'b1;
+            nco_index_reg      <= new_start_reg + fft_len + {{(IDX_W - CP_W) {1'b0}}, new_cp_reg};
+            fn_switch_reg      <= 1'b1;
+            loop_rec_valid_reg <= 1'b1;
+            if (base_pend_reg) begin
+              base_reg      <= base_new_reg;
+              base_pend_reg <= 1'b0;
+              freq_reg      <= {W{1'b0}};
+              freq_int_reg  <= {W{1'b0}};
+              fn_next_reg   <= {W{1'b0}};
+              nco_word_reg  <= base_new_reg;
+            end else begin
+              fn_next_reg  <= nco_offset;
+              nco_word_reg <= base_reg + freq_rounded;
+            end
+          end
+        end
+
+        // estimate against the symbol it belongs to
+        S_EST: begin
+          est_hit_reg  <= tag_hit;
+          est_slip_reg <= tag_slip_reg[tag_hit_index];
+          est_fn_reg   <= tag_fn_reg[tag_hit_index];
+          state_reg    <= S_EST_ERR;
+        end
+        S_EST_ERR: begin
+          state_reg <= S_EST_APPLY;
+        end
+        S_EST_APPLY: begin
+          state_reg <= S_IDLE;
+          if (est_hit_reg && est_gate && freq_en) begin
+            if (!acq_done_reg) begin
+              freq_reg     <= acq_fold;
+              freq_int_reg <= {W{1'b0}};
+              acq_done_reg <= 1'b1;
+            end else begin
+              freq_reg     <= freq_reg + scaled(freq_err_reg, cfg_afc_gain[4:0]);
+              freq_int_reg <= freq_int_reg + scaled(freq_err_reg, cfg_afc_gain[12:8]);
+            end
+          end
+          if (est_hit_reg && est_gate && time_en) begin
+            time_reg     <= time_reg + scaled(time_err_reg, cfg_tim_gain[4:0]);
+            time_int_reg <= time_int_reg + scaled(time_err_reg, cfg_tim_gain[12:8]);
+          end
+        end
+
+        S_PIL: begin
+          state_reg <= S_IDLE;
+          if (freq_en) begin
+            freq_reg <= freq_reg + scaled({{8{pil_reg[15]}}, pil_reg, 8'd0}, cfg_afc_gain[4:0]);
+            freq_int_reg <= freq_int_reg + scaled(
+                {{8{pil_reg[15]}}, pil_reg, 8'd0}, cfg_afc_gain[12:8]
+            );
+          end
+        end
+
+        S_FPT: begin
+          state_reg <= S_IDLE;
+          if (time_en) begin
+            time_reg <= time_reg + scaled({{8{fpt_reg[15]}}, fpt_reg, 8'd0}, cfg_tim_gain[4:0]);
+            time_int_reg <= time_int_reg + scaled(
+                {{8{fpt_reg[15]}}, fpt_reg, 8'd0}, cfg_tim_gain[12:8]
+            );
+          end
+        end
+
+        default: begin
+          state_reg <= S_IDLE;
+        end
+      endcase
+
+      // stop and placement take effect between events
+      if (tl_stop) begin
+        running_reg <= 1'b0;
+        due_reg     <= 1'b0;
+        armed_reg   <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (renum_valid) begin
+      renum_slot_reg <= renum_slot;
+    end
+    if (place_valid) begin
+      place_index_reg <= place_index;
+      place_sym_reg   <= place_sym;
+      place_slot_reg  <= place_slot;
+    end
+    if (fw_nco_valid) begin
+      base_new_reg <= fw_nco_word;
+    end
+    if (est_valid) begin
+      est_reg <= est;
+    end
+    if (pil_cfo_valid) begin
+      pil_reg <= pil_cfo;
+    end
+    if (fpt_valid) begin
+      fpt_reg <= fpt_timing;
+    end
+    freq_err_reg <= cfo_scaled - (freq_reg - est_fn_reg);
+    time_err_reg <= {{8{est_time[7]}}, est_time, 16'd0} - (time_reg - {est_slip_reg, 16'd0});
+    afc_word_reg <= base_reg + freq_rounded;
+    if (time_dev[W-1] && time_dev[W-2:23] != {(W - 24) {1'b1}}) begin
+      tim_err_reg <= 16'h8000;
+    end else if (!time_dev[W-1] && time_dev[W-2:23] != {(W - 24) {1'b0}}) begin
+      tim_err_reg <= 16'h7fff;
+    end else begin
+      tim_err_reg <= time_dev[23:8];
+    end
+    if (state_reg == S_EMIT && new_sym_reg == LAST_SYM) begin
+      loop_rec_reg <= {
+        32'd0,
+        time_int_reg,
+        freq_int_reg,
+        inserts_reg,
+        slips_reg,
+        time_dev,
+        freq_reg,
+        base_pend_reg ? base_new_reg : base_reg + freq_rounded,
+        new_slot_reg,
+        4'd0,
+        LOOP_WORDS,
+        `FI_REC_LOOPS
+      };
+    end
+  end
+
+  fi_loops_rep u_rep (
+      .aclk      (aclk),
+      .aresetn   (aresetn),
+      .flush     (flush),
+      .loop_valid(loop_rec_valid_reg),
+      .loop_data (loop_rec_reg),
+      .acq_valid (acq_valid),
+      .acq_data  (acq_data),
+      .rep_valid (rep_valid),
+      .rep_ready (rep_ready),
+      .rep_data  (rep_data)
+  );
+
+  assign tl_valid      = tl_valid_reg;
+  assign tl_event      = tl_event_reg;
+  assign tl_boundary   = tl_boundary_reg;
+  assign tl_running    = running_reg;
+  assign nco_valid     = nco_valid_reg;
+  assign nco_word      = nco_word_reg;
+  assign nco_immediate = nco_immediate_reg;
+  assign nco_index     = nco_index_reg;
+  assign slip_valid    = slip_valid_reg;
+  assign slip_insert   = slip_insert_reg;
+  assign slip_index    = slip_index_reg;
+  assign afc_word      = afc_word_reg;
+  assign tim_err       = tim_err_reg;
 
 endmodule

@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Write the fi_cpml unit-test cases: a sample-vector stream, the timeline
+events and the estimates expected from the bit-true model."""
+
+import argparse
+import os
+import random
+
+import numpy as np
+
+import front_model as model
+
+# name: scs, log2n, first symbol, symbols, window, snr, acq log2 (-1 none), late, pre
+CASES = {
+    "n256_30k": (1, 8, 12, 16, 12, 12.0, -1, False, 200),
+    "n256_15k": (0, 8, 5, 16, 20, 20.0, 3, False, 200),
+    "n256_low": (1, 8, 0, 10, 8, 0.0, 2, False, 200),
+    "n256_known": (0, 8, 6, 6, 0, 6.0, -1, False, 200),
+    "n256_late": (1, 8, 2, 6, 10, 15.0, 1, True, 20),
+    "n4096_30k": (1, 12, 13, 3, 63, 15.0, -1, False, 400),
+}
+
+
+def write_case(out_dir, name, seed):
+    scs, log2n, first_sym, nsym, win, snr, acq_len, late, pre = CASES[name]
+    rng = np.random.default_rng(seed)
+    prng = random.Random(seed)
+    cfo = prng.uniform(-0.49, 0.49)
+    delay = prng.randint(-4, 4) if win >= 4 else 0
+    level = prng.uniform(-18.0, -8.0)
+    gate = 0xE666 if snr > 5 else 0x4000
+    re, im, starts = model.ofdm_stream(rng, scs, log2n, first_sym, nsym, snr, cfo, delay, level, pre)
+    base = (0xFFFFFFFF - prng.randint(0, 3 * len(re) // 2)) & 0xFFFFFFFF
+    nvec = re.shape[0]
+
+    vectors = {}
+    lines = []
+    for k in range(nvec):
+        words = []
+        ants = []
+        for a in range(model.NANT):
+            ants.append((int(re[k, a]), int(im[k, a])))
+            words.append(((int(im[k, a]) & 0xFFFF) << 16) | (int(re[k, a]) & 0xFFFF))
+        vectors[k] = ants
+        lines.append("".join(f"{w:08x}" for w in reversed(words)))
+
+    cpml = model.Cpml(gate=gate, acq_log2n=None if acq_len < 0 else acq_len)
+    slot = prng.randint(0, 65535)
+    events = []
+    expect = []
+    acqs = []
+    for index, (start, cp, sym) in enumerate(starts):
+        if sym == 0 and index > 0:
+            slot = (slot + 1) & 0xFFFF
+        is_late = late and index == 0
+        events.append(((base + start) & 0xFFFFFFFF, cp, log2n, scs, sym, slot))
+        fields, acq = cpml.estimate(vectors, start, cp, log2n, win, late=is_late)
+        time, cfo_est, metric, gated, drift, sco = fields
+        expect.append((sym, slot, time & 0xFF, cfo_est, metric, gated, drift & 3, sco & 0xFFFF))
+        if acq is not None:
+            acqs.append((acq[0] & 0xFFFFFFFF, acq[1] & 0xFFFFFFFF, acq[2] & 0xFFFFFFFF, acq[3]))
+
+    case_dir = os.path.join(out_dir, name)
+    os.makedirs(case_dir, exist_ok=True)
+    with open(os.path.join(case_dir, "case.txt"), "w", encoding="ascii") as handle:
+        handle.write(f"{base} {win} {gate} {acq_len} {nvec} {len(events)} {len(acqs)} {1 if late else 0}\n")
+    with open(os.path.join(case_dir, "vectors.hex"), "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(case_dir, "events.txt"), "w", encoding="ascii") as handle:
+        for event in events:
+            handle.write(" ".join(str(v) for v in event) + "\n")
+    with open(os.path.join(case_dir, "expect.txt"), "w", encoding="ascii") as handle:
+        for row in expect:
+            handle.write(" ".join(str(v) for v in row) + "\n")
+    with open(os.path.join(case_dir, "acq.txt"), "w", encoding="ascii") as handle:
+        for row in acqs:
+            handle.write(" ".join(str(v) for v in row) + "\n")
+    gated = sum(row[5] for row in expect)
+    print(f"{name}: {len(events)} symbols, {gated} gated, cfo {cfo:+.4f}, delay {delay}, level {level:.1f} dBFS")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("cases", nargs="*", default=sorted(CASES))
+    args = parser.parse_args()
+    for offset, name in enumerate(args.cases):
+        write_case(args.out, name, args.seed * 1000 + offset)
+
+
+if __name__ == "__main__":
+    main()

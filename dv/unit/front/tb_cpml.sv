@@ -1,0 +1,290 @@
+`include "fi_defs.vh"
+
+module tb_cpml;
+
+  localparam MAX_VEC = 32768;
+  localparam MAX_EVENT = 64;
+  localparam WATCHDOG = 400000;
+
+  reg                  aclk = 1'b0;
+  reg                  aresetn = 1'b0;
+  reg                  flush = 1'b0;
+  reg                  sv_valid = 1'b0;
+  reg  [`FI_VEC_W-1:0] sv_data = '0;
+  reg  [`FI_IDX_W-1:0] sv_index = '0;
+  reg                  tl_valid = 1'b0;
+  reg  [ `FI_TL_W-1:0] tl_event = '0;
+  reg  [          5:0] cfg_cpml_win = '0;
+  reg  [         15:0] cfg_gate = '0;
+  reg                  acq_start = 1'b0;
+  reg  [          3:0] acq_log2n = '0;
+  wire                 est_valid;
+  wire [`FI_EST_W-1:0] est;
+  wire [         15:0] sco;
+  wire                 acq_valid;
+  wire [        111:0] acq_data;
+
+  always #1 aclk = !aclk;
+
+  fi_cpml dut (
+      .aclk        (aclk),
+      .aresetn     (aresetn),
+      .flush       (flush),
+      .sv_valid    (sv_valid),
+      .sv_data     (sv_data),
+      .sv_index    (sv_index),
+      .tl_valid    (tl_valid),
+      .tl_event    (tl_event),
+      .cfg_cpml_win(cfg_cpml_win),
+      .cfg_gate    (cfg_gate),
+      .acq_start   (acq_start),
+      .acq_log2n   (acq_log2n),
+      .est_valid   (est_valid),
+      .est         (est),
+      .sco         (sco),
+      .acq_valid   (acq_valid),
+      .acq_data    (acq_data)
+  );
+
+  // expected estimates in order
+  class scoreboard;
+    int unsigned exp_rows[$];
+    longint unsigned acq_rows[$];
+    int errors;
+    int checked;
+    int acq_checked;
+
+    function void check_est(logic [`FI_EST_W-1:0] value, logic [15:0] sco_value);
+      int unsigned got [8];
+      int unsigned want[8];
+      got[0] = value[`FI_EST_SYM_LSB+:4];
+      got[1] = value[`FI_EST_SLOT_LSB+:16];
+      got[2] = value[`FI_EST_TIME_LSB+:8];
+      got[3] = value[`FI_EST_CFO_LSB+:16];
+      got[4] = value[`FI_EST_METRIC_LSB+:16];
+      got[5] = value[`FI_EST_GATE_LSB];
+      got[6] = value[`FI_EST_DRIFT_LSB+:2];
+      got[7] = sco_value;
+      if (exp_rows.size() < 8) begin
+        $display("ERROR: unexpected estimate sym %0d slot %0d", got[0], got[1]);
+        errors++;
+        return;
+      end
+      for (int k = 0; k < 8; k++) begin
+        want[k] = exp_rows[k];
+      end
+      for (int k = 0; k < 8; k++) begin
+        exp_rows.delete(0);
+      end
+      if (got != want) begin
+        $display(
+            "ERROR: estimate %0d got sym %0d slot %0d time %0d cfo %0d metric %0d gate %0d drift %0d sco %0d",
+            checked, got[0], got[1], got[2], got[3], got[4], got[5], got[6], got[7]);
+        $display(
+            "       want sym %0d slot %0d time %0d cfo %0d metric %0d gate %0d drift %0d sco %0d",
+            want[0], want[1], want[2], want[3], want[4], want[5], want[6], want[7]);
+        errors++;
+      end
+      checked++;
+    endfunction
+
+    function void check_acq(logic [111:0] value);
+      longint unsigned want[4];
+      longint unsigned got [4];
+      got[0] = value[31:0];
+      got[1] = value[63:32];
+      got[2] = value[95:64];
+      got[3] = value[111:96];
+      if (acq_rows.size() < 4) begin
+        $display("ERROR: unexpected acquisition output");
+        errors++;
+        return;
+      end
+      for (int k = 0; k < 4; k++) begin
+        want[k] = acq_rows[k];
+      end
+      for (int k = 0; k < 4; k++) begin
+        acq_rows.delete(0);
+      end
+      if (got != want) begin
+        $display("ERROR: acquisition got %0d %0d %0d %0d want %0d %0d %0d %0d", got[0], got[1],
+                 got[2], got[3], want[0], want[1], want[2], want[3]);
+        errors++;
+      end
+      acq_checked++;
+    endfunction
+  endclass
+
+  scoreboard board;
+
+  reg [`FI_VEC_W-1:0] vectors[0:MAX_VEC-1];
+  int unsigned ev_start[MAX_EVENT];
+  int unsigned ev_cp[MAX_EVENT];
+  int unsigned ev_log2[MAX_EVENT];
+  int unsigned ev_scs[MAX_EVENT];
+  int unsigned ev_sym[MAX_EVENT];
+  int unsigned ev_slot[MAX_EVENT];
+
+  int unsigned base;
+  int unsigned win;
+  int unsigned gate;
+  int acq_len;
+  int unsigned nvec;
+  int unsigned nevent;
+  int unsigned nacq;
+  int unsigned late;
+  int announced;
+  int requests;
+  int cycle;
+  string case_dir;
+
+  task automatic read_case();
+    int fd;
+    int code;
+    int unsigned row[8];
+    longint unsigned arow[4];
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      $display("ERROR: no +case");
+      $finish;
+    end
+    fd = $fopen({case_dir, "/case.txt"}, "r");
+    if (fd == 0) begin
+      $display("ERROR: cannot open %s/case.txt", case_dir);
+      $display("cpml %s: FAIL", case_dir);
+      $finish;
+    end
+    code =
+        $fscanf(fd, "%d %d %d %d %d %d %d %d", base, win, gate, acq_len, nvec, nevent, nacq, late);
+    $fclose(fd);
+    $readmemh({case_dir, "/vectors.hex"}, vectors, 0, nvec - 1);
+    fd = $fopen({case_dir, "/events.txt"}, "r");
+    for (int k = 0; k < nevent; k++) begin
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d",
+          ev_start[k],
+          ev_cp[k],
+          ev_log2[k],
+          ev_scs[k],
+          ev_sym[k],
+          ev_slot[k]
+      );
+    end
+    $fclose(fd);
+    fd = $fopen({case_dir, "/expect.txt"}, "r");
+    for (int k = 0; k < nevent; k++) begin
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d",
+          row[0],
+          row[1],
+          row[2],
+          row[3],
+          row[4],
+          row[5],
+          row[6],
+          row[7]
+      );
+      for (int c = 0; c < 8; c++) begin
+        board.exp_rows.push_back(row[c]);
+      end
+    end
+    $fclose(fd);
+    fd = $fopen({case_dir, "/acq.txt"}, "r");
+    for (int k = 0; k < nacq; k++) begin
+      code = $fscanf(fd, "%d %d %d %d", arow[0], arow[1], arow[2], arow[3]);
+      for (int c = 0; c < 4; c++) begin
+        board.acq_rows.push_back(arow[c]);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic logic [`FI_TL_W-1:0] pack_event(int k);
+    logic [`FI_TL_W-1:0] value;
+    value = '0;
+    value[`FI_TL_START_LSB+:32] = ev_start[k];
+    value[`FI_TL_CP_LSB+:10] = ev_cp[k][9:0];
+    value[`FI_TL_LOG2_LSB+:4] = ev_log2[k][3:0];
+    value[`FI_TL_SCS_LSB] = ev_scs[k][0];
+    value[`FI_TL_SYM_LSB+:4] = ev_sym[k][3:0];
+    value[`FI_TL_SLOT_LSB+:16] = ev_slot[k][15:0];
+    return value;
+  endfunction
+
+  // events go out one per cycle
+  always @(posedge aclk) begin
+    tl_valid <= 1'b0;
+    if (announced < requests && announced < nevent) begin
+      tl_valid  <= 1'b1;
+      tl_event  <= pack_event(announced);
+      announced <= announced + 1;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (est_valid) begin
+      board.check_est(est, sco);
+    end
+    if (acq_valid) begin
+      board.check_acq(acq_data);
+    end
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("ERROR: watchdog");
+      $display("cpml %s: FAIL", case_dir);
+      $finish;
+    end
+  end
+
+  initial begin
+    int gap;
+    int unsigned first_at;
+    board = new();
+    announced = 0;
+    requests = 0;
+    cycle = 0;
+    read_case();
+    cfg_cpml_win = win[5:0];
+    cfg_gate = gate[15:0];
+    acq_log2n = acq_len[3:0];
+    repeat (5) @(posedge aclk);
+    aresetn <= 1'b1;
+    repeat (2) @(posedge aclk);
+    acq_start <= (int'(acq_len) >= 0);
+    @(posedge aclk);
+    acq_start <= 1'b0;
+    repeat (2) @(posedge aclk);
+    first_at = late ? ev_start[0] - base : 0;
+    for (int unsigned k = 0; k < nvec; k++) begin
+      if (k == first_at) begin
+        requests = 1;
+      end
+      sv_valid <= 1'b1;
+      sv_data  <= vectors[k];
+      sv_index <= base + k;
+      @(posedge aclk);
+      sv_valid <= 1'b0;
+      if (requests > 0 && requests < nevent && (base + k) == ev_start[requests-1]) begin
+        requests = requests + 1;
+      end
+      gap = 1 + (($urandom % 4 == 0) ? ($urandom % 3) : 0);
+      repeat (gap) @(posedge aclk);
+    end
+    repeat (200) @(posedge aclk);
+    if (board.exp_rows.size() != 0 || board.acq_rows.size() != 0) begin
+      $display("ERROR: %0d estimates and %0d acquisition outputs missing", board.exp_rows.size(),
+               board.acq_rows.size());
+      board.errors++;
+    end
+    $display("cpml %s: %0d estimates, %0d acquisition outputs checked", case_dir, board.checked,
+             board.acq_checked);
+    if (board.errors == 0) begin
+      $display("cpml %s: PASS", case_dir);
+    end else begin
+      $display("cpml %s: FAIL", case_dir);
+    end
+    $finish;
+  end
+
+endmodule
