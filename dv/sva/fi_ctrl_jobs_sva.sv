@@ -1,0 +1,49 @@
+module fi_ctrl_jobs_sva #(
+    parameter NJOB = 16
+) (
+    input logic            aclk,
+    input logic            aresetn,
+    input logic            flush,
+    input logic            accept,
+    input logic [     3:0] new_tag,
+    input logic [NJOB-1:0] valid_reg,
+    input logic [NJOB-1:0] ending_reg,
+    input logic            rec_take,
+    input logic [     3:0] rec_tag,
+    input logic            eq_done_valid,
+    input logic [     3:0] eq_done_tag,
+    input logic            eq_done_take,
+    input logic [     3:0] head_done_tag
+);
+
+  // a job enters a free tag and leaves it exactly once, through its record
+  a_accept_free :
+  assert property (@(posedge aclk) disable iff (!aresetn) accept |-> !valid_reg[new_tag]);
+  a_record_once :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+                   rec_take |-> valid_reg[rec_tag] && ending_reg[rec_tag]);
+
+  genvar t;
+  generate
+    for (t = 0; t < NJOB; t = t + 1) begin : g_tag
+      a_leave_by_record :
+      assert property (@(posedge aclk) disable iff (!aresetn) $fell(
+          valid_reg[t]
+      ) |-> $past(
+          rec_take && rec_tag == t
+      ));
+      a_enter_by_commit :
+      assert property (@(posedge aclk) disable iff (!aresetn) $rose(
+          valid_reg[t]
+      ) |-> $past(
+          accept && new_tag == t
+      ));
+    end
+  endgenerate
+
+  // fi_eq completes its work items in dispatch order
+  a_eq_order :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush)
+                   eq_done_valid |-> eq_done_take && eq_done_tag == head_done_tag);
+
+endmodule

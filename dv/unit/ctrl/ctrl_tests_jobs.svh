@@ -1,0 +1,780 @@
+// commit checks, page ownership, dispatch, configuration and flush tests
+
+task automatic t_malformed();
+  desc_t d;
+  bit [1:0] resp;
+  int tag;
+  int cause;
+  bit [31:0] value;
+  reset();
+
+  // one descriptor per rule
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8);
+  d[0][2:0] = 5;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_TYPE, $sformatf("type 5 refused, cause %0d", cause));
+
+  d = Desc::pdsch(5, 14'h0000, 14'h3ff8);
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_SYMBOLS, "empty rs mask");
+
+  d = Desc::pdsch(5, 14'h0124 | 14'h0801, 14'h0002);
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_SYMBOLS, "five rs estimates");
+
+  d = Desc::pdsch(5, 14'h000c | 14'h0100, 14'h3000, 1, 0, 0, 1);
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_SYMBOLS, "double symbols not in pairs");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8);
+  d[2][3:1] = 3;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_PATTERN, "comb spacing 3");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8);
+  d[2][6:4] = 1;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_PATTERN, "groups past the period");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ffc);
+  d[2][15:13] = 3'b011;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_PATTERN, "data in rs symbol without room");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8, 2);
+  d[3][8+4+:4] = 4'b0000;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_PORTS, "duplicate port");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8, 1);
+  d[3][2:0] = 5;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_PORTS, "rank 5");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8, 1);
+  d[3][8+3] = 1;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_PORTS, "time cover without double symbols");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8, 1, 0, 0, 0, 270, 4);
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_PRB, "prb range past n_prb");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8);
+  d[4][20:18] = 5;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_BUNDLE, "bundle code 5");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8);
+  d[6][9:8] = 3;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_MODE, "time mode 3");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8);
+  d[5][7:0] = 0;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_SCALE, "power scale 0");
+
+  d = Desc::ssb(5, 2, 3200);
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_SSB, "ssb past the carrier");
+
+  d = Desc::ssb(5, 11);
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_SYMBOLS, "ssb first symbol 11");
+
+  d = Desc::trs(5, 14'h0044);
+  d[1][20] = 1;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_SYMBOLS, "trs with data");
+
+  d = Desc::hold(5, 0);
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_SYMBOLS, "empty hold");
+
+  bus.rd(R_CNT_REFUSED, value);
+  score.check(value == 18, $sformatf("refused count %0d", value));
+  expect_read(R_ERR_STATUS, 1, "commit bad status", 32'h7);
+  expect_read(R_QUEUE, 0, "refused commits take no tag");
+endtask
+
+// random descriptors against the reference rules
+task automatic t_random_descriptors();
+  desc_t d;
+  bit [1:0] resp;
+  int tag;
+  int cause;
+  int expected;
+  int accepted = 0;
+  reset();
+  for (int n = 0; n < 120; n++) begin
+    case ($urandom_range(
+        0, 2
+    ))
+      0: d = Desc::pdsch(100 + n, 14'h0004 | 14'h0100, 14'h3efb, $urandom_range(1, 2));
+      1: d = Desc::pdcch(100 + n, 14'h0003);
+      default: d = Desc::trs(100 + n, 14'h0044);
+    endcase
+    // disturb a few fields
+    repeat ($urandom_range(
+        0, 3
+    )) begin
+      int word = $urandom_range(0, 6);
+      int bitpos = $urandom_range(0, 31);
+      d[word][bitpos] = !d[word][bitpos];
+    end
+    expected = RefModel::desc_cause(d, 273);
+    commit(d, resp, tag, cause);
+    if (expected == C_NONE && accepted == 16) expected = C_FULL;
+    score.check(
+        cause == expected || (resp == OKAY && expected == C_NONE), $sformatf(
+        "random descriptor %0d: cause %0d, expected %0d", n, resp == OKAY ? 0 : cause, expected));
+    score.check((resp == OKAY) == (expected == C_NONE), $sformatf(
+                "random descriptor %0d response", n));
+    if (resp == OKAY) accepted++;
+    if (accepted == 16) begin
+      // make room again
+      bus.wr(R_CTRL, 1);
+      wait_cycles(60);
+      accepted = 0;
+    end
+  end
+endtask
+
+task automatic t_queue_full();
+  bit [1:0] resp;
+  int tag;
+  int cause;
+  bit [31:0] value;
+  reset();
+  for (int n = 0; n < 16; n++) begin
+    commit(Desc::hold(200 + n, 14'h0001), resp, tag, cause);
+    score.check(resp == OKAY && tag == n, $sformatf("hold %0d takes tag %0d", n, tag));
+  end
+  commit(Desc::hold(300, 14'h0001), resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_FULL, "seventeenth commit refused full");
+  expect_read(R_ERR_STATUS, 1 << 2, "commit full status", 32'h7);
+  expect_read(R_QUEUE, 32'hffff0010, "queue full");
+  expect_read(R_JOB_STATE, 32'h55555555, "all queued");
+  // release one and commit again into the freed tag
+  bus.wr(R_HOLD_RELEASE, 9);
+  wait_cycles(10);
+  commit(Desc::hold(301, 14'h0001), resp, tag, cause);
+  score.check(resp == OKAY && tag == 9, $sformatf("freed tag reused, got %0d", tag));
+  expect_read(R_JOB_STATE, 32'h55555555, "state after reuse");
+  bus.write(R_HOLD_RELEASE, 15, resp);
+  score.check(resp == OKAY, "release of tag 15");
+  wait_cycles(10);
+  bus.write(R_HOLD_RELEASE, 15, resp);
+  score.check(resp == SLVERR, "release of a free tag refused");
+  expect_read(R_ERR_STATUS, 1 << 10, "command error status", 1 << 10);
+endtask
+
+// two reader models on one page and a second job on the same page
+task automatic t_page_readers();
+  desc_t first;
+  desc_t second;
+  int tag_a;
+  int tag_b;
+  int page;
+  bit [31:0] value;
+  reset();
+  vif.tl_running = 1;
+  models.ls_stall = 1;
+  models.eq_stall = 1;
+  // data in the rs symbol through group 1, so ls and eq both read symbol 2
+  first = Desc::pdsch(30, 14'h0004, 14'h000c);
+  second = Desc::pdsch(30, 14'h0004, 14'h0008);
+  commit_ok(first, tag_a, "first job");
+  commit_ok(second, tag_b, "second job");
+  models.symbol(30, 0);
+  models.symbol(30, 1);
+  models.announce(30, 2);
+  wait_cycles(5);
+  models.start_symbol(30, 2, page);
+  wait_cycles(3);
+  score.check(vif.page_free[page] == 0, "started page is busy");
+  models.write_page(page);
+  wait_cycles(3);
+  score.check(vif.page_free[page] == 0, "page with three readers is not free");
+  // the ls readers release first, the eq reader of the first job keeps it
+  models.ls_stall = 0;
+  wait_cycles(150);
+  score.check(models.ls_log.size() == 2, $sformatf("two ls items, saw %0d", models.ls_log.size()));
+  score.check(vif.page_free[page] == 0, "eq reader still holds the page");
+  models.symbol(30, 3);
+  models.eq_stall = 0;
+  wait_queue_empty();
+  score.check(vif.page_free[page] == 1, "page free after every reader");
+  check_job(tag_a, first, O_DONE, "first job");
+  check_job(tag_b, second, O_DONE, "second job");
+  vif.tl_running = 0;
+endtask
+
+// a page released in one cycle is free to the writer from the next
+task automatic t_release_and_claim();
+  desc_t d;
+  int tag;
+  int page;
+  int seen_free;
+  reset();
+  vif.tl_running = 1;
+  d = Desc::trs(40, 14'h0001);
+  commit_ok(d, tag, "trs job");
+  models.ls_latency = 1000;
+  models.symbol(40, 0);
+  page = models.page_of_sym[40*16+0];
+  wait_cycles(10);
+  // stretch the ls unit so the done lands on a known cycle
+  wait (models.ls_pending_done.size() == 1);
+  models.ls_pending_done[0] = vif.cycle + 5;
+  seen_free = -1;
+  for (int c = 0; c < 12; c++) begin
+    @(negedge vif.aclk);
+    #2;
+    if (vif.ls_done_valid) begin
+      score.check(vif.page_free[page] == 0, "page not free in the release cycle");
+      @(negedge vif.aclk);
+      #2;
+      score.check(vif.page_free[page] == 1, "page free in the cycle after the release");
+      seen_free = c;
+      break;
+    end
+  end
+  score.check(seen_free >= 0, "release seen");
+  models.ls_latency = 20;
+  wait_queue_empty();
+  check_job(tag, d, O_DONE, "trs job");
+  vif.tl_running = 0;
+endtask
+
+// commit one cycle before, in, and after the page start of a symbol it needs
+task automatic t_commit_vs_start();
+  for (int offset = -1; offset <= 1; offset++) begin
+    desc_t d;
+    bit [1:0] resp;
+    int page;
+    int tag;
+    bit [31:0] value;
+    reset();
+    vif.tl_running = 1;
+    d = Desc::pdsch(50, 14'h0004, 14'h0018);
+    for (int i = 0; i < DESC_WORDS; i++) bus.wr(R_DESC0 + 4 * i, d[i]);
+    models.symbol(50, 0);
+    models.symbol(50, 1);
+    models.announce(50, 2);
+    bus.fast = 1;
+    fork
+      bus.write(R_COMMIT, 0, resp);
+      begin
+        // handshake in this cycle, decision two cycles later
+        repeat (2 + offset) @(negedge vif.aclk);
+        models.start_symbol(50, 2, page);
+      end
+    join
+    bus.fast = 0;
+    if (offset < 1) begin
+      bus.rd(R_COMMIT, value);
+      score.check(resp == SLVERR && value[20:16] == C_LATE, $sformatf(
+                  "commit %0d cycle from the start refused late", offset));
+      models.write_page(page);
+      wait_cycles(3);
+      score.check(vif.page_free[page] == 1, "page without readers free after write");
+    end else begin
+      score.check(resp == OKAY, "commit a cycle before the start accepted");
+      wait_cycles(3);
+      score.check(vif.page_free[page] == 0, "page counts the job");
+      models.write_page(page);
+      models.symbol(50, 3);
+      models.symbol(50, 4);
+      wait_queue_empty();
+      bus.rd(R_COMMIT, value);
+      check_job(value[3:0], d, O_DONE, "job before the start");
+      score.check(vif.page_free[page] == 1, "page free after the job");
+    end
+    vif.tl_running = 0;
+  end
+endtask
+
+// a pdsch scheduled by a pdcch of its own slot, committed under a hold
+task automatic t_hold_late();
+  desc_t hold;
+  desc_t late;
+  desc_t unheld;
+  bit [1:0] resp;
+  int tag_hold;
+  int tag_late;
+  int tag;
+  int cause;
+  reset();
+  vif.tl_running = 1;
+  hold = Desc::hold(60, 14'h3fff);
+  commit_ok(hold, tag_hold, "hold");
+  models.slot_run(60, 0, 13, 6);
+  expect_read(R_STATE, 4 << 24, "four pages free while the hold claims the slot", 32'h1f000000);
+  late = Desc::pdsch(60, 14'h0004, 14'h3ff8, 2, 1);
+  commit_ok(late, tag_late, "late pdsch under the hold");
+  unheld = Desc::pdsch(61, 14'h0004, 14'h0008);
+  commit_ok(unheld, tag, "job of the next slot");
+  wait_cycles(400);
+  check_job(tag_late, late, O_DONE, "late pdsch");
+  bus.wr(R_HOLD_RELEASE, tag_hold);
+  wait_cycles(5);
+  expect_read(R_PAGE_FREE, 32'h3ffff, "all pages free after the release");
+  // without a hold the same commit is late
+  commit(Desc::pdsch(60, 14'h0004, 14'h3ff8), resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_LATE, "late commit without a hold refused");
+  bus.wr(R_CTRL, 1);
+  wait_cycles(30);
+  vif.tl_running = 0;
+endtask
+
+// a hold release in the cycle of a page start for its slot
+task automatic t_hold_release_race();
+  int tag;
+  int page0;
+  int page1;
+  bit [1:0] resp;
+  reset();
+  vif.tl_running = 1;
+  commit_ok(Desc::hold(70, 14'h0003), tag, "hold");
+  models.symbol(70, 0);
+  page0 = models.page_of_sym[70*16+0];
+  models.announce(70, 1);
+  bus.fast = 1;
+  fork
+    bus.write(R_HOLD_RELEASE, tag, resp);
+    begin
+      @(negedge vif.aclk);
+      models.start_symbol(70, 1, page1);
+    end
+  join
+  bus.fast = 0;
+  score.check(resp == OKAY, "hold release accepted");
+  models.write_page(page1);
+  wait_cycles(3);
+  score.check(vif.page_free[page0] == 1, "held page released");
+  score.check(vif.page_free[page1] == 1, "page started in the release cycle gets no hold");
+  vif.tl_running = 0;
+endtask
+
+// pdsch with four dmrs and wiener weights, then a three-symbol pdcch
+task automatic t_dr1_wiener();
+  desc_t pdsch;
+  desc_t pdcch;
+  int tag_a;
+  int tag_b;
+  reset();
+  vif.tl_running = 1;
+  pdsch = Desc::pdsch(80, 14'h0924, 14'h36db, 2, 2, 0);
+  pdcch = Desc::pdcch(80, 14'h0007);
+  commit_ok(pdsch, tag_a, "pdsch");
+  commit_ok(pdcch, tag_b, "pdcch");
+  models.slot_run(80, 0, 13, 10);
+  wait_queue_empty();
+  check_job(tag_a, pdsch, O_DONE, "wiener pdsch");
+  check_job(tag_b, pdcch, O_DONE, "pdcch");
+  vif.tl_running = 0;
+endtask
+
+task automatic t_dr1_two_jobs();
+  desc_t first;
+  desc_t second;
+  int tag_a;
+  int tag_b;
+  reset();
+  vif.tl_running = 1;
+  first = Desc::pdsch(90, 14'h0924, 14'h36db, 1, 2, 0);
+  second = Desc::pdsch(90, 14'h0924, 14'h36db, 2, 1, 1, 0, 20, 30);
+  commit_ok(first, tag_a, "first");
+  commit_ok(second, tag_b, "second");
+  models.slot_run(90, 0, 13, 10);
+  wait_queue_empty();
+  check_job(tag_a, first, O_DONE, "first four-dmrs job");
+  check_job(tag_b, second, O_DONE, "second four-dmrs job");
+  vif.tl_running = 0;
+endtask
+
+// a job for slot 20 committed before jobs for slots 18 and 19
+task automatic t_cross_slot();
+  desc_t jobs[3];
+  int tags[3];
+  int first_ls[3];
+  reset();
+  vif.tl_running = 1;
+  jobs[0] = Desc::pdsch(20, 14'h0924, 14'h36db, 1, 0);
+  jobs[1] = Desc::pdsch(18, 14'h0924, 14'h36db, 1, 1);
+  jobs[2] = Desc::pdsch(19, 14'h0924, 14'h36db, 1, 2, 1);
+  for (int i = 0; i < 3; i++) commit_ok(jobs[i], tags[i], "cross-slot job");
+  for (int s = 18; s <= 20; s++) models.slot_run(s, 0, 13, 8);
+  wait_queue_empty();
+  for (int i = 0; i < 3; i++) begin
+    check_job(tags[i], jobs[i], O_DONE, $sformatf("slot %0d job", jobs[i][0][31:16]));
+    first_ls[i] = -1;
+    foreach (models.ls_log[k]) begin
+      if (models.ls_log[k].wi[3:0] == tags[i] && first_ls[i] < 0) first_ls[i] = k;
+    end
+  end
+  score.check(first_ls[1] < first_ls[2] && first_ls[2] < first_ls[0],
+              "slot 18 estimated before 19, and 19 before 20");
+  vif.tl_running = 0;
+endtask
+
+task automatic t_ssb_job();
+  desc_t d;
+  int tag;
+  reset();
+  vif.tl_running = 1;
+  d = Desc::ssb(110, 2, 48, 2);
+  commit_ok(d, tag, "ssb job");
+  models.slot_run(110, 0, 6, 8);
+  wait_queue_empty();
+  score.check(models.ssb_log.size() == 1, "one ssb work item");
+  if (models.ssb_log.size() == 1) begin
+    bit [`FI_SSBWI_W-1:0] wi = models.ssb_log[0].wi;
+    for (int k = 0; k < 4; k++)
+    score.check(wi[`FI_SSBWI_PAGES_LSB+5*k+:5] == models.page_of_sym[110*16+2+k], "ssb page");
+    score.check(wi[`FI_SSBWI_KSSB_LSB+:12] == 48, "ssb k_ssb");
+    score.check(wi[`FI_SSBWI_NID2_LSB+:2] == 2, "ssb n_id2");
+    score.check(wi[`FI_SSBWI_LMAX_LSB] == 1 && wi[`FI_SSBWI_NID1V_LSB] == 1, "ssb flags");
+    score.check(wi[`FI_SSBWI_NID1_LSB+:9] == 123, "ssb n_id1");
+    score.check(wi[`FI_SSBWI_SLOT_LSB+:16] == 110 && wi[`FI_SSBWI_FIRST_LSB+:4] == 2, "ssb slot");
+  end
+  check_job(tag, d, O_DONE, "ssb");
+  // a lost ssb symbol fails the job
+  d = Desc::ssb(111, 1);
+  commit_ok(d, tag, "ssb job with a drop");
+  models.symbol(111, 0);
+  models.symbol(111, 1);
+  models.symbol(111, 2, 8, 1);
+  models.symbol(111, 3);
+  models.symbol(111, 4);
+  wait_queue_empty();
+  check_job(tag, d, O_FAILED, "ssb with a dropped symbol");
+  vif.tl_running = 0;
+endtask
+
+// dropped rs and data symbols
+task automatic t_dropped_symbols();
+  desc_t d;
+  int tag;
+  record_t found[$];
+  reset();
+  vif.tl_running = 1;
+  d = Desc::pdsch(120, 14'h0084, 14'h3f7b, 1, 1, 0);
+  commit_ok(d, tag, "job with drops");
+  for (int s = 0; s < 14; s++) models.symbol(120, s, 8, (s == 2) || (s == 9));
+  wait_queue_empty();
+  check_job(tag, d, O_DONE, "dropped rs and data", (1 << 2) | (1 << 9));
+  void'(models.job_records(tag, found));
+  if (found.size() > 0) begin
+    score.check(found[0].words[1][19:16] == 1, "one failed rs estimate");
+    score.check(found[0].words[2][29:16] == ((1 << 2) | (1 << 9)), "dropped mask");
+  end
+  expect_read(R_CNT_PAGE_DROP, 2, "two drops counted");
+  expect_read(R_ERR_STATUS, (1 << 4) | (1 << 7), "drop and job failed", (1 << 4) | (1 << 7));
+  vif.tl_running = 0;
+endtask
+
+// retire at slot start after a numerology change, and a late job
+task automatic t_retire();
+  desc_t wide;
+  desc_t late;
+  int tag_wide;
+  int tag_late;
+  bit [1:0] resp;
+  reset();
+  vif.tl_running = 1;
+  wide = Desc::pdsch(131, 14'h0004, 14'h0008, 1, 0, 0, 0, 100, 101);
+  commit_ok(wide, tag_wide, "wide job");
+  late = Desc::pdsch(133, 14'h0008, 14'h0010);
+  commit_ok(late, tag_late, "job for slot 133");
+  bus.wr(R_SH_NUMER, 1 | (12 << 4) | (51 << 16));
+  bus.write(R_SH_ARM, 1, resp);
+  score.check(resp == OKAY, "arm accepted");
+  models.announce(130, 13);
+  wait_cycles(2);
+  score.check(vif.cfg_n_prb == 51, "narrow carrier active after the boundary");
+  models.n_prb = 51;
+  models.announce(131, 0);
+  wait_cycles(20);
+  // timeline jumps past slot 133
+  models.symbol(134, 0);
+  wait_queue_empty();
+  check_job(tag_wide, wide, O_UNFIT, "unfit job");
+  check_job(tag_late, late, O_LATE, "late job");
+  expect_read(R_CNT_RETIRED, 2, "two retired");
+  vif.tl_running = 0;
+endtask
+
+// arm before, in and after the boundary cycle, and an inconsistent arm
+task automatic t_arm();
+  bit [ 1:0] resp;
+  bit [31:0] value;
+  reset();
+  // no timeline: applied at once
+  bus.wr(R_SH_NUMER, 1 | (11 << 4) | (100 << 16));
+  bus.write(R_SH_ARM, 1, resp);
+  score.check(resp == OKAY, "arm without timeline");
+  expect_read(R_ACT_NUMER, 1 | (11 << 4) | (100 << 16), "applied at once");
+  // inconsistent sets
+  bus.wr(R_SH_NUMER, 1 | (10 << 4) | (100 << 16));
+  bus.write(R_SH_ARM, 1, resp);
+  score.check(resp == SLVERR, "1024 points with 100 prbs refused");
+  bus.wr(R_SH_NUMER, 0 | (12 << 4) | (273 << 16));
+  bus.write(R_SH_ARM, 1, resp);
+  score.check(resp == SLVERR, "273 prbs at 15 khz refused");
+  bus.wr(R_SH_NUMER, 1 | (13 << 4) | (10 << 16));
+  bus.write(R_SH_ARM, 1, resp);
+  score.check(resp == SLVERR, "fft_log2 13 refused");
+  bus.wr(R_SH_NUMER, 1 | (8 << 4) | (10 << 16));
+  bus.wr(R_SH_NUMER + 4, 18);
+  bus.write(R_SH_ARM, 1, resp);
+  score.check(resp == SLVERR, "backoff of a full cp refused");
+  expect_read(R_ERR_STATUS, 1 << 3, "arm bad status", 1 << 3);
+  expect_read(R_ACT_NUMER, 1 | (11 << 4) | (100 << 16), "active set unchanged");
+  bus.wr(R_SH_NUMER + 4, 4);
+
+  // with the timeline running, the boundary cycle relative to the arm
+  vif.tl_running = 1;
+  for (int offset = -1; offset <= 1; offset++) begin
+    int prb = 60 + offset;
+    bus.wr(R_SH_NUMER, 1 | (12 << 4) | (prb << 16));
+    bus.fast = 1;
+    fork
+      bus.write(R_SH_ARM, 1, resp);
+      begin
+        // arm executes one cycle after the handshake
+        repeat (1 + offset) @(negedge vif.aclk);
+        if (offset < 0) begin
+          models.announce(200, 13);
+        end else begin
+          models.announce(200, 13);
+        end
+      end
+    join
+    bus.fast = 0;
+    wait_cycles(2);
+    if (offset == 1) begin
+      score.check(vif.cfg_n_prb == prb, "arm a cycle before the boundary applied at it");
+    end
+    if (offset == 0) begin
+      score.check(vif.cfg_n_prb != prb, "arm in the boundary cycle waits");
+      expect_read(R_SH_ARM, 1, "still armed");
+    end
+    if (offset == -1) begin
+      score.check(vif.cfg_n_prb != prb, "boundary before the arm does not apply it");
+    end
+    models.announce(201, 13);
+    wait_cycles(2);
+    score.check(vif.cfg_n_prb == prb, $sformatf("applied at the next boundary (offset %0d)", offset
+                ));
+    expect_read(R_SH_ARM, 0, "armed cleared");
+  end
+  // disarm
+  bus.wr(R_SH_NUMER, 1 | (12 << 4) | (77 << 16));
+  bus.wr(R_SH_ARM, 1);
+  bus.wr(R_SH_ARM, 2);
+  models.announce(202, 13);
+  wait_cycles(2);
+  score.check(vif.cfg_n_prb == 61, "disarmed set not applied");
+  vif.tl_running = 0;
+endtask
+
+// flush with records waiting on a held-off m_meas
+task automatic t_flush();
+  int tags[3];
+  bit [1:0] resp;
+  int tag;
+  int cause;
+  int seen_flushed;
+  int flush_cycles;
+  bit [31:0] value;
+  reset();
+  models.meas_ready_pct = 0;
+  for (int i = 0; i < 3; i++) commit_ok(Desc::hold(300 + i, 14'h0001), tags[i], "hold");
+  // fill the record fifo with reports
+  @(negedge vif.aclk);
+  vif.lp_rep_valid = 1;
+  vif.lp_rep_data = 0;
+  vif.lp_rep_data[7:0] = 8'h03;
+  vif.lp_rep_data[11:8] = 4;
+  repeat (20) @(negedge vif.aclk);
+  vif.lp_rep_valid = 0;
+  bus.rd(R_CNT_MEAS_DROP, value);
+  score.check(value > 0, "records dropped while m_meas is held off");
+  // flush, with fi_eq busy for a while
+  models.eq_stall = 1;
+  models.eq_pending_done.push_back(vif.cycle + 40);
+  models.eq_pending_tag.push_back(0);
+  models.eq_open.push_back(0);
+  bus.write(R_CTRL, 1, resp);
+  flush_cycles = 0;
+  fork
+    begin
+      wait (vif.flush == 1);
+      while (vif.flush) begin
+        @(negedge vif.aclk);
+        flush_cycles++;
+        #1;
+        if (vif.flush)
+          score.check(!vif.s_axil_awready && !vif.s_axil_arready && !vif.s_axil_wready,
+                      "no handshake while flushing");
+      end
+    end
+    begin
+      wait_cycles(10);
+      models.eq_stall = 0;
+    end
+  join
+  models.eq_log.delete();
+  models.eq_open.delete();
+  score.check(flush_cycles >= 30, $sformatf("flush waits for fi_eq, lasted %0d", flush_cycles));
+  models.meas_ready_pct = 100;
+  wait_cycles(200);
+  seen_flushed = 0;
+  for (int i = 0; i < 3; i++) begin
+    record_t found[$];
+    void'(models.job_records(tags[i], found));
+    if (found.size() == 1 && found[0].words[0][23:20] == O_FLUSHED) seen_flushed++;
+  end
+  score.check(seen_flushed == 3, $sformatf("%0d flushed records", seen_flushed));
+  if (seen_flushed != 3) begin
+    foreach (models.records[i]) $display("record %0d: %p", i, models.records[i].words);
+  end
+  expect_read(R_QUEUE, 0, "queue empty after flush");
+  expect_read(R_CTRL, 0, "flush bit clear");
+  expect_read(R_EVT_STATUS, 1 << 4, "flush done event", 1 << 4);
+  expect_read(R_PAGE_FREE, 32'h3ffff, "pages free after flush");
+  foreach (models.records[i]) begin
+    score.check(models.records[i].words.size() == models.records[i].words[0][11:8],
+                "record length matches its word count");
+  end
+  // traffic again
+  commit(Desc::hold(400, 14'h0001), resp, tag, cause);
+  score.check(resp == OKAY, "commit after flush");
+endtask
+
+// reset in mid-traffic and an access in the first cycle after it
+task automatic t_reset_mid_traffic();
+  desc_t d;
+  int tag;
+  bit [31:0] data;
+  reset();
+  vif.tl_running = 1;
+  d = Desc::pdsch(500, 14'h0024, 14'h3fdb, 1, 1);
+  commit_ok(d, tag, "job before reset");
+  models.slot_run(500, 0, 6, 6);
+  @(negedge vif.aclk);
+  vif.aresetn = 0;
+  models.drive_idle();
+  #1;
+  score.check(!vif.s_axil_awready && !vif.s_axil_arready && !vif.s_axil_wready,
+              "no handshake in reset");
+  repeat (3) @(negedge vif.aclk);
+  #1;
+  score.check(!vif.m_meas_tvalid && !vif.ls_wi_valid && !vif.eq_wi_valid && !vif.flush,
+              "outputs idle in reset");
+  score.check(vif.srch_rep_ready == 0 && vif.lp_rep_ready == 0, "report ports held off");
+  @(negedge vif.aclk);
+  vif.aresetn = 1;
+  models.clear();
+  // the first cycle after reset
+  vif.s_axil_araddr  = R_ID;
+  vif.s_axil_arvalid = 1;
+  #1;
+  score.check(vif.s_axil_arready == 1, "read accepted in the first cycle after reset");
+  @(negedge vif.aclk);
+  vif.s_axil_arvalid = 0;
+  vif.s_axil_rready  = 1;
+  @(negedge vif.aclk);
+  score.check(vif.s_axil_rvalid && vif.s_axil_rdata == 32'h46495258, "identification after reset");
+  @(negedge vif.aclk);
+  vif.s_axil_rready = 0;
+  expect_read(R_QUEUE, 0, "queue empty after reset");
+  expect_read(R_PAGE_FREE, 32'h3ffff, "pages free after reset");
+  vif.tl_running = 0;
+endtask
+
+// random jobs over several slots with random unit timing and m_meas backpressure
+task automatic t_random_traffic();
+  desc_t jobs[$];
+  int tags[$];
+  int first_slot = 600;
+  int nslots = 6;
+  reset();
+  vif.tl_running = 1;
+  models.meas_ready_pct = 70;
+  models.ls_latency = 15;
+  models.eq_latency = 25;
+  for (int s = 0; s < nslots; s++) begin
+    int count = $urandom_range(1, 3);
+    for (int n = 0; n < count; n++) begin
+      desc_t d;
+      bit [13:0] rs = 0;
+      bit [13:0] data;
+      int tag;
+      bit [1:0] resp;
+      int cause;
+      int nrs = $urandom_range(1, 4);
+      int kind = $urandom_range(0, 9);
+      while ($countones(rs) < nrs) rs[$urandom_range(0, 13)] = 1;
+      data = $urandom() & ~rs;
+      if (data == 0) data = ~rs;
+      if (kind < 6)
+        d = Desc::pdsch(
+            first_slot + s,
+            rs,
+            data,
+            $urandom_range(
+                1, 2
+            ),
+            $urandom_range(
+                0, 2
+            ),
+            $urandom_range(
+                0, 1
+            ),
+            0,
+            $urandom_range(
+                0, 100
+            ),
+            $urandom_range(
+                1, 150)
+        );
+      else if (kind < 8) d = Desc::pdcch(first_slot + s, 14'h0007 >> $urandom_range(0, 2));
+      else if (kind < 9) d = Desc::trs(first_slot + s, 14'h0044);
+      else d = Desc::ssb(first_slot + s, $urandom_range(0, 10));
+      commit(d, resp, tag, cause);
+      score.check(resp == OKAY, $sformatf("random job commit, cause %0d", cause));
+      if (resp == OKAY) begin
+        jobs.push_back(d);
+        tags.push_back(tag);
+      end
+    end
+    for (int sym = 0; sym < 14; sym++) models.symbol(first_slot + s, sym, $urandom_range(6, 20));
+    // jobs of finished slots retire before their tags are reused
+    wait_cycles(200);
+    foreach (jobs[i]) begin
+      if (jobs[i][0][31:16] == first_slot + s) begin
+        int drops = 0;
+        for (int sym = 0; sym < 14; sym++)
+        if (models.dropped.exists((first_slot + s) * 16 + sym)) drops |= 1 << sym;
+        wait_queue_empty();
+        check_job(
+            tags[i], jobs[i],
+            (jobs[i][0][2:0] == 3 && (drops & (15 << jobs[i][1][3:0])) != 0) ? O_FAILED : O_DONE,
+            $sformatf("random job slot %0d tag %0d", first_slot + s, tags[i]), drops);
+      end
+    end
+    models.ls_log.delete();
+    models.eq_log.delete();
+    models.eq_open.delete();
+    models.ssb_log.delete();
+    models.records.delete();
+  end
+  models.meas_ready_pct = 100;
+  models.ls_latency = 20;
+  models.eq_latency = 30;
+  vif.tl_running = 0;
+endtask
