@@ -440,7 +440,7 @@ word    name      contents
 4       PRB       PRB start, count and bundle code
 5       SCALE     power scale and sequence reference offset
 6       MODE      equalizer mode, kernel and time weights
-8..19   CINIT     c_init of RS estimate i and CDM group g in word 8+3i+g
+8..19   CINIT     c_init of RS symbol i and CDM group g in word 8+3i+g
 ======  ========  ==========================================================
 
 Job types (HEAD [2:0]): 0 PDSCH, 1 PDCCH, 2 TRS, 3 SSB, 4 HOLD. The slot
@@ -564,9 +564,12 @@ Rules (cause MODE): EQMODE at most 2, KERNEL at most 5, TMODE at most 2.
 CINIT (words 8 to 19)
 ~~~~~~~~~~~~~~~~~~~~~
 
-Word 8 + 3i + g holds in [30:0] the c_init of RS estimate i and CDM group g.
-Words for groups at or above NGROUP and for estimates the job does not have
-are ignored.
+Word 8 + 3i + g holds in [30:0] the c_init of RS symbol i and CDM group g,
+where RS symbols are counted in symbol order and both symbols of a
+double-symbol pair are counted, because the c_init of TS 38.211 clause
+7.4.1.1.1 contains the symbol number. Estimate e of a double-symbol job uses
+RS symbols 2e and 2e + 1. Words for groups at or above NGROUP and for RS
+symbols the job does not have are ignored.
 
 SSB descriptors
 ~~~~~~~~~~~~~~~

@@ -72,7 +72,7 @@ module fi_ctrl_wi (
   localparam [2:0] STATE_READ = 3'd3;
   localparam [2:0] STATE_LAST = 3'd4;
 
-  localparam [STEP_W-1:0] LS_READS = 4'd8;
+  localparam [STEP_W-1:0] LS_READS = 4'd11;
   localparam [STEP_W-1:0] EQ_READS = 4'd4;
   localparam [STEP_W-1:0] SSB_READS = 4'd1;
 
@@ -84,7 +84,7 @@ module fi_ctrl_wi (
   reg [WORD_W-1:0] copy_index_reg;
   reg [STEP_W-1:0] step_reg;
   reg [STEP_W-1:0] steps_reg;
-  reg [2:0] capture_reg;
+  reg [STEP_W-1:0] capture_reg;
   reg capture_valid_reg;
   reg load_done_reg;
 
@@ -143,8 +143,11 @@ module fi_ctrl_wi (
       .rd_data(ram_rd_data)
   );
 
-  // word read at each step
-  wire [WORD_W-1:0] cinit_word = CINIT_WORD + {2'b00, rsidx_reg, 1'b0} + {3'b000, rsidx_reg};
+  // word read at each step; c_init words are per rs symbol, so a double-symbol
+  // estimate starts at symbol 2i and also reads the next symbol's three words
+  wire pair_double = word_reg[0][`FI_D_DOUBLE_LSB];
+  wire [1:0] cinit_symbol = pair_double ? {rsidx_reg[0], 1'b0} : rsidx_reg;
+  wire [WORD_W-1:0] cinit_word = CINIT_WORD + {2'b00, cinit_symbol, 1'b0} + {3'b000, cinit_symbol};
 
   always @(*) begin
     read_word = `FI_DW_PATTERN;
@@ -158,7 +161,10 @@ module fi_ctrl_wi (
           4'd4: read_word = `FI_DW_MODE;
           4'd5: read_word = cinit_word;
           4'd6: read_word = cinit_word + 5'd1;
-          default: read_word = cinit_word + 5'd2;
+          4'd7: read_word = cinit_word + 5'd2;
+          4'd8: read_word = cinit_word + 5'd3;
+          4'd9: read_word = cinit_word + 5'd4;
+          default: read_word = cinit_word + 5'd5;
         endcase
       end
       KIND_EQ: begin
@@ -218,7 +224,7 @@ module fi_ctrl_wi (
       copy_index_reg    <= {WORD_W{1'b0}};
       step_reg          <= {STEP_W{1'b0}};
       steps_reg         <= {STEP_W{1'b0}};
-      capture_reg       <= 3'd0;
+      capture_reg       <= {STEP_W{1'b0}};
       capture_valid_reg <= 1'b0;
       load_done_reg     <= 1'b0;
       ls_out_valid_reg  <= 1'b0;
@@ -227,7 +233,7 @@ module fi_ctrl_wi (
     end else begin
       load_done_reg     <= 1'b0;
       capture_valid_reg <= ram_rd_en;
-      capture_reg       <= step_reg[2:0];
+      capture_reg       <= step_reg;
 
       case (state_reg)
         STATE_IDLE: begin
@@ -369,6 +375,9 @@ module fi_ctrl_wi (
       case (kind_reg)
         KIND_LS: begin
           ls_out_reg <= {
+            final_word[10][30:0],
+            final_word[9][30:0],
+            final_word[8][30:0],
             final_word[7][30:0],
             final_word[6][30:0],
             final_word[5][30:0],

@@ -177,7 +177,8 @@
 `define FI_LSWI_SCALE_W 29
 `define FI_LSWI_KERNEL_LSB 116
 `define FI_LSWI_CINIT_LSB 119
-`define FI_LSWI_W 212
+`define FI_LSWI_CINIT1_LSB 212
+`define FI_LSWI_W 305
 
 // eq work item: one data symbol of one job
 `define FI_EQWI_TAG_LSB 0
@@ -293,5 +294,12 @@
 `define FI_EST_GATE_LSB 60
 `define FI_EST_DRIFT_LSB 61
 `define FI_EST_W 63
+
+// cp acquisition sums from fi_cpml
+`define FI_ACQ_RE_LSB 0
+`define FI_ACQ_IM_LSB 32
+`define FI_ACQ_ENERGY_LSB 64
+`define FI_ACQ_COUNT_LSB 96
+`define FI_ACQ_W 112
 
 `endif

@@ -1,13 +1,5 @@
 `include "fi_defs.vh"
 
-`ifndef FI_ACQ_W
-`define FI_ACQ_RE_LSB 0
-`define FI_ACQ_IM_LSB 32
-`define FI_ACQ_ENERGY_LSB 64
-`define FI_ACQ_COUNT_LSB 96
-`define FI_ACQ_W 112
-`endif
-
 module fi_loops (
     input  wire                      aclk,
     input  wire                      aresetn,

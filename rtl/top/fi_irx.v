@@ -131,6 +131,10 @@ module fi_irx (
   wire                            est_valid;
   wire [           `FI_EST_W-1:0] est;
   wire [                    15:0] cpml_sco;
+  wire                            cpml_acq_start;
+  wire [                     3:0] cpml_acq_log2n;
+  wire                            acq_valid;
+  wire [           `FI_ACQ_W-1:0] acq_data;
 
   // loops
   wire [         `FI_PHASE_W-1:0] afc_word;
@@ -333,9 +337,13 @@ module fi_irx (
       .tl_event    (tl_event),
       .cfg_cpml_win(cfg_cpml_win),
       .cfg_gate    (cfg_gate),
+      .acq_start   (cpml_acq_start),
+      .acq_log2n   (cpml_acq_log2n),
       .est_valid   (est_valid),
       .est         (est),
-      .sco         (cpml_sco)
+      .sco         (cpml_sco),
+      .acq_valid   (acq_valid),
+      .acq_data    (acq_data)
   );
 
   fi_loops u_loops (
@@ -346,6 +354,8 @@ module fi_irx (
       .sv_index        (sv_index),
       .est_valid       (est_valid),
       .est             (est),
+      .acq_valid       (acq_valid),
+      .acq_data        (acq_data),
       .pil_cfo_valid   (pil_cfo_valid),
       .pil_cfo         (pil_cfo),
       .fpt_valid       (fpt_valid),
@@ -680,7 +690,15 @@ module fi_irx (
       .srch_busy         (srch_busy),
       .srch_done         (srch_done),
       .srch_peaks        (srch_peaks),
+      .est_valid         (est_valid),
+      .est               (est),
       .cpml_sco          (cpml_sco),
+      .cpml_acq_start    (cpml_acq_start),
+      .cpml_acq_log2n    (cpml_acq_log2n),
+      .pil_cfo_valid     (pil_cfo_valid),
+      .pil_cfo           (pil_cfo),
+      .fpt_valid         (fpt_valid),
+      .fpt_timing        (fpt_timing),
       .afc_word          (afc_word),
       .tim_err           (tim_err),
       .page_free         (page_free),

@@ -105,9 +105,14 @@ class ctrl_test;
       score.check(wi[`FI_LSWI_PRB_LSB+:21] == d[4][20:0], $sformatf("%s: ls prb", what));
       score.check(wi[`FI_LSWI_SCALE_LSB+:29] == d[5][28:0], $sformatf("%s: ls scale", what));
       score.check(wi[`FI_LSWI_KERNEL_LSB+:3] == d[6][6:4], $sformatf("%s: ls kernel", what));
-      for (int g = 0; g < 3; g++)
-      score.check(wi[`FI_LSWI_CINIT_LSB+31*g+:31] == d[8+3*index+g][30:0], $sformatf(
-                  "%s: ls c_init %0d group %0d", what, index, g));
+      for (int g = 0; g < 3; g++) begin
+        int first = dbl ? 2 * index : index;
+        score.check(wi[`FI_LSWI_CINIT_LSB+31*g+:31] == d[8+3*first+g][30:0], $sformatf(
+                    "%s: ls c_init %0d group %0d", what, index, g));
+        if (dbl)
+          score.check(wi[`FI_LSWI_CINIT1_LSB+31*g+:31] == d[8+3*(first+1)+g][30:0], $sformatf(
+                      "%s: ls second c_init %0d group %0d", what, index, g));
+      end
       seen++;
     end
     if (outcome == O_DONE) begin
