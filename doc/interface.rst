@@ -126,7 +126,7 @@ Every data resource element of a job leaves m_eq exactly once. Data symbols of o
      - signed mantissa
    * - 47:32
      - SINR
-     - post-equalization SINR of this layer, unsigned, as numerics_eq specifies
+     - post-equalization SINR of this layer in dB, signed Q8.8
    * - 63:48
      - Exponent
      - signed block exponent: the symbol value is (I + jQ) times 2 to the exponent

@@ -1,0 +1,36 @@
+module fi_eq_front_sva (
+    input logic         aclk,
+    input logic         aresetn,
+    input logic         in_valid,
+    input logic         in_ready,
+    input logic         tok_valid,
+    input logic [530:0] tok_data,
+    input logic         held_reg,
+    input logic         accept,
+    input logic         sym_last,
+    input logic         pairing
+);
+
+  // a pair occupies the weight application for two cycles
+  a_pair_gap :
+  assert property (@(posedge aclk) disable iff (!aresetn) tok_valid && tok_data[530] |=> !tok_valid)
+  else $error("fi_eq_front: solve right after a pair");
+
+  // no element is held across the end of a symbol
+  a_symbol_flushed :
+  assert property (@(posedge aclk) disable iff (!aresetn) accept && sym_last |=> !held_reg)
+  else $error("fi_eq_front: element held after the last of its symbol");
+
+  a_unpaired_held :
+  assert property (@(posedge aclk) disable iff (!aresetn) accept && !pairing |-> !held_reg)
+  else $error("fi_eq_front: element held outside a paired symbol");
+
+  c_pair :
+  cover property (@(posedge aclk) tok_valid && tok_data[530]);
+
+  c_blocked :
+  cover property (@(posedge aclk) in_valid && !in_ready);
+
+endmodule
+
+bind fi_eq_front fi_eq_front_sva u_fi_eq_front_sva (.*);
