@@ -10,7 +10,7 @@ PYTHON ?= python3
 
 UNIT_MK := $(sort $(wildcard dv/unit/*/unit.mk))
 UNITS := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MK))
-TEST_TARGETS := $(addprefix test_,$(UNITS)) $(if $(wildcard dv/tb/top.mk),test_top)
+TEST_TARGETS := $(addprefix test_,$(UNITS)) test_pymodel $(if $(wildcard dv/tb/top.mk),test_top)
 
 .PHONY: all lint lint_verilator lint_slang test elab synth pnr clean $(TEST_TARGETS)
 
@@ -43,4 +43,5 @@ clean:
 	rm -rf $(BUILD)
 
 include $(UNIT_MK)
+include dv/pymodel/pymodel.mk
 -include dv/tb/top.mk

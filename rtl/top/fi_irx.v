@@ -1,4 +1,5 @@
 `include "fi_defs.vh"
+`include "fi_chest_defs.vh"
 
 module fi_irx (
     input wire aclk,
@@ -222,18 +223,18 @@ module fi_irx (
   wire                            pil_setup_ready;
   wire [       3*`FI_CINIT_W-1:0] pil_setup_cinit;
   wire [                    15:0] pil_setup_start;
-  wire [                     1:0] pil_setup_ngroup;
+  wire [                    15:0] pil_setup_pattern;
+  wire [                    23:0] pil_setup_ports;
+  wire [            `FI_SC_W-1:0] pil_setup_nsc;
+  wire [           `FI_PIL_W-1:0] pil_data;
   wire                            pil_valid;
   wire                            pil_ready;
-  wire [                     5:0] pil_qpsk;
 
   // comb to frequency filter
   wire                            comb_valid;
   wire                            comb_ready;
   wire [`FI_NLINK*`FI_CPLX_W-1:0] comb_data;
-  wire [            `FI_SC_W-1:0] comb_sc;
   wire                            comb_first;
-  wire                            comb_last;
   wire [                    31:0] comb_ctrl;
 
   // filtered rows
@@ -242,6 +243,8 @@ module fi_irx (
   wire [            `FI_SC_W-1:0] row_sc;
   wire [`FI_NLINK*`FI_CPLX_W-1:0] row_h;
   wire                            row_last;
+  wire                            row_ready;
+  wire [        `FI_RSCALE_W-1:0] row_rscale;
   wire [`FI_NLAYER*`FI_EXP_W-1:0] row_exp;
 
   // bundle covariance
@@ -467,67 +470,70 @@ module fi_irx (
   );
 
   fi_pilot u_pilot (
-      .aclk        (aclk),
-      .aresetn     (aresetn),
-      .flush       (flush),
-      .setup_valid (pil_setup_valid),
-      .setup_ready (pil_setup_ready),
-      .setup_cinit (pil_setup_cinit),
-      .setup_start (pil_setup_start),
-      .setup_ngroup(pil_setup_ngroup),
-      .pil_valid   (pil_valid),
-      .pil_ready   (pil_ready),
-      .pil_qpsk    (pil_qpsk)
+      .aclk         (aclk),
+      .aresetn      (aresetn),
+      .flush        (flush),
+      .setup_valid  (pil_setup_valid),
+      .setup_ready  (pil_setup_ready),
+      .setup_cinit  (pil_setup_cinit),
+      .setup_start  (pil_setup_start),
+      .setup_pattern(pil_setup_pattern),
+      .setup_ports  (pil_setup_ports),
+      .setup_nsc    (pil_setup_nsc),
+      .pil_valid    (pil_valid),
+      .pil_ready    (pil_ready),
+      .pil_data     (pil_data)
   );
 
   fi_ls u_ls (
-      .aclk            (aclk),
-      .aresetn         (aresetn),
-      .flush           (flush),
-      .wi_valid        (ls_wi_valid),
-      .wi_ready        (ls_wi_ready),
-      .wi              (ls_wi),
-      .done_valid      (ls_done_valid),
-      .done_tag        (ls_done_tag),
-      .done_entry      (ls_done_entry),
-      .rd_valid        (ls_rd_valid),
-      .rd_ready        (ls_rd_ready),
-      .rd_page         (ls_rd_page),
-      .rd_addr         (ls_rd_addr),
-      .rd_rvalid       (ls_rd_rvalid),
-      .rd_rdata        (ls_rd_rdata),
-      .page_hdr        (page_hdr),
-      .pil_setup_valid (pil_setup_valid),
-      .pil_setup_ready (pil_setup_ready),
-      .pil_setup_cinit (pil_setup_cinit),
-      .pil_setup_start (pil_setup_start),
-      .pil_setup_ngroup(pil_setup_ngroup),
-      .pil_valid       (pil_valid),
-      .pil_ready       (pil_ready),
-      .pil_qpsk        (pil_qpsk),
-      .comb_valid      (comb_valid),
-      .comb_ready      (comb_ready),
-      .comb_data       (comb_data),
-      .comb_sc         (comb_sc),
-      .comb_first      (comb_first),
-      .comb_last       (comb_last),
-      .comb_ctrl       (comb_ctrl),
-      .row_valid       (row_valid),
-      .row_entry       (row_entry),
-      .row_sc          (row_sc),
-      .row_h           (row_h),
-      .row_last        (row_last),
-      .cov_valid       (cov_valid),
-      .cov_entry       (cov_entry),
-      .cov_bundle      (cov_bundle),
-      .cov_rec         (cov_rec),
-      .pil_cfo_valid   (pil_cfo_valid),
-      .pil_cfo         (pil_cfo),
-      .fpt_valid       (fpt_valid),
-      .fpt_timing      (fpt_timing),
-      .rep_valid       (ls_rep_valid),
-      .rep_ready       (ls_rep_ready),
-      .rep_data        (ls_rep_data)
+      .aclk             (aclk),
+      .aresetn          (aresetn),
+      .flush            (flush),
+      .wi_valid         (ls_wi_valid),
+      .wi_ready         (ls_wi_ready),
+      .wi               (ls_wi),
+      .done_valid       (ls_done_valid),
+      .done_tag         (ls_done_tag),
+      .done_entry       (ls_done_entry),
+      .rd_valid         (ls_rd_valid),
+      .rd_ready         (ls_rd_ready),
+      .rd_page          (ls_rd_page),
+      .rd_addr          (ls_rd_addr),
+      .rd_rvalid        (ls_rd_rvalid),
+      .rd_rdata         (ls_rd_rdata),
+      .page_hdr         (page_hdr),
+      .pil_setup_valid  (pil_setup_valid),
+      .pil_setup_ready  (pil_setup_ready),
+      .pil_setup_cinit  (pil_setup_cinit),
+      .pil_setup_start  (pil_setup_start),
+      .pil_setup_pattern(pil_setup_pattern),
+      .pil_setup_ports  (pil_setup_ports),
+      .pil_setup_nsc    (pil_setup_nsc),
+      .pil_valid        (pil_valid),
+      .pil_ready        (pil_ready),
+      .pil_data         (pil_data),
+      .comb_valid       (comb_valid),
+      .comb_ready       (comb_ready),
+      .comb_data        (comb_data),
+      .comb_first       (comb_first),
+      .comb_ctrl        (comb_ctrl),
+      .row_valid        (row_valid),
+      .row_ready        (row_ready),
+      .row_sc           (row_sc),
+      .row_h            (row_h),
+      .row_last         (row_last),
+      .row_rscale       (row_rscale),
+      .cov_valid        (cov_valid),
+      .cov_entry        (cov_entry),
+      .cov_bundle       (cov_bundle),
+      .cov_rec          (cov_rec),
+      .pil_cfo_valid    (pil_cfo_valid),
+      .pil_cfo          (pil_cfo),
+      .fpt_valid        (fpt_valid),
+      .fpt_timing       (fpt_timing),
+      .rep_valid        (ls_rep_valid),
+      .rep_ready        (ls_rep_ready),
+      .rep_data         (ls_rep_data)
   );
 
   fi_finterp u_finterp (
@@ -540,16 +546,16 @@ module fi_irx (
       .comb_valid(comb_valid),
       .comb_ready(comb_ready),
       .comb_data (comb_data),
-      .comb_sc   (comb_sc),
       .comb_first(comb_first),
-      .comb_last (comb_last),
       .comb_ctrl (comb_ctrl),
       .row_valid (row_valid),
+      .row_ready (row_ready),
       .row_entry (row_entry),
       .row_sc    (row_sc),
       .row_h     (row_h),
       .row_last  (row_last),
-      .row_exp   (row_exp)
+      .row_exp   (row_exp),
+      .row_rscale(row_rscale)
   );
 
   fi_tinterp u_tinterp (
@@ -560,10 +566,10 @@ module fi_irx (
       .coef_addr    (coef_addr),
       .coef_data    (coef_data),
       .row_valid    (row_valid),
+      .row_ready    (row_ready),
       .row_entry    (row_entry),
       .row_sc       (row_sc),
       .row_h        (row_h),
-      .row_last     (row_last),
       .row_exp      (row_exp),
       .cov_valid    (cov_valid),
       .cov_entry    (cov_entry),

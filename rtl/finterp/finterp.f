@@ -1,0 +1,4 @@
++incdir+rtl/include
++incdir+rtl/ls
++incdir+rtl/finterp
+rtl/finterp/fi_finterp.v

@@ -1,0 +1,10 @@
++incdir+rtl/include
++incdir+rtl/ls
+rtl/ls/fi_chest_phasor.v
+rtl/ls/fi_ls_front.v
+rtl/ls/fi_ls_resid.v
+rtl/ls/fi_ls_cov.v
+rtl/ls/fi_ls_div.v
+rtl/ls/fi_ls_sqrt.v
+rtl/ls/fi_ls_meas.v
+rtl/ls/fi_ls.v

@@ -1,0 +1,3 @@
++incdir+rtl/include
++incdir+rtl/ls
+rtl/pilot/fi_pilot.v

@@ -1,0 +1,3 @@
++incdir+rtl/include
++incdir+rtl/tinterp
+rtl/tinterp/fi_tinterp.v
