@@ -2,6 +2,12 @@ module fi_loops_sva (
     input logic         aclk,
     input logic         aresetn,
     input logic         flush,
+    input logic         sv_valid,
+    input logic [ 31:0] sv_index,
+    input logic         place_valid,
+    input logic         tl_stop,
+    input logic         armed,
+    input logic [ 31:0] ann_start,
     input logic         tl_valid,
     input logic [119:0] tl_event,
     input logic         tl_boundary,
@@ -9,19 +15,24 @@ module fi_loops_sva (
     input logic         nco_valid,
     input logic         nco_immediate,
     input logic         slip_valid,
+    input logic [ 31:0] slip_index,
     input logic         rep_valid,
     input logic         rep_ready,
     input logic [255:0] rep_data
 );
 
+  localparam int LATENCY = 64;
+
   logic live;
 
   always_ff @(posedge aclk) live <= aresetn;
 
-  // the nco word changes only at a slot boundary, or at once while idle
+  // the nco word changes at a slot start: issued with the event of symbol 13, or reissued
+  // with the event of symbol 0 after a numerology change; at once only while idle
   a_nco_boundary :
-  assert property (@(posedge aclk) disable iff (!aresetn) nco_valid && !nco_immediate |-> tl_boundary)
-  else $error("fi_loops: nco word outside a slot boundary");
+  assert property (@(posedge aclk) disable iff (!aresetn) nco_valid && !nco_immediate |->
+      tl_valid && (tl_boundary || tl_event[50:47] == 4'd0))
+  else $error("fi_loops: nco word outside a slot start");
 
   a_nco_idle :
   assert property (@(posedge aclk) disable iff (!aresetn) nco_valid && nco_immediate |-> !tl_running)
@@ -31,26 +42,43 @@ module fi_loops_sva (
   assert property (@(posedge aclk) disable iff (!aresetn) tl_boundary |-> tl_valid && tl_event[50:47] == 4'd13)
   else $error("fi_loops: boundary without the event of symbol 13");
 
-  a_slip_running :
-  assert property (@(posedge aclk) disable iff (!aresetn) slip_valid |-> tl_running)
-  else $error("fi_loops: slip without a timeline");
+  // a slip goes out with the event of its symbol, at its first cp sample
+  a_slip_event :
+  assert property (@(posedge aclk) disable iff (!aresetn) slip_valid |-> tl_valid && slip_index == tl_event[31:0])
+  else $error("fi_loops: slip apart from the event of its symbol");
 
-  // at most one slip between two events
-  logic slip_open;
-
-  always_ff @(posedge aclk) begin
-    if (!aresetn || flush) slip_open <= 1'b0;
-    else if (slip_valid) slip_open <= 1'b1;
-    else if (tl_valid) slip_open <= 1'b0;
-  end
-
-  a_one_slip :
-  assert property (@(posedge aclk) disable iff (!aresetn || flush) slip_valid |-> !slip_open)
-  else $error("fi_loops: two slips for one symbol");
+  a_event_running :
+  assert property (@(posedge aclk) disable iff (!aresetn) tl_valid |-> tl_running)
+  else $error("fi_loops: event without a running timeline");
 
   a_event_pulse :
   assert property (@(posedge aclk) disable iff (!aresetn) tl_valid |=> !tl_valid)
   else $error("fi_loops: events in consecutive cycles");
+
+  // an event leaves within 64 cycles of its placement or of its trigger vector
+  logic       event_owed;
+  logic [7:0] event_age;
+  logic       trigger;
+
+  assign trigger = armed && sv_valid && !(sv_index - ann_start >= 32'h8000_0000);
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      event_owed <= 1'b0;
+      event_age  <= '0;
+    end else if (place_valid || (trigger && !tl_stop)) begin
+      event_owed <= 1'b1;
+      event_age  <= '0;
+    end else if (tl_stop || tl_valid) begin
+      event_owed <= 1'b0;
+    end else if (event_owed && event_age != 8'hff) begin
+      event_age <= event_age + 1'b1;
+    end
+  end
+
+  a_event_latency :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) event_owed |-> event_age < LATENCY)
+  else $error("fi_loops: event later than %0d cycles after its trigger", LATENCY);
 
   // report handshake
   a_rep_stable :
@@ -71,6 +99,12 @@ bind fi_loops fi_loops_sva u_fi_loops_sva (
     .aclk         (aclk),
     .aresetn      (aresetn),
     .flush        (flush),
+    .sv_valid     (sv_valid),
+    .sv_index     (sv_index),
+    .place_valid  (place_valid),
+    .tl_stop      (tl_stop),
+    .armed        (armed_reg),
+    .ann_start    (ann_start_reg),
     .tl_valid     (tl_valid),
     .tl_event     (tl_event),
     .tl_boundary  (tl_boundary),
@@ -78,6 +112,7 @@ bind fi_loops fi_loops_sva u_fi_loops_sva (
     .nco_valid    (nco_valid),
     .nco_immediate(nco_immediate),
     .slip_valid   (slip_valid),
+    .slip_index   (slip_index),
     .rep_valid    (rep_valid),
     .rep_ready    (rep_ready),
     .rep_data     (rep_data)

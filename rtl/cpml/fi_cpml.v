@@ -11,6 +11,8 @@ module fi_cpml (
     /* verilator lint_off UNUSEDSIGNAL */  // only the timing fields are needed here
     input  wire [ `FI_TL_W-1:0] tl_event,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                 slip_valid,
+    input  wire                 slip_insert,
     input  wire [          5:0] cfg_cpml_win,
     input  wire [         15:0] cfg_gate,
     input  wire                 acq_start,
@@ -29,7 +31,8 @@ module fi_cpml (
   localparam LOG2_W = `FI_FFT_LOG2_W;
   localparam SYM_W = `FI_SYM_W;
   localparam SLOT_W = `FI_SLOT_W;
-  localparam EVENT_W = IDX_W + CP_W + LOG2_W + SYM_W + SLOT_W;
+  localparam ADJ_W = 2;
+  localparam EVENT_W = ADJ_W + IDX_W + CP_W + LOG2_W + SYM_W + SLOT_W;
 
   // event fields
   wire [ IDX_W-1:0] event_start;
@@ -44,6 +47,22 @@ module fi_cpml (
   assign event_sym   = tl_event[`FI_TL_SYM_LSB+:SYM_W];
   assign event_slot  = tl_event[`FI_TL_SLOT_LSB+:SLOT_W];
 
+  // the slip or insert of a symbol comes with its event, or before it; +1 slip, -1 insert
+  reg  [ADJ_W-1:0] adj_pend_reg;
+  wire [ADJ_W-1:0] event_adj;
+
+  assign event_adj = slip_valid ? {slip_insert, 1'b1} : adj_pend_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      adj_pend_reg <= {ADJ_W{1'b0}};
+    end else if (tl_valid) begin
+      adj_pend_reg <= {ADJ_W{1'b0}};
+    end else if (slip_valid) begin
+      adj_pend_reg <= {slip_insert, 1'b1};
+    end
+  end
+
   // pending events, two deep
   reg  [EVENT_W-1:0] queue_data_reg  [0:1];
   reg  [        1:0] queue_count_reg;
@@ -53,7 +72,7 @@ module fi_cpml (
   wire [EVENT_W-1:0] queue_in;
   wire               queue_push;
 
-  assign queue_in   = {event_slot, event_sym, event_log2, event_cp, event_start};
+  assign queue_in   = {event_adj, event_slot, event_sym, event_log2, event_cp, event_start};
   assign queue_push = tl_valid && (queue_count_reg != 2'd2);
   assign queue_head = queue_data_reg[queue_head_reg];
 
@@ -87,6 +106,7 @@ module fi_cpml (
   reg  [LOG2_W-1:0] w_log2_reg;
   reg  [ SYM_W-1:0] w_sym_reg;
   reg  [SLOT_W-1:0] w_slot_reg;
+  reg  [ ADJ_W-1:0] w_adj_reg;
   reg  [ WIN_W-1:0] w_win_reg;
   reg  [ IDX_W-1:0] w_lo_reg;
   reg  [ IDX_W-1:0] w_hi_reg;
@@ -154,7 +174,7 @@ module fi_cpml (
 
   always @(posedge aclk) begin
     if (queue_pop) begin
-      {w_slot_reg, w_sym_reg, w_log2_reg, w_cp_reg, w_start_reg} <= queue_head;
+      {w_adj_reg, w_slot_reg, w_sym_reg, w_log2_reg, w_cp_reg, w_start_reg} <= queue_head;
       w_win_reg <= cfg_cpml_win;
     end
     if (w_state_reg == W_LOAD) begin
@@ -178,6 +198,7 @@ module fi_cpml (
   reg  [LOG2_W-1:0] r_log2_reg;
   reg  [ SYM_W-1:0] r_sym_reg;
   reg  [SLOT_W-1:0] r_slot_reg;
+  reg  [ ADJ_W-1:0] r_adj_reg;
   reg  [ WIN_W-1:0] r_win_reg;
   reg  [ POS_W-1:0] r_last_reg;
   reg  [ POS_W-1:0] r_pos_reg;
@@ -202,6 +223,7 @@ module fi_cpml (
   reg                  ticket_late_reg;
   reg  [    SYM_W-1:0] ticket_sym_reg;
   reg  [   SLOT_W-1:0] ticket_slot_reg;
+  reg  [    ADJ_W-1:0] ticket_adj_reg;
 
   wire                 rq_first;
   wire                 rq_sub;
@@ -249,6 +271,7 @@ module fi_cpml (
       r_log2_reg <= w_log2_reg;
       r_sym_reg  <= w_sym_reg;
       r_slot_reg <= w_slot_reg;
+      r_adj_reg  <= w_adj_reg;
       r_win_reg  <= w_win_reg;
       r_last_reg <= w_cp_reg + {{(POS_W - WIN_W - 1) {1'b0}}, w_win_reg, 1'b0} - 1'b1;
     end
@@ -266,6 +289,7 @@ module fi_cpml (
     ticket_late_reg <= (r_state_reg == R_LATE);
     ticket_sym_reg <= r_sym_reg;
     ticket_slot_reg <= r_slot_reg;
+    ticket_adj_reg <= r_adj_reg;
     rq_addr_reg <= sv_index[8:0] - fft_len[8:0];
     rq_tag_reg <= {
       rq_first, rq_sub, rq_cand, rq_last, r_time_reg, r_pos_reg[POS_W-2:0], r_old_reg[POS_W-2:0]
@@ -341,6 +365,7 @@ module fi_cpml (
       .ticket_late (ticket_late_reg),
       .ticket_sym  (ticket_sym_reg),
       .ticket_slot (ticket_slot_reg),
+      .ticket_adj  (ticket_adj_reg),
       .best_valid  (best_valid),
       .best_time   (best_time),
       .best_angle  (best_angle),

@@ -11,6 +11,7 @@ module fi_cpml_final (
     input  wire                         ticket_late,
     input  wire        [ `FI_SYM_W-1:0] ticket_sym,
     input  wire        [`FI_SLOT_W-1:0] ticket_slot,
+    input  wire        [           1:0] ticket_adj,
     input  wire                         best_valid,
     input  wire signed [           7:0] best_time,
     input  wire        [          15:0] best_angle,
@@ -28,7 +29,8 @@ module fi_cpml_final (
 
   localparam SYM_W = `FI_SYM_W;
   localparam SLOT_W = `FI_SLOT_W;
-  localparam TICKET_W = 1 + SYM_W + SLOT_W;
+  localparam ADJ_W = 2;
+  localparam TICKET_W = 1 + ADJ_W + SYM_W + SLOT_W;
   localparam MAG_W = 33;
   localparam PHI_W = 30;
   localparam REM_W = PHI_W + 1;
@@ -62,7 +64,7 @@ module fi_cpml_final (
       .aresetn(aresetn && !flush),
       .s_valid(ticket_valid),
       .s_ready(ticket_ready),
-      .s_data ({ticket_late, ticket_slot, ticket_sym}),
+      .s_data ({ticket_late, ticket_adj, ticket_slot, ticket_sym}),
       .m_valid(ticket_head_valid),
       .m_ready(ticket_pop),
       .m_data (ticket_head),
@@ -70,10 +72,11 @@ module fi_cpml_final (
   );
 
   wire              head_late;
+  wire [ ADJ_W-1:0] head_adj;
   wire [SLOT_W-1:0] head_slot;
   wire [ SYM_W-1:0] head_sym;
 
-  assign {head_late, head_slot, head_sym} = ticket_head;
+  assign {head_late, head_adj, head_slot, head_sym} = ticket_head;
 
   // metric = mag * 2^16 / phi by restoring division
   reg        [         1:0] state_reg;
@@ -88,6 +91,7 @@ module fi_cpml_final (
   reg        [        15:0] angle_reg;
   reg        [  SLOT_W-1:0] slot_reg;
   reg        [   SYM_W-1:0] sym_reg;
+  reg signed [   ADJ_W-1:0] adj_reg;
   reg signed [ GAMMA_W-1:0] re_reg;
   reg signed [ GAMMA_W-1:0] im_reg;
 
@@ -114,6 +118,7 @@ module fi_cpml_final (
 
   wire        [ METRIC_W-1:0] metric;
   wire                        gate;
+  wire signed [    POS_W-1:0] pos_moved;
   wire signed [    POS_W-1:0] offset;
   wire signed [          1:0] drift;
   wire signed [    POS_W-1:0] pos_next;
@@ -134,9 +139,11 @@ module fi_cpml_final (
 
   assign metric = late_reg ? {METRIC_W{1'b0}} : quot_reg;
   assign gate = !late_reg && (metric >= cfg_gate);
-  assign offset = $signed(time_reg) - pos_reg;
+  // a commanded slip moves the content one sample earlier, so the position follows it
+  assign pos_moved = pos_reg - {{(POS_W - ADJ_W) {adj_reg[ADJ_W-1]}}, adj_reg};
+  assign offset = $signed(time_reg) - pos_moved;
   assign drift = !gate ? 2'sd0 : (offset > 0) ? 2'sd1 : (offset < 0) ? -2'sd1 : 2'sd0;
-  assign pos_next = pos_reg + {{(POS_W - 2) {drift[1]}}, drift};
+  assign pos_next = pos_moved + {{(POS_W - 2) {drift[1]}}, drift};
   assign sco_error = {drift[1], drift, 14'd0} - {sco_reg[15], sco_reg};
   assign sco_next = sco_reg + {{5{sco_error[16]}}, sco_error[16:6]};
   assign acq_re_next = acq_re_reg + {{(ACQ_W - GAMMA_W) {re_reg[GAMMA_W-1]}}, re_reg};
@@ -214,9 +221,9 @@ module fi_cpml_final (
         default: begin
           state_reg     <= S_IDLE;
           est_valid_reg <= 1'b1;
+          pos_reg       <= pos_next;
           if (!late_reg) begin
             rho_reg <= metric;
-            pos_reg <= pos_next;
             if (gate) begin
               sco_reg <= sco_next;
             end
@@ -248,6 +255,7 @@ module fi_cpml_final (
     if (state_reg == S_IDLE && ticket_pop) begin
       slot_reg  <= head_slot;
       sym_reg   <= head_sym;
+      adj_reg   <= head_adj;
       mag_reg   <= best_mag;
       phi_reg   <= best_phi;
       time_reg  <= best_time;

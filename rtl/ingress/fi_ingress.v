@@ -250,13 +250,20 @@ module fi_ingress (
     end
   end
 
+  // an insert before the first output after reset or flush repeats a zero vector
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      out_data_reg <= {`FI_VEC_W{1'b0}};
+      out_clip_reg <= {NANT{1'b0}};
+    end else if (nco_out_valid && !side_copy) begin
+      out_data_reg <= nco_out_data;
+      out_clip_reg <= side_clip;
+    end
+  end
+
   always @(posedge aclk) begin
     if (nco_out_valid) begin
       out_index_reg <= side_index;
-      if (!side_copy) begin
-        out_data_reg <= nco_out_data;
-        out_clip_reg <= side_clip;
-      end
     end
   end
 

@@ -55,6 +55,7 @@ module fi_loops (
   localparam SYM_W = `FI_SYM_W;
   localparam SLOT_W = `FI_SLOT_W;
   localparam CP_W = `FI_CP_W;
+  localparam LOG2_W = `FI_FFT_LOG2_W;
   localparam W = 32;
   localparam K_W = 12;
   localparam P_W = W + K_W;
@@ -63,23 +64,26 @@ module fi_loops (
   localparam [3:0] LOOP_WORDS = 4'd7;
   localparam [4:0] SHIFT_OFF = 5'd31;
 
-  localparam S_IDLE = 4'd0;
-  localparam S_NEXT = 4'd1;
-  localparam S_SLIP = 4'd2;
-  localparam S_REF = 4'd3;
-  localparam S_REF_WAIT = 4'd4;
-  localparam S_WIN = 4'd5;
-  localparam S_WIN_WAIT = 4'd6;
-  localparam S_CAR = 4'd7;
-  localparam S_CAR_WAIT = 4'd8;
-  localparam S_EMIT = 4'd9;
-  localparam S_EST = 4'd10;
-  localparam S_EST_APPLY = 4'd11;
-  localparam S_PIL = 4'd12;
-  localparam S_FPT = 4'd13;
-  localparam S_EST_ERR = 4'd14;
+  localparam S_IDLE = 5'd0;
+  localparam S_NEXT = 5'd1;
+  localparam S_SLIP = 5'd2;
+  localparam S_REF = 5'd3;
+  localparam S_REF_WAIT = 5'd4;
+  localparam S_WIN = 5'd5;
+  localparam S_WIN_WAIT = 5'd6;
+  localparam S_CAR = 5'd7;
+  localparam S_CAR_WAIT = 5'd8;
+  localparam S_EMIT = 5'd9;
+  localparam S_EST = 5'd10;
+  localparam S_EST_APPLY = 5'd11;
+  localparam S_PIL = 5'd12;
+  localparam S_FPT = 5'd13;
+  localparam S_EST_ERR = 5'd14;
+  localparam S_CONV = 5'd15;
+  localparam S_CONV_WORD = 5'd16;
+  localparam S_FPT_APPLY = 5'd17;
 
-  reg        [          3:0] state_reg;
+  reg        [          4:0] state_reg;
 
   // timeline
   reg                        running_reg;
@@ -91,6 +95,8 @@ module fi_loops (
   reg        [    SYM_W-1:0] ann_sym_reg;
   reg        [   SLOT_W-1:0] ann_slot_reg;
   reg        [          3:0] ann_class_reg;
+  reg                        ann_scs_reg;
+  reg        [   LOG2_W-1:0] ann_log2_reg;
   reg                        renum_pend_reg;
   reg        [   SLOT_W-1:0] renum_slot_reg;
   reg                        place_pend_reg;
@@ -99,6 +105,8 @@ module fi_loops (
   reg        [   SLOT_W-1:0] new_slot_reg;
   reg        [          3:0] new_class_reg;
   reg        [     CP_W-1:0] new_cp_reg;
+  reg                        new_scs_reg;
+  reg        [   LOG2_W-1:0] new_log2_reg;
   reg        [          2:0] shift_h_reg;
   reg                        new_first_reg;
 
@@ -116,6 +124,8 @@ module fi_loops (
   reg        [         15:0] inserts_reg;
   reg        [        W-1:0] base_reg;
   reg                        base_pend_reg;
+  reg                        base_fresh_reg;
+  reg                        conv_reg;
   reg        [        W-1:0] base_new_reg;
   reg signed [        W-1:0] fn_cur_reg;
   reg signed [        W-1:0] fn_next_reg;
@@ -127,6 +137,8 @@ module fi_loops (
   reg signed [        W-1:0] delta_prev_reg;
   reg signed [        W-1:0] delta_reg;
   reg        [        W-1:0] carrier_reg;
+  reg        [        W-1:0] carrier_end_reg;
+  reg signed [        W-1:0] since_ref_reg;
   reg        [          1:0] slip_adj_reg;
 
   // estimates by symbol
@@ -139,13 +151,17 @@ module fi_loops (
 
   // pending inputs
   reg                        est_pend_reg;
-  /* verilator lint_off UNUSEDSIGNAL */  // metric and drift are for the record only
   reg        [`FI_EST_W-1:0] est_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // metric and drift are for the record only
+  reg        [`FI_EST_W-1:0] est_use_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                        pil_pend_reg;
   reg        [         15:0] pil_reg;
+  reg        [         15:0] pil_use_reg;
   reg                        fpt_pend_reg;
   reg        [         15:0] fpt_reg;
+  reg        [         15:0] fpt_use_reg;
+  reg signed [        W-1:0] fpt_err_reg;
   reg                        est_hit_reg;
   reg        [         15:0] est_slip_reg;
   reg signed [        W-1:0] est_fn_reg;
@@ -230,6 +246,19 @@ module fi_loops (
     end
   endfunction
 
+  // power-of-two rescaling, left for a positive amount
+  function signed [W-1:0] rescaled;
+    input signed [W-1:0] value;
+    input signed [4:0] amount;
+    begin
+      if (amount[4]) begin
+        rescaled = value >>> (-amount);
+      end else begin
+        rescaled = value <<< amount;
+      end
+    end
+  endfunction
+
   wire        [ IDX_W-1:0] from_ann;
   wire        [ SYM_W-1:0] next_sym;
   wire                     wraps;
@@ -255,18 +284,18 @@ module fi_loops (
   assign next_sym = first_reg ? place_sym_reg : (wraps ? 4'd0 : ann_sym_reg + 1'b1);
   assign next_slot  = first_reg ? place_slot_reg : (!wraps ? ann_slot_reg : (renum_pend_reg ? renum_slot_reg : ann_slot_reg + 1'b1));
   assign next_class = cp_class(cfg_scs, next_sym);
-  assign fft_len = {{(IDX_W - 1) {1'b0}}, 1'b1} << cfg_fft_log2;
+  assign fft_len = {{(IDX_W - 1) {1'b0}}, 1'b1} << new_log2_reg;
   assign half_h     = (shift_h_reg == 3'd0) ? {W{1'b0}} : ({{(W - 1) {1'b0}}, 1'b1} << (shift_h_reg - 1'b1));
   assign freq_rounded = (freq_reg + $signed(half_h)) >>> shift_h_reg;
   assign slip_scaled = {net_slip_reg, 16'd0};
   assign time_dev = time_reg - slip_scaled;
   assign freq_en = cfg_loop_en[0];
   assign time_en = cfg_loop_en[1];
-  assign est_sym = est_reg[`FI_EST_SYM_LSB+:SYM_W];
-  assign est_slot = est_reg[`FI_EST_SLOT_LSB+:SLOT_W];
-  assign est_time = est_reg[`FI_EST_TIME_LSB+:8];
-  assign est_cfo = est_reg[`FI_EST_CFO_LSB+:16];
-  assign est_gate = est_reg[`FI_EST_GATE_LSB];
+  assign est_sym = est_use_reg[`FI_EST_SYM_LSB+:SYM_W];
+  assign est_slot = est_use_reg[`FI_EST_SLOT_LSB+:SLOT_W];
+  assign est_time = est_use_reg[`FI_EST_TIME_LSB+:8];
+  assign est_cfo = est_use_reg[`FI_EST_CFO_LSB+:16];
+  assign est_gate = est_use_reg[`FI_EST_GATE_LSB];
 
 
   integer       t;
@@ -305,6 +334,16 @@ module fi_loops (
   wire        [  W-1:0] ramp_value;
   /* verilator lint_on UNUSEDSIGNAL */
   wire        [  W-1:0] step_shifted;
+  wire        [  W-1:0] step_body;
+  wire                  scs_up;
+  wire                  scs_down;
+  wire        [    4:0] new_rate;
+  wire        [    4:0] ann_rate;
+  wire signed [    4:0] rate_shift;
+  wire signed [    4:0] size_shift;
+  wire                  numerology_changed;
+  wire                  abort;
+  wire                  in_event;
   wire        [   15:0] cpe_value;
   wire        [  W-1:0] ramp_sum;
   wire signed [  W-1:0] nco_offset;
@@ -315,11 +354,26 @@ module fi_loops (
   assign mul_low = mul_acc_reg[W-1:0];
   assign mul_shifted = mul_acc_reg >>> shift_h_reg;
   assign step_shifted = cfg_carrier_step << (shift_h_reg + 1'b1);
+  assign step_body = cfg_carrier_step << new_log2_reg;
   assign cpe_sum = carrier_reg - phase_win_reg + 32'd32768;
   assign cpe_value = cpe_sum[31:16];
   assign ramp_sum     = {8'd0, cfg_backoff, 16'd0} + time_ref_reg - slip_scaled + (32'd1 << (shift_h_reg + 2'd3));
   assign ramp_value = ramp_sum >> (shift_h_reg + 3'd4);
   assign nco_offset = freq_rounded <<< shift_h_reg;
+
+  // numerology change between consecutive events
+  assign numerology_changed = !first_reg && (cfg_scs != ann_scs_reg || cfg_fft_log2 != ann_log2_reg);
+  assign scs_up = new_scs_reg && !ann_scs_reg;
+  assign scs_down = !new_scs_reg && ann_scs_reg;
+  assign new_rate = {1'b0, new_log2_reg} + {4'd0, new_scs_reg};
+  assign ann_rate = {1'b0, ann_log2_reg} + {4'd0, ann_scs_reg};
+  assign rate_shift = $signed(new_rate - ann_rate);
+  assign size_shift = $signed({1'b0, new_log2_reg} - {1'b0, ann_log2_reg});
+
+  // a stop or a new placement drops the event being computed
+  assign abort = tl_stop || place_pend_reg;
+  assign in_event = (state_reg >= S_NEXT && state_reg <= S_EMIT) || state_reg == S_CONV ||
+      state_reg == S_CONV_WORD;
 
   always @(*) begin
     mul_start = 1'b0;
@@ -339,7 +393,7 @@ module fi_loops (
       S_CAR: begin
         mul_start = 1'b1;
         mul_a     = step_shifted;
-        mul_k     = new_first_reg ? {8'd0, new_class_reg} : 12'd128 + {8'd0, new_class_reg};
+        mul_k     = {8'd0, new_class_reg};
       end
       default: begin
       end
@@ -443,18 +497,23 @@ module fi_loops (
             acq_done_reg   <= 1'b0;
             tag_valid_reg  <= {NTAG{1'b0}};
             renum_pend_reg <= 1'b0;
+            base_fresh_reg <= 1'b0;
+            conv_reg       <= 1'b0;
           end else if (due_reg && running_reg) begin
             state_reg <= S_NEXT;
             due_reg   <= 1'b0;
           end else if (est_pend_reg) begin
             state_reg    <= S_EST;
             est_pend_reg <= est_valid;
+            est_use_reg  <= est_reg;
           end else if (pil_pend_reg) begin
             state_reg    <= S_PIL;
             pil_pend_reg <= pil_cfo_valid;
+            pil_use_reg  <= pil_reg;
           end else if (fpt_pend_reg) begin
             state_reg    <= S_FPT;
             fpt_pend_reg <= fpt_valid;
+            fpt_use_reg  <= fpt_reg;
           end
         end
 
@@ -465,6 +524,8 @@ module fi_loops (
           new_slot_reg  <= next_slot;
           new_class_reg <= next_class;
           new_cp_reg    <= {6'd0, next_class} << (cfg_fft_log2 - 4'd7);
+          new_scs_reg   <= cfg_scs;
+          new_log2_reg  <= cfg_fft_log2;
           new_start_reg <= first_reg ? place_index_reg : ann_start_reg + ann_len_reg;
           shift_h_reg   <= log2_less[2:0];
           if (!first_reg && wraps) begin
@@ -481,24 +542,48 @@ module fi_loops (
             fn_switch_reg <= 1'b0;
           end
           first_reg <= 1'b0;
-          state_reg <= S_SLIP;
+          state_reg <= numerology_changed ? S_CONV : S_SLIP;
         end
 
-        // at most one slip or insert, at the cp start
+        // loop state into the units of the new numerology
+        S_CONV: begin
+          if (scs_down) begin
+            freq_reg     <= freq_reg <<< 1;
+            freq_int_reg <= freq_int_reg <<< 2;
+          end else if (scs_up) begin
+            freq_reg     <= freq_reg >>> 1;
+            freq_int_reg <= freq_int_reg >>> 2;
+          end
+          time_reg      <= rescaled(time_dev, rate_shift);
+          time_int_reg  <= rescaled(time_int_reg, size_shift);
+          net_slip_reg  <= 16'd0;
+          tag_valid_reg <= {NTAG{1'b0}};
+          conv_reg      <= 1'b1;
+          if (!base_fresh_reg) begin
+            base_reg <= rescaled(base_reg, -rate_shift);
+          end
+          state_reg <= S_CONV_WORD;
+        end
+        S_CONV_WORD: begin
+          fn_cur_reg    <= nco_offset;
+          fn_switch_reg <= 1'b0;
+          nco_word_reg  <= base_reg + freq_rounded;
+          state_reg     <= S_SLIP;
+        end
+
+        // at most one slip or insert, at the cp start, issued with the event
         S_SLIP: begin
           slip_adj_reg <= 2'd0;
           if (time_en && !new_first_reg) begin
             if (time_dev >= 32'sd65536) begin
               net_slip_reg    <= net_slip_reg + 1'b1;
               slips_reg       <= slips_reg + 1'b1;
-              slip_valid_reg  <= 1'b1;
               slip_insert_reg <= 1'b0;
               slip_index_reg  <= new_start_reg;
               slip_adj_reg    <= 2'b01;
             end else if (time_dev <= -32'sd65536) begin
               net_slip_reg    <= net_slip_reg - 1'b1;
               inserts_reg     <= inserts_reg + 1'b1;
-              slip_valid_reg  <= 1'b1;
               slip_insert_reg <= 1'b1;
               slip_index_reg  <= new_start_reg;
               slip_adj_reg    <= 2'b11;
@@ -536,62 +621,75 @@ module fi_loops (
           end
         end
 
-        // nr carrier phase at the useful part
+        // nr carrier phase at the useful part, from the end of the previous body
         S_CAR: begin
           state_reg <= S_CAR_WAIT;
         end
         S_CAR_WAIT: begin
           if (mul_done) begin
-            carrier_reg <= (new_first_reg ? {W{1'b0}} : carrier_reg) + mul_low +
+            carrier_reg <= (new_first_reg ? {W{1'b0}} : carrier_end_reg) + mul_low +
                 ((slip_adj_reg == 2'b01) ? cfg_carrier_step : (slip_adj_reg == 2'b11) ? -cfg_carrier_step : {W{1'b0}});
             state_reg <= S_EMIT;
           end
         end
 
         S_EMIT: begin
-          tl_valid_reg <= 1'b1;
-          tl_event_reg <= {
-            cfg_n_prb,
-            cfg_backoff,
-            cpe_value,
-            ramp_value[19:0],
-            new_slot_reg,
-            new_sym_reg,
-            cfg_scs,
-            cfg_fft_log2,
-            new_cp_reg,
-            new_start_reg
-          };
-          ann_start_reg <= new_start_reg;
-          ann_len_reg <= fft_len + {{(IDX_W - CP_W) {1'b0}}, new_cp_reg};
-          ann_sym_reg <= new_sym_reg;
-          ann_slot_reg <= new_slot_reg;
-          ann_class_reg <= new_class_reg;
-          delta_prev_reg <= delta_reg;
-          armed_reg <= 1'b1;
-          tag_sym_reg[tag_ptr_reg] <= new_sym_reg;
-          tag_slot_reg[tag_ptr_reg] <= new_slot_reg;
-          tag_slip_reg[tag_ptr_reg] <= net_slip_reg;
-          tag_fn_reg[tag_ptr_reg] <= fn_cur_reg;
-          tag_valid_reg[tag_ptr_reg] <= 1'b1;
-          tag_ptr_reg <= tag_ptr_reg + 1'b1;
           state_reg <= S_IDLE;
-          if (new_sym_reg == LAST_SYM) begin
-            tl_boundary_reg    <= 1'b1;
-            nco_valid_reg      <= 1'b1;
-            nco_index_reg      <= new_start_reg + fft_len + {{(IDX_W - CP_W) {1'b0}}, new_cp_reg};
-            fn_switch_reg      <= 1'b1;
-            loop_rec_valid_reg <= 1'b1;
-            if (base_pend_reg) begin
-              base_reg      <= base_new_reg;
-              base_pend_reg <= 1'b0;
-              freq_reg      <= {W{1'b0}};
-              freq_int_reg  <= {W{1'b0}};
-              fn_next_reg   <= {W{1'b0}};
-              nco_word_reg  <= base_new_reg;
-            end else begin
-              fn_next_reg  <= nco_offset;
-              nco_word_reg <= base_reg + freq_rounded;
+          if (!abort) begin
+            tl_valid_reg <= 1'b1;
+            tl_event_reg <= {
+              cfg_n_prb,
+              cfg_backoff,
+              cpe_value,
+              ramp_value[19:0],
+              new_slot_reg,
+              new_sym_reg,
+              new_scs_reg,
+              new_log2_reg,
+              new_cp_reg,
+              new_start_reg
+            };
+            slip_valid_reg <= slip_adj_reg[0];
+            carrier_end_reg <= carrier_reg + step_body;
+            ann_start_reg <= new_start_reg;
+            ann_len_reg <= fft_len + {{(IDX_W - CP_W) {1'b0}}, new_cp_reg};
+            ann_sym_reg <= new_sym_reg;
+            ann_slot_reg <= new_slot_reg;
+            ann_class_reg <= new_class_reg;
+            ann_scs_reg <= new_scs_reg;
+            ann_log2_reg <= new_log2_reg;
+            delta_prev_reg <= delta_reg;
+            armed_reg <= 1'b1;
+            tag_sym_reg[tag_ptr_reg] <= new_sym_reg;
+            tag_slot_reg[tag_ptr_reg] <= new_slot_reg;
+            tag_slip_reg[tag_ptr_reg] <= net_slip_reg;
+            tag_fn_reg[tag_ptr_reg] <= fn_cur_reg;
+            tag_valid_reg[tag_ptr_reg] <= 1'b1;
+            tag_ptr_reg <= tag_ptr_reg + 1'b1;
+            base_fresh_reg <= 1'b0;
+            if (conv_reg) begin
+              nco_valid_reg <= 1'b1;
+              nco_index_reg <= new_start_reg;
+              conv_reg      <= 1'b0;
+            end
+            if (new_sym_reg == LAST_SYM) begin
+              tl_boundary_reg    <= 1'b1;
+              nco_valid_reg      <= 1'b1;
+              nco_index_reg      <= new_start_reg + fft_len + {{(IDX_W - CP_W) {1'b0}}, new_cp_reg};
+              fn_switch_reg      <= 1'b1;
+              loop_rec_valid_reg <= 1'b1;
+              if (base_pend_reg) begin
+                base_reg       <= base_new_reg;
+                base_pend_reg  <= 1'b0;
+                base_fresh_reg <= 1'b1;
+                freq_reg       <= {W{1'b0}};
+                freq_int_reg   <= {W{1'b0}};
+                fn_next_reg    <= {W{1'b0}};
+                nco_word_reg   <= base_new_reg;
+              end else begin
+                fn_next_reg  <= nco_offset;
+                nco_word_reg <= base_reg + freq_rounded;
+              end
             end
           end
         end
@@ -624,23 +722,28 @@ module fi_loops (
           end
         end
 
+        // pilot residual frequency, already against F
         S_PIL: begin
           state_reg <= S_IDLE;
           if (freq_en) begin
-            freq_reg <= freq_reg + scaled({{8{pil_reg[15]}}, pil_reg, 8'd0}, cfg_afc_gain[4:0]);
+            freq_reg <= freq_reg + scaled(
+                {{8{pil_use_reg[15]}}, pil_use_reg, 8'd0}, cfg_afc_gain[4:0]
+            );
             freq_int_reg <= freq_int_reg + scaled(
-                {{8{pil_reg[15]}}, pil_reg, 8'd0}, cfg_afc_gain[12:8]
+                {{8{pil_use_reg[15]}}, pil_use_reg, 8'd0}, cfg_afc_gain[12:8]
             );
           end
         end
 
+        // first-path timing is against the slot reference, so the error waits a cycle
         S_FPT: begin
+          state_reg <= S_FPT_APPLY;
+        end
+        S_FPT_APPLY: begin
           state_reg <= S_IDLE;
           if (time_en) begin
-            time_reg <= time_reg + scaled({{8{fpt_reg[15]}}, fpt_reg, 8'd0}, cfg_tim_gain[4:0]);
-            time_int_reg <= time_int_reg + scaled(
-                {{8{fpt_reg[15]}}, fpt_reg, 8'd0}, cfg_tim_gain[12:8]
-            );
+            time_reg     <= time_reg + scaled(fpt_err_reg, cfg_tim_gain[4:0]);
+            time_int_reg <= time_int_reg + scaled(fpt_err_reg, cfg_tim_gain[12:8]);
           end
         end
 
@@ -649,7 +752,10 @@ module fi_loops (
         end
       endcase
 
-      // stop and placement take effect between events
+      // stop and placement take effect between events and drop one being computed
+      if (abort && in_event) begin
+        state_reg <= S_IDLE;
+      end
       if (tl_stop) begin
         running_reg <= 1'b0;
         due_reg     <= 1'b0;
@@ -679,9 +785,11 @@ module fi_loops (
     if (fpt_valid) begin
       fpt_reg <= fpt_timing;
     end
-    freq_err_reg <= cfo_scaled - (freq_reg - est_fn_reg);
-    time_err_reg <= {{8{est_time[7]}}, est_time, 16'd0} - (time_reg - {est_slip_reg, 16'd0});
-    afc_word_reg <= base_reg + freq_rounded;
+    freq_err_reg  <= cfo_scaled - (freq_reg - est_fn_reg);
+    since_ref_reg <= time_reg - time_ref_reg;
+    fpt_err_reg   <= {{8{fpt_use_reg[15]}}, fpt_use_reg, 8'd0} - since_ref_reg;
+    time_err_reg  <= {{8{est_time[7]}}, est_time, 16'd0} - (time_reg - {est_slip_reg, 16'd0});
+    afc_word_reg  <= base_reg + freq_rounded;
     if (time_dev[W-1] && time_dev[W-2:23] != {(W - 24) {1'b1}}) begin
       tim_err_reg <= 16'h8000;
     end else if (!time_dev[W-1] && time_dev[W-2:23] != {(W - 24) {1'b0}}) begin

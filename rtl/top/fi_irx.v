@@ -336,6 +336,8 @@ module fi_irx (
       .sv_valid    (sv_valid),
       .sv_data     (sv_data),
       .sv_index    (sv_index),
+      .slip_valid  (slip_valid),
+      .slip_insert (slip_insert),
       .tl_valid    (tl_valid),
       .tl_event    (tl_event),
       .cfg_cpml_win(cfg_cpml_win),

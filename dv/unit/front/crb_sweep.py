@@ -84,6 +84,24 @@ def crb(snr_db, products):
     return (1 + 2 * snr) / (8 * math.pi**2 * products * snr**2)
 
 
+def fisher_bound(snr_db, products, rng, trials=200000):
+    """The same bound from the Fisher information of the product model, with the
+    score of one product taken by Monte Carlo instead of in closed form."""
+    snr = 10 ** (snr_db / 10)
+    amplitude = snr
+    sigma = math.sqrt((2 * snr + 1) / 2)
+    theta = 0.3
+    noise = sigma * (rng.standard_normal(trials) + 1j * rng.standard_normal(trials))
+    z = amplitude * np.exp(1j * theta) + noise
+    score = np.imag(np.conj(z) * amplitude * np.exp(1j * theta)) / sigma**2
+    info_theta = products * np.mean(score**2)
+    return 1.0 / (info_theta * (2 * math.pi) ** 2)
+
+
+# the figures the numerics document gives for the bound at 0 dB
+DOCUMENTED = ((4096, 0, 3.30e-5), (256, 0, 5.28e-4))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--trials", type=int, default=2000)
@@ -91,6 +109,14 @@ def main():
     parser.add_argument("--level", type=float, default=-12.0, help="input level per antenna, dBFS")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    for n, snr_db, figure in DOCUMENTED:
+        products = model.NANT * (9 * n // 128)
+        closed = crb(snr_db, products)
+        sampled = fisher_bound(snr_db, products, np.random.default_rng(args.seed + 1))
+        print(f"bound at N = {n}, {snr_db} dB: {closed:.3e} closed form, {sampled:.3e} from the score, {figure:.2e} documented")
+        if abs(closed / figure - 1) > 0.01 or abs(sampled / closed - 1) > 0.02:
+            print("bound does not match the documented figure")
+            return 1
     worst = -100.0
     print("   N   SNR dB   variance      CRB     ratio dB")
     for log2n in (8, 12):

@@ -147,10 +147,12 @@ class Cpml:
         self.acq_energy = 0
         self.acq_count = 0
 
-    def estimate(self, vectors, start, cp, log2n, win, late=False):
-        """vectors maps sample index to a list of four (re, im); returns the
+    def estimate(self, vectors, start, cp, log2n, win, late=False, slip=0):
+        """vectors maps sample index to a list of four (re, im); slip is +1 for
+        a slip and -1 for an insert commanded at this symbol; returns the
         estimate fields and the acquisition output, if any."""
         n = 1 << log2n
+        self.pos -= slip
         if late:
             time = 0
             cfo = 0
@@ -231,6 +233,54 @@ class Cpml:
 # stimulus
 
 
+def ofdm_stream_drift(rng, scs, log2n, first_sym, delays, snr_db, cfo, level_dbfs, pre, slips):
+    """Like ofdm_stream, but symbol l arrives delays[l] samples late, and the
+    slips (+1) and inserts (-1) commanded at each symbol start are applied the
+    way fi_ingress applies them. Returns the output vectors (nvec, 4) as complex
+    ints and the nominal symbol starts, which the slips do not move."""
+    n = 1 << log2n
+    starts = []
+    position = pre
+    sym = first_sym
+    pieces = []
+    for delay in delays:
+        cp = cp_length(scs, log2n, sym % 14)
+        starts.append((position, cp, sym % 14))
+        body = (rng.standard_normal((n, NANT)) + 1j * rng.standard_normal((n, NANT))) / math.sqrt(2)
+        pieces.append((position + delay, np.concatenate([body[n - cp :], body])))
+        position += n + cp
+        sym += 1
+    total = position + max(delays) + 2 * n
+    signal = np.zeros((total, NANT), complex)
+    for at, samples in pieces:
+        signal[at : at + samples.shape[0]] += samples
+    t = np.arange(total)[:, None]
+    signal = signal * np.exp(2j * math.pi * cfo * t / n)
+    noise_var = 10 ** (-snr_db / 10)
+    signal = signal + (rng.standard_normal(signal.shape) + 1j * rng.standard_normal(signal.shape)) * math.sqrt(noise_var / 2)
+    scale = 32767 * 10 ** (level_dbfs / 20) / math.sqrt(1 + noise_var)
+    re = np.clip(np.round(signal.real * scale), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(signal.imag * scale), -32768, 32767).astype(np.int64)
+
+    # slips drop the input sample at the target index, inserts repeat the last output
+    commands = {starts[l][0]: slips[l] for l in range(len(starts)) if slips[l]}
+    out_re = []
+    out_im = []
+    target = 0
+    for k in range(total):
+        command = commands.pop(target, 0)
+        if command < 0:
+            out_re.append(out_re[-1])
+            out_im.append(out_im[-1])
+            target += 1
+        if command > 0:
+            continue
+        out_re.append(re[k])
+        out_im.append(im[k])
+        target += 1
+    return np.array(out_re[: total - 2]), np.array(out_im[: total - 2]), starts
+
+
 def ofdm_stream(rng, scs, log2n, first_sym, nsym, snr_db, cfo, delay, level_dbfs, pre=0):
     """Complex Gaussian OFDM-like symbols with cyclic prefixes on four antennas,
     delayed by delay samples, rotated by cfo subcarriers and with AWGN at
@@ -262,3 +312,368 @@ def ofdm_stream(rng, scs, log2n, first_sym, nsym, snr_db, cfo, delay, level_dbfs
     re = np.clip(np.round(signal.real * scale), -32768, 32767).astype(np.int64)
     im = np.clip(np.round(signal.imag * scale), -32768, 32767).astype(np.int64)
     return re, im, starts
+
+
+# fi_loops
+
+MASK32 = 0xFFFFFFFF
+LAST_SYM = 13
+NTAG = 4
+
+
+def s32(value):
+    return wrap(value & MASK32, 32)
+
+
+def rescale(value, amount):
+    return s32(value << amount) if amount >= 0 else value >> -amount
+
+
+def loop_term(error, shift):
+    return 0 if shift == 31 else error >> shift
+
+
+class LoopsConfig:
+    def __init__(self, scs=1, log2n=8, n_prb=20, backoff=4, afc_gain=0x1F1F, tim_gain=0x1F1F, loop_en=0, step=0):
+        self.scs = scs
+        self.log2n = log2n
+        self.n_prb = n_prb
+        self.backoff = backoff
+        self.afc_gain = afc_gain
+        self.tim_gain = tim_gain
+        self.loop_en = loop_en
+        self.step = step
+
+
+class Reporter:
+    """Holding registers of the fi_loops report port: one output register,
+    one waiting loop record and one waiting acquisition record."""
+
+    def __init__(self):
+        self.ready = True
+        self.out = None
+        self.loop_hold = None
+        self.acq_hold = None
+        self.delivered = []
+        self.dropped = 0
+
+    def offer(self, record, loop):
+        if self.ready:
+            self.delivered.append(record)
+        elif self.out is None:
+            self.out = record
+        elif loop and self.loop_hold is None:
+            self.loop_hold = record
+        elif not loop and self.acq_hold is None:
+            self.acq_hold = record
+        else:
+            self.dropped += 1
+
+    def set_ready(self, ready):
+        self.ready = ready
+        if ready:
+            for record in (self.out, self.loop_hold, self.acq_hold):
+                if record is not None:
+                    self.delivered.append(record)
+            self.out = self.loop_hold = self.acq_hold = None
+
+
+class Loops:
+    """Sequence state of fi_loops: timeline, frequency and timing loops, the
+    estimate table, NCO and slip commands and the report records."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.rep = Reporter()
+        self.base = 0
+        self.base_new = 0
+        self.reset()
+
+    def reset(self, keep_base=False):
+        base = self.base if keep_base else 0
+        self.running = False
+        self.first = False
+        self.freq = 0
+        self.freq_int = 0
+        self.time = 0
+        self.time_int = 0
+        self.net_slip = 0
+        self.slips = 0
+        self.inserts = 0
+        self.base = base
+        self.base_pend = False
+        self.base_fresh = False
+        self.conv = False
+        self.fn_cur = 0
+        self.fn_next = 0
+        self.fn_switch = False
+        self.acq_done = False
+        self.tag_valid = [False] * NTAG
+        self.tags = [(0, 0, 0, 0)] * NTAG
+        self.tag_ptr = 0
+        self.renum_pend = False
+        self.renum_slot = 0
+        self.place_at = (0, 0, 0)
+        self.ann = None
+        self.time_ref = 0
+        self.phase_res = 0
+        self.delta_prev = 0
+        self.carrier = 0
+        self.carrier_end = 0
+        self.nco_word = 0
+        if not keep_base:
+            self.h = 0
+        self.rep.out = self.rep.loop_hold = self.rep.acq_hold = None
+
+    # helpers
+    def shift_h(self):
+        return self.h
+
+    def rounded(self, h):
+        half = 0 if h == 0 else 1 << (h - 1)
+        return s32(self.freq + half) >> h
+
+    def time_dev(self):
+        return s32(self.time - s32((self.net_slip & 0xFFFF) << 16))
+
+    def afc_word(self):
+        return (self.base + self.rounded(self.shift_h())) & MASK32
+
+    def tim_err(self):
+        dev = self.time_dev()
+        if dev < -(1 << 23):
+            return 0x8000
+        if dev >= (1 << 23):
+            return 0x7FFF
+        return (dev >> 8) & 0xFFFF
+
+    # commands
+    def place(self, index, sym, slot):
+        self.running = True
+        self.first = True
+        self.time = 0
+        self.time_int = 0
+        self.net_slip = 0
+        self.slips = 0
+        self.inserts = 0
+        self.acq_done = False
+        self.tag_valid = [False] * NTAG
+        self.renum_pend = False
+        self.base_fresh = False
+        self.conv = False
+        self.place_at = (index & MASK32, sym, slot)
+
+    def stop(self):
+        self.running = False
+
+    def renum(self, slot):
+        self.renum_pend = True
+        self.renum_slot = slot
+
+    def fw_nco(self, word):
+        """Returns the immediate NCO word issued, or None."""
+        self.base_new = word
+        if self.running:
+            self.base_pend = True
+            return None
+        self.base = word
+        self.freq = 0
+        self.freq_int = 0
+        self.fn_cur = 0
+        self.fn_next = 0
+        self.fn_switch = False
+        self.nco_word = word
+        return word
+
+    def flush(self):
+        self.reset(keep_base=True)
+
+    # one symbol event; abort drops it after its propagation and slip steps
+    def event(self, abort=False):
+        cfg = self.cfg
+        first = self.first
+        afc = cfg.loop_en & 1
+        tim = (cfg.loop_en >> 1) & 1
+        if first:
+            start, sym, slot = self.place_at
+            wraps = False
+        else:
+            ann = self.ann
+            wraps = ann["sym"] == LAST_SYM
+            sym = 0 if wraps else ann["sym"] + 1
+            if wraps:
+                slot = self.renum_slot if self.renum_pend else (ann["slot"] + 1) & 0xFFFF
+            else:
+                slot = ann["slot"]
+            start = (ann["start"] + ann["len"]) & MASK32
+        scs = cfg.scs
+        log2n = cfg.log2n
+        h = log2n - 8
+        self.h = h
+        c = cp_class(scs, sym)
+        cp = c << (log2n - 7)
+        if not first and wraps:
+            self.renum_pend = False
+        if not first and afc:
+            self.freq = s32(self.freq + self.freq_int)
+        if not first and tim:
+            self.time = s32(self.time + self.time_int)
+        if not first and wraps and self.fn_switch:
+            self.fn_cur = self.fn_next
+            self.fn_switch = False
+        self.first = False
+
+        # numerology change: the loop state moves to the new units
+        if not first and (scs != self.ann["scs"] or log2n != self.ann["log2n"]):
+            old_scs = self.ann["scs"]
+            old_log2 = self.ann["log2n"]
+            if not scs and old_scs:
+                self.freq = s32(self.freq << 1)
+                self.freq_int = s32(self.freq_int << 2)
+            elif scs and not old_scs:
+                self.freq >>= 1
+                self.freq_int >>= 2
+            rate = (log2n + scs) - (old_log2 + old_scs)
+            self.time = rescale(self.time_dev(), rate)
+            self.time_int = rescale(self.time_int, log2n - old_log2)
+            self.net_slip = 0
+            self.tag_valid = [False] * NTAG
+            self.conv = True
+            if not self.base_fresh:
+                self.base = rescale(s32(self.base), -rate) & MASK32
+            rounded = self.rounded(h)
+            self.fn_cur = s32(rounded << h)
+            self.fn_switch = False
+            self.nco_word = (self.base + rounded) & MASK32
+
+        # slip or insert at the cp start
+        adjust = 0
+        if tim and not first:
+            dev = self.time_dev()
+            if dev >= 65536:
+                self.net_slip += 1
+                self.slips = (self.slips + 1) & 0xFFFF
+                adjust = 1
+            elif dev <= -65536:
+                self.net_slip -= 1
+                self.inserts = (self.inserts + 1) & 0xFFFF
+                adjust = -1
+        self.net_slip = wrap(self.net_slip & 0xFFFF, 16)
+        delta = s32(self.freq - self.fn_cur)
+        if abort:
+            return None
+
+        # phases
+        if first or sym == 0:
+            self.time_ref = self.time
+            self.phase_res = 0
+        else:
+            self.phase_res = (self.phase_res + self.delta_prev * (256 + 2 * self.ann["class"])) & MASK32
+        backoff = cfg.backoff
+        window = (self.phase_res + ((delta * ((2 * c << h) - backoff)) >> h)) & MASK32
+        step = cfg.step
+        step_shifted = (step << (h + 1)) & MASK32
+        carrier = 0 if first else self.carrier_end
+        carrier = (carrier + step_shifted * c + adjust * step) & MASK32
+        self.carrier = carrier
+        cpe = (((carrier - window + 32768) & MASK32) >> 16) & 0xFFFF
+        ramp_sum = ((backoff << 16) + self.time_ref - ((self.net_slip & 0xFFFF) << 16) + (1 << (h + 3))) & MASK32
+        ramp = (ramp_sum >> (h + 4)) & 0xFFFFF
+        self.carrier_end = (carrier + (step << log2n)) & MASK32
+
+        out = {
+            "start": start,
+            "cp": cp,
+            "log2n": log2n,
+            "scs": scs,
+            "sym": sym,
+            "slot": slot,
+            "ramp": ramp,
+            "cpe": cpe,
+            "backoff": backoff,
+            "n_prb": cfg.n_prb,
+            "boundary": 0,
+            "slip": adjust,
+            "nco": None,
+        }
+        self.ann = {"start": start, "len": (1 << log2n) + cp, "sym": sym, "slot": slot, "class": c, "scs": scs, "log2n": log2n}
+        self.delta_prev = delta
+        self.tags[self.tag_ptr] = (sym, slot, self.net_slip & 0xFFFF, self.fn_cur)
+        self.tag_valid[self.tag_ptr] = True
+        self.tag_ptr = (self.tag_ptr + 1) % NTAG
+        self.base_fresh = False
+        if self.conv:
+            out["nco"] = (self.nco_word, start)
+            self.conv = False
+        if sym == LAST_SYM:
+            out["boundary"] = 1
+            rounded = self.rounded(h)
+            word = self.base_new if self.base_pend else (self.base + rounded) & MASK32
+            record = [
+                0x03 | (7 << 8) | (slot << 16),
+                word,
+                self.freq & MASK32,
+                self.time_dev() & MASK32,
+                self.slips | (self.inserts << 16),
+                self.freq_int & MASK32,
+                self.time_int & MASK32,
+                0,
+            ]
+            self.fn_switch = True
+            if self.base_pend:
+                self.base = self.base_new
+                self.base_pend = False
+                self.base_fresh = True
+                self.freq = 0
+                self.freq_int = 0
+                self.fn_next = 0
+            else:
+                self.fn_next = s32(rounded << h)
+            self.nco_word = word
+            out["nco"] = (word, (start + (1 << log2n) + cp) & MASK32)
+            self.rep.offer(record, loop=True)
+        return out
+
+    # loop inputs
+    def estimate(self, sym, slot, time, cfo, gate):
+        afc = self.cfg.loop_en & 1
+        tim = (self.cfg.loop_en >> 1) & 1
+        hit = None
+        for t in range(NTAG):
+            if self.tag_valid[t] and self.tags[t][0] == sym and self.tags[t][1] == slot:
+                hit = t
+        if hit is None or not gate:
+            return
+        _, _, slip_then, fn_then = self.tags[hit]
+        cfo = wrap(cfo & 0xFFFF, 16)
+        time = wrap(time & 0xFF, 8)
+        if afc:
+            if not self.acq_done:
+                value = s32(fn_then + cfo * 256)
+                self.freq = s32(value - s32((s32(value + (1 << 23)) >> 24) << 24))
+                self.freq_int = 0
+                self.acq_done = True
+            else:
+                error = s32(cfo * 256 - s32(self.freq - fn_then))
+                self.freq = s32(self.freq + loop_term(error, self.cfg.afc_gain & 31))
+                self.freq_int = s32(self.freq_int + loop_term(error, (self.cfg.afc_gain >> 8) & 31))
+        if tim:
+            error = s32((time << 16) - s32(self.time - s32(slip_then << 16)))
+            self.time = s32(self.time + loop_term(error, self.cfg.tim_gain & 31))
+            self.time_int = s32(self.time_int + loop_term(error, (self.cfg.tim_gain >> 8) & 31))
+
+    def pilot_cfo(self, value):
+        if self.cfg.loop_en & 1:
+            error = wrap(value & 0xFFFF, 16) * 256
+            self.freq = s32(self.freq + loop_term(error, self.cfg.afc_gain & 31))
+            self.freq_int = s32(self.freq_int + loop_term(error, (self.cfg.afc_gain >> 8) & 31))
+
+    def first_path(self, value):
+        if (self.cfg.loop_en >> 1) & 1:
+            error = s32(wrap(value & 0xFFFF, 16) * 256 - s32(self.time - self.time_ref))
+            self.time = s32(self.time + loop_term(error, self.cfg.tim_gain & 31))
+            self.time_int = s32(self.time_int + loop_term(error, (self.cfg.tim_gain >> 8) & 31))
+
+    def acquisition(self, re, im, energy, count):
+        record = [0x07 | (4 << 8) | (count << 16), re & MASK32, im & MASK32, energy & MASK32, 0, 0, 0, 0]
+        self.rep.offer(record, loop=False)

@@ -18,7 +18,17 @@ CASES = {
     "n256_known": (0, 8, 6, 6, 0, 6.0, -1, False, 200),
     "n256_late": (1, 8, 2, 6, 10, 15.0, 1, True, 20),
     "n4096_30k": (1, 12, 13, 3, 63, 15.0, -1, False, 400),
+    "n256_flush": (1, 8, 3, 14, 8, 15.0, 3, False, 200),
+    "n256_drift": (0, 8, 1, 26, 6, 25.0, -1, False, 200),
 }
+
+# the flush case stops in the middle of this symbol's second half and resumes three symbols later
+FLUSH_SYMBOL = 6
+RESUME_AFTER = 3
+
+# the drift case: the signal moves one sample later at these symbols and one earlier at the
+# negative ones, and the timing loop slips or inserts one symbol after it moved
+DRIFT_STEPS = {3: 1, 7: 1, 11: 1, 15: 1, 19: -1, 22: -1}
 
 
 def write_case(out_dir, name, seed):
@@ -29,7 +39,29 @@ def write_case(out_dir, name, seed):
     delay = prng.randint(-4, 4) if win >= 4 else 0
     level = prng.uniform(-18.0, -8.0)
     gate = 0xE666 if snr > 5 else 0x4000
-    re, im, starts = model.ofdm_stream(rng, scs, log2n, first_sym, nsym, snr, cfo, delay, level, pre)
+    slips = [0] * nsym
+    if name == "n256_drift":
+        delay = 0
+        delays = []
+        for l in range(nsym):
+            delay += DRIFT_STEPS.get(l, 0)
+            delays.append(delay)
+        net = 0
+        for l in range(1, nsym):
+            if delays[l - 1] - net >= 1:
+                slips[l] = 1
+            elif delays[l - 1] - net <= -1:
+                slips[l] = -1
+            net += slips[l]
+        re, im, starts = model.ofdm_stream_drift(rng, scs, log2n, first_sym, delays, snr, cfo, level, pre, slips)
+    else:
+        re, im, starts = model.ofdm_stream(rng, scs, log2n, first_sym, nsym, snr, cfo, delay, level, pre)
+    flush_at = -1
+    resume = 0
+    if name == "n256_flush":
+        flush_start, flush_cp, _ = starts[FLUSH_SYMBOL]
+        flush_at = flush_start + (1 << log2n) + flush_cp // 2
+        resume = FLUSH_SYMBOL + RESUME_AFTER
     base = (0xFFFFFFFF - prng.randint(0, 3 * len(re) // 2)) & 0xFFFFFFFF
     nvec = re.shape[0]
 
@@ -53,8 +85,12 @@ def write_case(out_dir, name, seed):
         if sym == 0 and index > 0:
             slot = (slot + 1) & 0xFFFF
         is_late = late and index == 0
-        events.append(((base + start) & 0xFFFFFFFF, cp, log2n, scs, sym, slot))
-        fields, acq = cpml.estimate(vectors, start, cp, log2n, win, late=is_late)
+        events.append(((base + start) & 0xFFFFFFFF, cp, log2n, scs, sym, slot, slips[index]))
+        if flush_at >= 0 and FLUSH_SYMBOL <= index < resume:
+            continue
+        if flush_at >= 0 and index == resume:
+            cpml = model.Cpml(gate=gate)
+        fields, acq = cpml.estimate(vectors, start, cp, log2n, win, late=is_late, slip=slips[index])
         time, cfo_est, metric, gated, drift, sco = fields
         expect.append((sym, slot, time & 0xFF, cfo_est, metric, gated, drift & 3, sco & 0xFFFF))
         if acq is not None:
@@ -63,7 +99,10 @@ def write_case(out_dir, name, seed):
     case_dir = os.path.join(out_dir, name)
     os.makedirs(case_dir, exist_ok=True)
     with open(os.path.join(case_dir, "case.txt"), "w", encoding="ascii") as handle:
-        handle.write(f"{base} {win} {gate} {acq_len} {nvec} {len(events)} {len(acqs)} {1 if late else 0}\n")
+        handle.write(
+            f"{base} {win} {gate} {acq_len} {nvec} {len(events)} {len(acqs)} {1 if late else 0} "
+            f"{len(expect)} {flush_at} {resume}\n"
+        )
     with open(os.path.join(case_dir, "vectors.hex"), "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
     with open(os.path.join(case_dir, "events.txt"), "w", encoding="ascii") as handle:
@@ -76,7 +115,16 @@ def write_case(out_dir, name, seed):
         for row in acqs:
             handle.write(" ".join(str(v) for v in row) + "\n")
     gated = sum(row[5] for row in expect)
-    print(f"{name}: {len(events)} symbols, {gated} gated, cfo {cfo:+.4f}, delay {delay}, level {level:.1f} dBFS")
+    extra = ""
+    if name == "n256_drift":
+        moved = sum(1 for v in slips if v > 0), sum(1 for v in slips if v < 0)
+        extra = f", {moved[0]} slips, {moved[1]} inserts, final sco {model.wrap(expect[-1][7], 16)}"
+    if flush_at >= 0:
+        extra = f", flush at vector {flush_at}, {len(expect)} estimates"
+    print(
+        f"{name}: {len(events)} symbols, {gated} gated, cfo {cfo:+.4f}, delay {delay}, "
+        f"level {level:.1f} dBFS{extra}"
+    )
 
 
 def main():

@@ -10,6 +10,7 @@ import random
 import front_model as model
 
 NSAMP = 1400
+RESET_SAMP = 120
 POWER_LOG2 = 4
 CLIP_THR = 3
 LOG2N = 8
@@ -60,7 +61,7 @@ def build(seed):
     return lanes, first_word, commands, events
 
 
-def run_model(lanes, first_word, commands):
+def run_model(lanes, first_word, commands, nsamp=NSAMP):
     phase = 0
     word = first_word
     target = 0
@@ -69,9 +70,9 @@ def run_model(lanes, first_word, commands):
     outputs = []
     nco_cmds = [c for c in commands if c[0] == "nco"]
     slip_cmds = [c for c in commands if c[0] == "slip"]
-    prev = None
+    prev = ([(0, 0)] * 4, 0)
     n = 0
-    while n < NSAMP:
+    while n < nsamp:
         vector = [lanes[a][n] for a in range(4)]
         clip = 0
         for a, (re, im) in enumerate(vector):
@@ -158,13 +159,17 @@ def main():
     args = parser.parse_args()
     lanes, first_word, commands, events = build(args.seed)
     outputs, slips, inserts, phase = run_model(lanes, first_word, commands)
+
+    # after a reset the word is zero and an insert at index 0 comes before any sample
+    reset_outputs, _, reset_inserts, _ = run_model(lanes, 0, [("slip", 1, 0)], RESET_SAMP)
+    assert reset_inserts == 1 and reset_outputs[0][1] == [(0, 0)] * 4
     pulses = clip_pulses(outputs, events)
     windows = power(outputs)
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "case.txt"), "w", encoding="ascii") as handle:
         handle.write(
             f"{NSAMP} {first_word} {len(commands)} {len(events)} {len(outputs)} {len(pulses)} "
-            f"{len(windows)} {slips} {inserts} {phase} {CLIP_THR} {POWER_LOG2}\n"
+            f"{len(windows)} {slips} {inserts} {phase} {CLIP_THR} {POWER_LOG2} {len(reset_outputs)}\n"
         )
     with open(os.path.join(args.out, "lanes.hex"), "w", encoding="ascii") as handle:
         for n in range(NSAMP):
@@ -177,6 +182,9 @@ def main():
             handle.write(" ".join(str(v) for v in event) + "\n")
     with open(os.path.join(args.out, "outputs.hex"), "w", encoding="ascii") as handle:
         for index, data, clip in outputs:
+            handle.write(f"{index:08x} {clip:x} {pack(data)}\n")
+    with open(os.path.join(args.out, "reset_outputs.hex"), "w", encoding="ascii") as handle:
+        for index, data, clip in reset_outputs:
             handle.write(f"{index:08x} {clip:x} {pack(data)}\n")
     with open(os.path.join(args.out, "clips.txt"), "w", encoding="ascii") as handle:
         for flags, sym, slot in pulses:

@@ -26,6 +26,18 @@ build_tb() {
     -Mdir "$build/obj_$name" -o "tb_$name" >"$build/build_$name.log" 2>&1
 }
 
+# the four testbenches build side by side, each leaves its exit status in a file
+built() {
+  [ "$(cat "$build/build_$1.rc" 2>/dev/null)" = "0" ]
+}
+
+rm -f "$build"/build_*.rc
+(build_tb cpml -f rtl/cpml/cpml.f dv/sva/fi_cpml_sva.sv; echo $? >"$build/build_cpml.rc") &
+(build_tb ingress -f rtl/ingress/ingress.f dv/sva/fi_ingress_sva.sv; echo $? >"$build/build_ingress.rc") &
+(build_tb loops -f rtl/loops/loops.f dv/sva/fi_loops_sva.sv; echo $? >"$build/build_loops.rc") &
+(build_tb loops_case -f rtl/loops/loops.f dv/sva/fi_loops_sva.sv; echo $? >"$build/build_loops_case.rc") &
+wait
+
 run_sim() {
   local log=$1
   shift
@@ -42,7 +54,7 @@ run_sim() {
 if ! (cd dv/unit/front && python3 gen_cpml_cases.py --out "../../../$build/cpml_cases") >"$build/gen_cpml.log" 2>&1; then
   cat "$build/gen_cpml.log"
   record 1 "cpml case generation"
-elif ! build_tb cpml -f rtl/cpml/cpml.f dv/sva/fi_cpml_sva.sv; then
+elif ! built cpml; then
   tail -n 20 "$build/build_cpml.log"
   record 1 "cpml build"
 else
@@ -60,7 +72,7 @@ fi
 if ! (cd dv/unit/front && python3 gen_ingress_case.py --out "../../../$build/ingress_case") >"$build/gen_ingress.log" 2>&1; then
   cat "$build/gen_ingress.log"
   record 1 "ingress case generation"
-elif ! build_tb ingress -f rtl/ingress/ingress.f dv/sva/fi_ingress_sva.sv; then
+elif ! built ingress; then
   tail -n 20 "$build/build_ingress.log"
   record 1 "ingress build"
 else
@@ -72,7 +84,7 @@ else
 fi
 
 # fi_loops timeline and loops
-if ! build_tb loops -f rtl/loops/loops.f dv/sva/fi_loops_sva.sv; then
+if ! built loops; then
   tail -n 20 "$build/build_loops.log"
   record 1 "loops build"
 else
@@ -81,6 +93,30 @@ else
   grep "front loops:" "$build/loops.log"
   record $status "loops"
 fi
+
+# fi_loops against the bit-true model, one run per scripted case
+if ! (cd dv/unit/front && python3 gen_loops_cases.py --out "../../../$build/loops_cases") >"$build/gen_loops.log" 2>&1; then
+  cat "$build/gen_loops.log"
+  record 1 "loops case generation"
+elif ! built loops_case; then
+  tail -n 20 "$build/build_loops_case.log"
+  record 1 "loops case build"
+else
+  cat "$build/gen_loops.log"
+  for dir in "$build"/loops_cases/*/; do
+    name=$(basename "$dir")
+    run_sim "$build/loops_$name.log" "$build/obj_loops_case/tb_loops_case" "+case=$dir"
+    status=$?
+    grep "checked" "$build/loops_$name.log"
+    record $status "loops $name"
+  done
+fi
+
+# the cramer-rao sweep of the cp estimator numerics
+(cd dv/unit/front && timeout 120 python3 crb_sweep.py) >"$build/crb.log" 2>&1
+status=$?
+grep "bound at\|worst" "$build/crb.log"
+record $status "cpml crb sweep"
 
 echo "front: $pass passed, $fail failed"
 [ "$fail" -eq 0 ]

@@ -14,6 +14,8 @@ module tb_cpml;
   reg  [`FI_IDX_W-1:0] sv_index = '0;
   reg                  tl_valid = 1'b0;
   reg  [ `FI_TL_W-1:0] tl_event = '0;
+  reg                  slip_valid = 1'b0;
+  reg                  slip_insert = 1'b0;
   reg  [          5:0] cfg_cpml_win = '0;
   reg  [         15:0] cfg_gate = '0;
   reg                  acq_start = 1'b0;
@@ -35,6 +37,8 @@ module tb_cpml;
       .sv_index    (sv_index),
       .tl_valid    (tl_valid),
       .tl_event    (tl_event),
+      .slip_valid  (slip_valid),
+      .slip_insert (slip_insert),
       .cfg_cpml_win(cfg_cpml_win),
       .cfg_gate    (cfg_gate),
       .acq_start   (acq_start),
@@ -124,6 +128,7 @@ module tb_cpml;
   int unsigned ev_scs[MAX_EVENT];
   int unsigned ev_sym[MAX_EVENT];
   int unsigned ev_slot[MAX_EVENT];
+  int ev_slip[MAX_EVENT];
 
   int unsigned base;
   int unsigned win;
@@ -133,6 +138,9 @@ module tb_cpml;
   int unsigned nevent;
   int unsigned nacq;
   int unsigned late;
+  int unsigned nexp;
+  int flush_at;
+  int resume;
   int announced;
   int requests;
   int cycle;
@@ -153,26 +161,40 @@ module tb_cpml;
       $display("cpml %s: FAIL", case_dir);
       $finish;
     end
-    code =
-        $fscanf(fd, "%d %d %d %d %d %d %d %d", base, win, gate, acq_len, nvec, nevent, nacq, late);
+    code = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d",
+        base,
+        win,
+        gate,
+        acq_len,
+        nvec,
+        nevent,
+        nacq,
+        late,
+        nexp,
+        flush_at,
+        resume
+    );
     $fclose(fd);
     $readmemh({case_dir, "/vectors.hex"}, vectors, 0, nvec - 1);
     fd = $fopen({case_dir, "/events.txt"}, "r");
     for (int k = 0; k < nevent; k++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d",
           ev_start[k],
           ev_cp[k],
           ev_log2[k],
           ev_scs[k],
           ev_sym[k],
-          ev_slot[k]
+          ev_slot[k],
+          ev_slip[k]
       );
     end
     $fclose(fd);
     fd = $fopen({case_dir, "/expect.txt"}, "r");
-    for (int k = 0; k < nevent; k++) begin
+    for (int k = 0; k < nexp; k++) begin
       code = $fscanf(
           fd,
           "%d %d %d %d %d %d %d %d",
@@ -212,13 +234,32 @@ module tb_cpml;
     return value;
   endfunction
 
-  // events go out one per cycle
+  // events go out one per cycle; a slip goes with its event on even symbols and a cycle
+  // ahead of it on odd ones, as both orders are allowed
+  bit slip_early = 0;
+
   always @(posedge aclk) begin
-    tl_valid <= 1'b0;
-    if (announced < requests && announced < nevent) begin
-      tl_valid  <= 1'b1;
-      tl_event  <= pack_event(announced);
-      announced <= announced + 1;
+    tl_valid    <= 1'b0;
+    slip_valid  <= 1'b0;
+    slip_insert <= 1'b0;
+    if (flush) begin
+      announced  <= resume;
+      slip_early <= 0;
+    end else if (announced < requests && announced < nevent) begin
+      if (ev_slip[announced] != 0 && ev_sym[announced][0] && !slip_early) begin
+        slip_valid  <= 1'b1;
+        slip_insert <= ev_slip[announced] < 0;
+        slip_early  <= 1;
+      end else begin
+        tl_valid   <= 1'b1;
+        tl_event   <= pack_event(announced);
+        announced  <= announced + 1;
+        slip_early <= 0;
+        if (ev_slip[announced] != 0 && !ev_sym[announced][0]) begin
+          slip_valid  <= 1'b1;
+          slip_insert <= ev_slip[announced] < 0;
+        end
+      end
     end
   end
 
@@ -259,6 +300,15 @@ module tb_cpml;
     for (int unsigned k = 0; k < nvec; k++) begin
       if (k == first_at) begin
         requests = 1;
+      end
+
+      // a flush in the middle of a symbol, the timeline picks up a few symbols later
+      if (int'(k) == flush_at) begin
+        flush <= 1'b1;
+        repeat (4) @(posedge aclk);
+        flush <= 1'b0;
+        requests = resume + 1;
+        @(posedge aclk);
       end
       sv_valid <= 1'b1;
       sv_data  <= vectors[k];

@@ -87,7 +87,7 @@ module tb_ingress;
   reg [127:0] lanes[0:MAX_SAMP-1];
   int unsigned
       nsamp, first_word, ncmd, nevent, nout, nclip, npwr, exp_slips, exp_inserts, exp_phase;
-  int unsigned clip_thr, pwr_log2;
+  int unsigned clip_thr, pwr_log2, nreset;
   int unsigned cmd_kind[64], cmd_value[64], cmd_index[64];
   int unsigned ev[64][6];
   int unsigned out_index[$];
@@ -95,6 +95,10 @@ module tb_ingress;
   logic [127:0] out_data[$];
   int unsigned clip_rows[$];
   int unsigned pwr_rows[$];
+  int unsigned reset_index[$];
+  int unsigned reset_clip[$];
+  logic [127:0] reset_data[$];
+  bit reset_phase = 1'b0;
   string case_dir;
 
   // checks
@@ -127,7 +131,7 @@ module tb_ingress;
     end
     code = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d",
         nsamp,
         first_word,
         ncmd,
@@ -139,7 +143,8 @@ module tb_ingress;
         exp_inserts,
         exp_phase,
         clip_thr,
-        pwr_log2
+        pwr_log2,
+        nreset
     );
     $fclose(fd);
     $readmemh({case_dir, "/lanes.hex"}, lanes, 0, nsamp - 1);
@@ -158,6 +163,14 @@ module tb_ingress;
       out_index.push_back(a);
       out_clip.push_back(b);
       out_data.push_back(value);
+    end
+    $fclose(fd);
+    fd = $fopen({case_dir, "/reset_outputs.hex"}, "r");
+    for (int k = 0; k < nreset; k++) begin
+      code = $fscanf(fd, "%h %h %h", a, b, value);
+      reset_index.push_back(a);
+      reset_clip.push_back(b);
+      reset_data.push_back(value);
     end
     $fclose(fd);
     fd = $fopen({case_dir, "/clips.txt"}, "r");
@@ -203,6 +216,16 @@ module tb_ingress;
         out_data.delete(0);
       end
       outputs_seen <= outputs_seen + 1;
+    end
+    if (aresetn && sv_valid && reset_phase && reset_index.size() != 0) begin
+      if (sv_index != reset_index[0] || sv_data != reset_data[0]) begin
+        $display("ERROR: after reset, output index %0d data %h, want index %0d data %h", sv_index,
+                 sv_data, reset_index[0], reset_data[0]);
+        errors++;
+      end
+      reset_index.delete(0);
+      reset_clip.delete(0);
+      reset_data.delete(0);
     end
     if (aresetn && clip_valid && phase_one) begin
       if (clip_rows.size() < 3) begin
@@ -407,6 +430,32 @@ module tb_ingress;
         errors++;
       end
     end
+
+    // an insert commanded in the first cycle after reset, before any sample
+    limit = 0;
+    repeat (60) @(posedge aclk);
+    aresetn <= 1'b0;
+    repeat (4) @(posedge aclk);
+    for (int a = 0; a < 4; a++) sent[a] = 0;
+    reset_phase = 1'b1;
+    aresetn <= 1'b1;
+    slip_valid <= 1'b1;
+    slip_insert <= 1'b1;
+    slip_index <= 32'd0;
+    @(posedge aclk);
+    slip_valid <= 1'b0;
+    limit = nreset;
+    for (int k = 0; k < 4000 && reset_index.size() != 0; k++) @(posedge aclk);
+    repeat (20) @(posedge aclk);
+    if (reset_index.size() != 0) begin
+      $display("ERROR: %0d outputs missing after the insert at reset", reset_index.size());
+      errors++;
+    end
+    if (insert_count != 1 || slip_count != 0) begin
+      $display("ERROR: after the insert at reset, inserts %0d slips %0d", insert_count, slip_count);
+      errors++;
+    end
+    $display("ingress: insert as the first output after reset, %0d vectors checked", nreset);
 
     if (errors == 0) $display("ingress: PASS");
     else $display("ingress: FAIL");

@@ -188,6 +188,21 @@ module tb_loops;
       $display("front loops: FAIL");
       $finish;
     end
+    // a slip leaves with the event of its own symbol
+    if (aresetn && slip_valid) begin
+      if (!tl_valid) fail("slip apart from its event");
+      if (slip_pending) fail("second slip in one symbol");
+      slip_pending = 1;
+      slip_pending_insert = slip_insert;
+      slip_pending_index = slip_index;
+      if (slip_insert) begin
+        inserts <= inserts + 1;
+        net_slips = net_slips - 1;
+      end else begin
+        slips <= slips + 1;
+        net_slips = net_slips + 1;
+      end
+    end
     if (aresetn && tl_valid) begin
       int unsigned start;
       int unsigned cp;
@@ -269,19 +284,6 @@ module tb_loops;
       nco_pending  <= 0;
     end
     if (aresetn && tl_boundary) boundaries <= boundaries + 1;
-    if (aresetn && slip_valid) begin
-      if (slip_pending) fail("second slip in one symbol");
-      slip_pending = 1;
-      slip_pending_insert = slip_insert;
-      slip_pending_index = slip_index;
-      if (slip_insert) begin
-        inserts   <= inserts + 1;
-        net_slips <= net_slips - 1;
-      end else begin
-        slips <= slips + 1;
-        net_slips <= net_slips + 1;
-      end
-    end
   end
 
   // sample index stream, one vector every two or three cycles
@@ -481,6 +483,102 @@ module tb_loops;
     cfg_loop_en = 2'b00;
   endtask
 
+  // pilot residuals: the carrier above the receiver reads positive, the path after the
+  // ramp reads as first-path timing against the slot reference
+  bit pilots_on = 0;
+  real pilot_offset;
+  int unsigned last_ramp;
+  int pilots_sent = 0;
+  bit pilot_due = 0;
+
+  // the residuals leave one cycle after the event, once the monitor has counted its slip
+  always @(posedge aclk) begin
+    pil_cfo_valid <= 1'b0;
+    fpt_valid <= 1'b0;
+    if (pilots_on && aresetn && pilot_due) begin
+      real residual;
+      real reference;
+      longint slips_now;
+      if (cfg_loop_en[0]) begin
+        residual = true_cfo - real'($signed(afc_word - base_word)) / real'(1 << (32 - model.log2n));
+        pil_cfo_valid <= 1'b1;
+        pil_cfo <= 16'($rtoi($floor(residual * 65536.0 + 0.5)));
+      end
+      if (cfg_loop_en[1]) begin
+        slips_now = net_slips;
+        reference = real'(last_ramp) * real'(1 << (model.log2n - 4)) / 65536.0 - real'(cfg_backoff);
+        residual = pilot_offset - real'(slips_now) - reference;
+        fpt_valid  <= 1'b1;
+        fpt_timing <= 16'($rtoi($floor(residual * 256.0 + 0.5)));
+      end
+      pilots_sent <= pilots_sent + 1;
+    end
+    pilot_due <= aresetn && tl_valid && tl_event[`FI_TL_SYM_LSB] == 1'b0;
+    if (aresetn && tl_valid) last_ramp <= tl_event[`FI_TL_RAMP_LSB+:20];
+  end
+
+  task automatic pilot_afc_test(real cfo);
+    real final_cfo;
+    real error;
+    reset_all();
+    cfg_scs = 1;
+    cfg_fft_log2 = 8;
+    model.scs = 1;
+    model.log2n = 8;
+    base_word = 32'h0123_4567;
+    fw_nco_valid <= 1'b1;
+    fw_nco_word  <= base_word;
+    @(posedge aclk);
+    fw_nco_valid <= 1'b0;
+    cfg_loop_en = 2'b01;
+    cfg_afc_gain = 16'h0602;
+    true_cfo = cfo;
+    stream_on = 1;
+    pilots_on = 1;
+    place(sv_index + 200, 0, 3);
+    run_events(14 * 10);
+    pilots_on = 0;
+    final_cfo = real'($signed(nco_now_word - base_word)) / real'(1 << 24);
+    error = final_cfo - cfo;
+    $display("front loops: pilot afc true %f converged %f", cfo, final_cfo);
+    if (error > 0.002 || error < -0.002) begin
+      $display("ERROR: pilot afc residual %f subcarriers", error);
+      errors++;
+    end
+    cfg_loop_en = 2'b00;
+  endtask
+
+  task automatic pilot_timing_test(real offset);
+    reset_all();
+    cfg_scs = 0;
+    cfg_fft_log2 = 8;
+    model.scs = 0;
+    model.log2n = 8;
+    cfg_loop_en = 2'b10;
+    cfg_tim_gain = 16'h0401;
+    pilot_offset = offset;
+    stream_on = 1;
+    pilots_on = 1;
+    place(sv_index + 200, 0, 3);
+    run_events(14 * 8);
+    pilots_on = 0;
+    $display("front loops: first-path offset %f gave %0d slips and %0d inserts, tim_err %0d/256",
+             offset, slips, inserts, $signed(tim_err));
+    if ($signed(
+            tim_err
+        ) + 256 * (slips - inserts) < $rtoi(
+            256.0 * offset
+        ) - 30 || $signed(
+            tim_err
+        ) + 256 * (slips - inserts) > $rtoi(
+            256.0 * offset
+        ) + 30)
+      fail("timing loop did not settle on the first-path offset");
+    if (offset > 0 && inserts != 0) fail("inserts for a late first path");
+    if (offset < 0 && slips != 0) fail("slips for an early first path");
+    cfg_loop_en = 2'b00;
+  endtask
+
   initial begin
     model = new();
     timeline_test(1, 8, 11);
@@ -492,6 +590,10 @@ module tb_loops;
     afc_test(-0.49, "near minus half");
     afc_test(0.5, "at half");
     timing_test();
+    pilot_afc_test(0.31);
+    pilot_afc_test(-0.27);
+    pilot_timing_test(2.6);
+    pilot_timing_test(-1.4);
 
     // flush and reset in mid-slot
     stream_on = 1;

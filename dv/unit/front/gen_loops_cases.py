@@ -1,0 +1,314 @@
+#!/usr/bin/env python3
+"""Write the fi_loops unit-test cases: a script of commands and loop inputs,
+each anchored after a number of timeline events, and the events, NCO and slip
+commands, report records and loop readbacks expected from the bit-true model."""
+
+import argparse
+import os
+import random
+
+import front_model as model
+
+BASE = 0xFFFFF000
+
+
+class Case:
+    """Builds a script while running the model, so that later commands can
+    depend on the model state (event starts, tags, the loop frequency)."""
+
+    def __init__(self, name, cfg, seed):
+        self.name = name
+        self.cfg = cfg
+        self.loops = model.Loops(cfg)
+        self.rng = random.Random(seed)
+        self.script = []
+        self.outputs = []
+        self.checks = []
+        self.events = []
+        self.true_cfo = 0.0
+        self.true_time = 0.0
+
+    # commands, applied to the model at once
+    def act(self, kind, *args):
+        self.script.append((len(self.events), kind, args))
+        loops = self.loops
+        if kind == "cfg":
+            scs, log2n, n_prb, backoff, afc_gain, tim_gain, loop_en, step = args
+            cfg = loops.cfg
+            cfg.scs, cfg.log2n, cfg.n_prb, cfg.backoff = scs, log2n, n_prb, backoff
+            cfg.afc_gain, cfg.tim_gain, cfg.loop_en, cfg.step = afc_gain, tim_gain, loop_en, step
+        elif kind == "nco":
+            word = loops.fw_nco(args[0])
+            if word is not None:
+                self.outputs.append(("N", word))
+        elif kind == "place":
+            loops.place(*args)
+        elif kind == "placeat":
+            if loops.running:
+                loops.event(abort=True)
+            loops.place(*args[1:])
+        elif kind == "stopat":
+            if loops.running:
+                loops.event(abort=True)
+            loops.stop()
+        elif kind == "stop":
+            loops.stop()
+        elif kind == "renum":
+            loops.renum(args[0])
+        elif kind == "est":
+            loops.estimate(*args)
+        elif kind == "pil":
+            loops.pilot_cfo(args[0])
+        elif kind == "fpt":
+            loops.first_path(args[0])
+        elif kind == "acq":
+            loops.acquisition(*args)
+        elif kind == "ready":
+            loops.rep.set_ready(bool(args[0]))
+        elif kind == "check":
+            self.checks.append((loops.afc_word(), loops.tim_err()))
+        elif kind == "flush":
+            loops.flush()
+        else:
+            raise ValueError(kind)
+
+    def run(self, count):
+        for _ in range(count):
+            assert self.loops.running
+            out = self.loops.event()
+            tag = self.loops.tags[(self.loops.tag_ptr - 1) % model.NTAG]
+            self.events.append((out, tag))
+            self.outputs.append(("E", out))
+
+    def last_start(self):
+        return self.events[-1][0]["start"]
+
+    # synthetic loop inputs from a true frequency and timing
+    def estimate_for(self, k, gate=1, noise=0.0):
+        out, tag = self.events[k]
+        _, _, slip, fn = tag
+        residual = self.true_cfo - model.wrap(fn & model.MASK32, 32) / 2.0**24 + self.rng.gauss(0, noise)
+        residual -= round(residual)
+        cfo = max(-32768, min(32767, int(round(residual * 65536))))
+        time = int(round(self.true_time)) - model.wrap(slip, 16)
+        time = max(-128, min(127, time))
+        self.act("est", out["sym"], out["slot"], time & 0xFF, cfo & 0xFFFF, gate)
+
+    def pilot(self, noise=0.0):
+        residual = self.true_cfo - self.loops.freq / 2.0**24 + self.rng.gauss(0, noise)
+        self.act("pil", max(-32768, min(32767, int(round(residual * 65536)))) & 0xFFFF)
+
+    def first_path(self, noise=0.0):
+        residual = self.true_time - self.loops.time_ref / 65536.0 + self.rng.gauss(0, noise)
+        self.act("fpt", max(-32768, min(32767, int(round(residual * 256)))) & 0xFFFF)
+
+    def write(self, out_dir):
+        case_dir = os.path.join(out_dir, self.name)
+        os.makedirs(case_dir, exist_ok=True)
+        records = self.loops.rep.delivered
+        with open(os.path.join(case_dir, "case.txt"), "w", encoding="ascii") as handle:
+            handle.write(f"{BASE} {len(self.script)} {len(self.outputs)} {len(records)} {len(self.checks)}\n")
+        with open(os.path.join(case_dir, "script.txt"), "w", encoding="ascii") as handle:
+            for anchor, kind, args in self.script:
+                values = list(args) + [0] * (8 - len(args))
+                handle.write(f"{anchor} {kind} " + " ".join(str(v & model.MASK32) for v in values) + "\n")
+        with open(os.path.join(case_dir, "outputs.txt"), "w", encoding="ascii") as handle:
+            for kind, value in self.outputs:
+                if kind == "N":
+                    handle.write(f"0 {value}" + " 0" * 15 + "\n")
+                    continue
+                nco_valid, nco_word, nco_index = (0, 0, 0) if value["nco"] is None else (1, *value["nco"])
+                slip = value["slip"]
+                handle.write(
+                    f"1 {value['start']} {value['cp']} {value['log2n']} {value['scs']} {value['sym']} "
+                    f"{value['slot']} {value['ramp']} {value['cpe']} {value['backoff']} {value['n_prb']} "
+                    f"{value['boundary']} {1 if slip else 0} {1 if slip < 0 else 0} "
+                    f"{nco_valid} {nco_word} {nco_index}\n"
+                )
+        with open(os.path.join(case_dir, "records.txt"), "w", encoding="ascii") as handle:
+            for record in records:
+                handle.write(" ".join(str(w & model.MASK32) for w in record) + "\n")
+        with open(os.path.join(case_dir, "checks.txt"), "w", encoding="ascii") as handle:
+            for afc, tim in self.checks:
+                handle.write(f"{afc} {tim}\n")
+        slips = sum(1 for kind, v in self.outputs if kind == "E" and v["slip"] > 0)
+        inserts = sum(1 for kind, v in self.outputs if kind == "E" and v["slip"] < 0)
+        print(
+            f"{self.name}: {len(self.script)} commands, {len(self.events)} events, {slips} slips, "
+            f"{inserts} inserts, {len(records)} records ({self.loops.rep.dropped} dropped), {len(self.checks)} checks"
+        )
+
+
+def gains(kp, ki):
+    return kp | (ki << 8)
+
+
+def numerology(seed):
+    """Both loops run at 30 kHz and N = 512; a boundary changes to 15 kHz and
+    N = 256, a later one back to 30 kHz and N = 1024 with a firmware word taking
+    effect at the same boundary, then N alone changes."""
+    case = Case("numerology", model.LoopsConfig(), seed)
+    step = 0x0123_4567
+    case.act("cfg", 1, 9, 40, 6, gains(2, 6), gains(2, 7), 3, step)
+    case.act("nco", 0x0200_0000)
+    case.true_cfo = 0.31
+    case.true_time = 1.4
+    case.act("place", BASE + 300, 11, 40)
+    case.run(1)
+    for _ in range(30):
+        case.run(1)
+        k = len(case.events) - 3
+        if k >= 0:
+            case.estimate_for(k, noise=0.002)
+        if case.events[-1][0]["sym"] == 5:
+            case.first_path(noise=0.02)
+            case.act("check")
+
+    # run to a boundary, then switch to 15 kHz and N = 256 (rate four times lower)
+    while case.events[-1][0]["sym"] != 13:
+        case.run(1)
+    case.act("check")
+    case.act("cfg", 0, 8, 15, 3, gains(2, 6), gains(2, 7), 3, step // 4)
+    case.true_cfo *= 2.0
+    case.true_time /= 4.0
+    case.run(1)
+    case.act("check")
+    for _ in range(20):
+        case.run(1)
+        k = len(case.events) - 3
+        if k >= 0 and case.events[k][0]["log2n"] == 8:
+            case.estimate_for(k, noise=0.002)
+        case.act("check")
+
+    # a firmware word waits for the same boundary as a change to 30 kHz, N = 1024
+    while case.events[-1][0]["sym"] != 12:
+        case.run(1)
+    case.act("nco", 0x0100_0000)
+    case.run(1)
+    case.act("cfg", 1, 10, 60, 9, gains(3, 7), gains(2, 7), 3, step * 2)
+    case.true_cfo = case.true_cfo / 2.0 + 0.01
+    case.true_time *= 8.0
+    case.run(1)
+    case.act("check")
+    for _ in range(16):
+        case.run(1)
+        k = len(case.events) - 3
+        if case.events[k][0]["log2n"] == 10:
+            case.estimate_for(k, noise=0.002)
+
+    # the size alone, 30 kHz N = 1024 to N = 512
+    while case.events[-1][0]["sym"] != 13:
+        case.run(1)
+    case.act("cfg", 1, 9, 40, 9, gains(3, 7), gains(2, 7), 3, step)
+    case.true_time /= 2.0
+    case.run(3)
+    case.act("check")
+    case.act("stop")
+    return case
+
+
+def replace(seed):
+    """Placements while the timeline runs, between events and while an event is
+    computed, tl_stop while an event is computed, renumbering, and a flush."""
+    case = Case("replace", model.LoopsConfig(), seed)
+    case.act("cfg", 0, 8, 15, 2, gains(2, 6), gains(1, 5), 3, 0x1357_9BDF)
+    case.act("nco", 0x0300_0000)
+    case.true_cfo = -0.22
+    case.true_time = -2.3
+    case.act("place", BASE + 250, 12, 100)
+    case.run(6)
+    for k in range(3, 6):
+        case.estimate_for(k - 3)
+    case.act("renum", 500)
+    case.run(3)
+
+    # a new placement between events replaces the timeline at once
+    case.act("place", (case.last_start() + 120) & model.MASK32, 3, 7)
+    case.run(4)
+    case.estimate_for(len(case.events) - 3)
+    case.act("renum", 900)
+
+    # a placement during the computation of the next event drops that event
+    case.act("placeat", 10, (case.last_start() + 200) & model.MASK32, 13, 21)
+    case.run(5)
+    case.estimate_for(len(case.events) - 3)
+    case.run(2)
+
+    # tl_stop during the computation of an event
+    case.act("stopat", 12)
+    case.act("check")
+    case.act("nco", 0x0300_1000)
+    case.act("place", (case.last_start() + 300) & model.MASK32, 6, 30)
+    case.run(12)
+    case.act("check")
+
+    # a flush in mid-slot, then a placement
+    case.act("flush")
+    case.act("place", (case.last_start() + 400) & model.MASK32, 0, 31)
+    case.run(16)
+    case.act("stop")
+    return case
+
+
+def pilots(seed):
+    """Acquisition from one CP estimate, then the frequency loop on pilot CFO
+    and the timing loop on first-path timing alone, with their signs checked by
+    convergence, slips and inserts, report records under backpressure, and
+    forwarded acquisition sums."""
+    case = Case("pilots", model.LoopsConfig(), seed)
+    case.act("cfg", 1, 8, 20, 4, gains(1, 4), gains(1, 4), 3, 0x0246_8ACE)
+    case.act("nco", 0x00AB_CDEF)
+    case.true_cfo = 0.137
+    case.true_time = 2.6
+    case.act("place", BASE + 300, 0, 2)
+    case.run(3)
+    case.estimate_for(0)
+    case.act("check")
+    case.act("acq", 0x1234_5678, 0x8765_4321, 0x0FED_CBA9, 16)
+
+    # pilots only from here, the residual shrinks and the slips follow the timing
+    for n in range(56):
+        case.run(1)
+        if n % 3 == 0:
+            case.pilot(noise=0.001)
+            case.act("check")
+        if n % 4 == 1:
+            case.first_path(noise=0.01)
+            case.act("check")
+        if n == 5:
+            case.act("ready", 0)
+        if n == 49:
+            case.act("acq", 5, 6, 7, 2)
+            case.act("ready", 1)
+    freq = case.loops.freq / 2.0**24
+    assert abs(freq - case.true_cfo) < 0.002, freq
+    assert abs((case.loops.time - case.true_time * 65536) / 65536) < 0.1
+
+    # a jump of the timing the other way gives inserts
+    case.true_time = -1.7
+    for n in range(40):
+        case.run(1)
+        if n % 2 == 0:
+            case.first_path(noise=0.01)
+        if n % 5 == 0:
+            case.pilot()
+            case.act("check")
+    case.act("stop")
+    return case
+
+
+CASES = {"numerology": numerology, "replace": replace, "pilots": pilots}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=3)
+    parser.add_argument("cases", nargs="*", default=sorted(CASES))
+    args = parser.parse_args()
+    for offset, name in enumerate(args.cases):
+        CASES[name](args.seed * 100 + offset).write(args.out)
+
+
+if __name__ == "__main__":
+    main()
