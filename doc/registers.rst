@@ -142,7 +142,7 @@ CTRL (0x0010)
 =====  ==========  ====  =====  ==============================================
 bit    field       type  reset  meaning
 =====  ==========  ====  =====  ==============================================
-0      FLUSH       CMD   0      writing 1 starts a flush, reads 1 while flushing
+0      FLUSH       CMD   0      writing 1 starts a flush, reads as FLUSHING
 1      SRCH_START  CMD   0      writing 1 pulses ``srch_start`` for one cycle
 2      TL_STOP     CMD   0      writing 1 pulses ``tl_stop`` for one cycle
 =====  ==========  ====  =====  ==============================================
@@ -152,7 +152,8 @@ STATE (0x0014, RO)
 =======  ==========  ===============================================
 bits     field       meaning
 =======  ==========  ===============================================
-0        FLUSHING    ``flush`` is high
+0        FLUSHING    ``flush`` is high (seen only by a read accepted
+                     in the cycle the flush starts)
 1        TL_RUNNING  ``tl_running``
 2        SRCH_BUSY   ``srch_busy``
 3        ARMED       a shadow set is armed and waits for a boundary
@@ -314,7 +315,8 @@ driven in the cycle after the write is executed.
 
 TL_POS (0x0194, RO) holds the symbol of the latest ``tl_event`` in [3:0],
 ``tl_running`` in bit 4 and the slot of that event in [31:16]. SV_INDEX
-(0x0198, RO) is ``sv_index``.
+(0x0198, RO) is ``sv_index``, the index of the latest vector that fi_ingress
+has produced (the vector output with the highest index so far).
 
 SRCH_STATUS (0x01C4, RO): bit 0 BUSY is ``srch_busy``, bit 1 DONE is set by
 ``srch_done`` and cleared by the next ``CTRL.SRCH_START``. The peak list is
@@ -497,6 +499,8 @@ range that belongs to no CDM group in NODATA.
 Pattern rules (cause PATTERN), with width 1 for comb and 2 for pair:
 
 - SPACING is 2, 4 or 6 and NGROUP is 1 to 3.
+- Comb with FCC has SPACING 2 or 6. Its CDM unit spans 2 x SPACING
+  subcarriers, and a unit must span a divisor of 12.
 - With NGROUP above 1, GSTEP is at least the width.
 - OFFSET + (NGROUP - 1) x GSTEP + width is at most SPACING.
 - NODATA names only groups below NGROUP.
@@ -697,7 +701,10 @@ record are cleared and every job in the queue ends with outcome FLUSHED. Its
 status records are queued after the flush ends. Reports already in the
 record FIFO are still sent, the record on m_meas is finished, and report
 ports are held off (ready low) while the flush lasts.
-``EVT_STATUS.FLUSH_DONE`` is set when ``flush`` falls.
+``EVT_STATUS.FLUSH_DONE`` is set when ``flush`` falls. Because no read
+address is accepted while ``flush`` is high, a read issued during a flush is
+answered after it, so firmware sees the end of a flush as the completion of
+its next read or as ``FLUSH_DONE``.
 
 Measurement records
 -------------------
