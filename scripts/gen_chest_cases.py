@@ -12,6 +12,7 @@ import argparse
 import math
 import os
 import sys
+import zlib
 
 import numpy as np
 
@@ -114,8 +115,9 @@ def rs_page(rng, job, channel, est, symbol, s, noise_var, n_prb_carrier):
     y = np.zeros((cm.NANT, nsc), dtype=complex)
     first = 12 * job["prb_start"]
     start = ((job["prb_start"] - job["refoff"]) * pat.pilots_per_prb) & 0xffff
+    cinit = job["cinit1"][est] if s else job["cinit"][est]
     for g in range(pat.ngroup):
-        bits = cm.gold_bits(job["cinit"][est][g], start, pat.pilots_per_prb * job["prb_count"])
+        bits = cm.gold_bits(cinit[g], start, pat.pilots_per_prb * job["prb_count"])
         count = 0
         for i in range(12 * job["prb_count"]):
             if pat.element(i) != g:
@@ -226,6 +228,12 @@ def run_case(writer, rng, name, spec, checks):
                refoff=spec.get("refoff", 0), prb_start=spec["prb_start"],
                prb_count=spec["prb_count"],
                cinit=[[int(rng.integers(0, 2**31)) for _ in range(3)] for _ in range(4)])
+    # the second symbol of a pair gets its own c_init, as the symbol number is part of it
+    # drawn from a stream of their own so that the other cases keep their data
+    second = np.random.default_rng(zlib.crc32(name.encode()))
+    job["cinit1"] = [[int(second.integers(0, 2**31)) for _ in range(3)] for _ in range(4)]
+    if not pat.double or spec.get("same_cinit"):
+        job["cinit1"] = job["cinit"]
     channel = Channel(rng, spec.get("delay_spread", 300e-9), doppler=spec.get("doppler", 0.0))
     snr = spec.get("snr", 20.0)
     noise_var = 10 ** (-snr / 10)
@@ -288,12 +296,12 @@ def run_case(writer, rng, name, spec, checks):
                     page1=page_ids[-1], sym=symbol, rsidx=est,
                     type=spec.get("type", 0), pattern=pat_word, ports=spec["ports"], prb=prb,
                     scale=scale_word(job["pscale"], job["refoff"]), kernel=kernel,
-                    cinit=job["cinit"][est])
+                    cinit=job["cinit"][est], cinit1=job["cinit1"][est])
         front = cm.ls_symbol(item, pages_sc, headers, state)
         trs = item["type"] == cm.JOB_TRS
         frows = None if trs else cm.finterp_symbol(front, loaded_sets, loaded_scales)
         resid = cm.resid_symbol(front, frows)
-        writer.line("lswi %053x" % cm.encode_lswi(item))
+        writer.line("lswi %077x" % cm.encode_lswi(item))
         exp_word = 0
         for l in range(cm.NLAYER):
             exp_word |= (front["row_exp"] & 0x3f) << (6 * l)
@@ -445,6 +453,18 @@ def cases():
         pattern=pat(T1), ports=ports_word([(0, 0, 0), (0, 1, 0), (1, 0, 0), (1, 1, 0)]),
         prb_start=0, prb_count=273, carrier=273, rs=[2], kernel=cm.KERN_CUBIC, bundle=1,
         check_mse=-12.0)))
+    result.append(("type1_rank4_double_tcc", dict(
+        pattern=pat(T1, double=1, nodata=0b11),
+        ports=ports_word([(0, 0, 0), (0, 1, 0), (0, 0, 1), (0, 1, 1)]), prb_start=20, prb_count=10,
+        rs=[2], kernel=cm.KERN_CUBIC, bundle=2, exp_spread=True, check_mse=-10.0)))
+    result.append(("type1_rank2_double_tcc_smooth", dict(
+        pattern=pat(T1, double=1), ports=ports_word([(0, 0, 0), (0, 0, 1)]), prb_start=9,
+        prb_count=7, rs=[2], kernel=cm.KERN_PARABOLIC, bundle=1, pscale=91, check_mse=-10.0)))
+    result.append(("type2_rank3_double_no_tcc", dict(
+        pattern=pat(T2, double=1, nodata=0b111),
+        ports=ports_word([(0, 0, 0), (1, 0, 0), (2, 1, 0)]), prb_start=3, prb_count=9,
+        rs=[2, 9], kernel=cm.KERN_SECOND, bundle=0, tref=[0, 1],
+        tmodes=[(TIME_LINEAR, 1, 0)], data=[4, 12], check_mse=-10.0)))
     return result
 
 

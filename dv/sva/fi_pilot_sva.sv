@@ -6,7 +6,10 @@ module fi_pilot_sva (
     input logic        setup_ready,
     input logic        pil_valid,
     input logic        pil_ready,
-    input logic [14:0] pil_data
+    input logic [16:0] pil_data,
+    input logic [ 1:0] full_reg,
+    input logic [ 1:0] lead_reg,
+    input logic        rd_bank_reg
 );
 
   logic live;
@@ -33,5 +36,10 @@ module fi_pilot_sva (
       setup_ready
   ))
   else $error("fi_pilot: setup ready unknown");
+
+  a_pair_banks :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush)
+      pil_valid && lead_reg[rd_bank_reg] |-> &full_reg)
+  else $error("fi_pilot: pair streams without both symbols set up");
 
 endmodule

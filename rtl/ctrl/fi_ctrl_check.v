@@ -204,7 +204,10 @@ module fi_ctrl_check (
   wire spacing_ok = (spacing == 3'd2) || (spacing == 3'd4) || (spacing == 3'd6);
   wire overlap = |(rs_mask & data_mask);
 
-  wire pattern_bad = !spacing_ok || (ngroup == 2'd0) ||
+  // comb with fcc spans twice the period, which must still divide 12
+  wire fcc_span_bad = fcc_used && !pat_pair && (spacing == 3'd4);
+
+  wire pattern_bad = !spacing_ok || (ngroup == 2'd0) || fcc_span_bad ||
       ((ngroup > 2'd1) && ({1'b0, gstep} < group_width)) || (pattern_end > {2'b00, spacing}) ||
       |(nodata & ~ngroup_mask) || (single_port && (pat_pair || fcc_used || double_sym)) ||
       (is_trs && (ngroup != 2'd1)) || (overlap && (nodata_width >= spacing));

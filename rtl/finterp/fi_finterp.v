@@ -249,9 +249,9 @@ module fi_finterp (
   reg [NGROUP*UNIT_W-1:0] a_first_reg;
   reg [        DEPTH-1:0] valid_reg;
 
-  // output sequencer
-  reg                     out_active_reg;
-  reg [     `FI_SC_W-1:0] out_index_reg;
+  // output sequencer, one output ahead of the registered plan
+  reg                     seq_active_reg;
+  reg [     `FI_SC_W-1:0] seq_index_reg;
   reg [     `FI_SC_W-1:0] seg_left_reg;
   reg [              8:0] prb_left_reg;
   reg [       UNIT_W-1:0] seg_unit0_reg;
@@ -261,11 +261,11 @@ module fi_finterp (
   reg [  `FI_SLOPE_W-1:0] phase_reg;
   reg [NGROUP*UNIT_W-1:0] recv_reg;
 
-  // plan of the next output, per group
+  // plan of the sequencer's output, per group
   reg [     NGROUP*3-1:0] plan_eff;
   reg [     NGROUP*7-1:0] plan_pos;
   reg [NGROUP*UNIT_W-1:0] plan_first;
-  reg [       NGROUP-1:0] plan_ready;
+  reg [NGROUP*UNIT_W-1:0] plan_needed;
   reg [             11:0] mloc;
   reg [              7:0] mu24;
   reg [             11:0] count;
@@ -324,7 +324,26 @@ module fi_finterp (
       plan_pos[7*g_1+:7] = x24[6:0] + 7'd24;
       plan_first[UNIT_W*g_1+:UNIT_W] = seg_unit0_reg + first_local[UNIT_W-1:0];
       needed = seg_unit0_reg + first_local[UNIT_W-1:0] + {{(UNIT_W - 3) {1'b0}}, taps};
-      plan_ready[g_1] = !group_used[g_1] || (recv_reg[UNIT_W*g_1+:UNIT_W] >= needed);
+      plan_needed[UNIT_W*g_1+:UNIT_W] = needed;
+    end
+  end
+
+  // The plan of the next output is registered and reloaded in the cycle it issues, which keeps
+  // the plan arithmetic off the issue path.
+  reg                     plan_valid_reg;
+  reg [     NGROUP*3-1:0] plan_eff_reg;
+  reg [     NGROUP*7-1:0] plan_pos_reg;
+  reg [NGROUP*UNIT_W-1:0] plan_first_reg;
+  reg [NGROUP*UNIT_W-1:0] plan_needed_reg;
+  reg                     plan_last_reg;
+  reg [     `FI_SC_W-1:0] plan_sc_reg;
+  reg [              9:0] plan_phase_reg;
+  reg [       NGROUP-1:0] plan_ready;
+
+  always @(*) begin
+    for (g_1 = 0; g_1 < NGROUP; g_1 = g_1 + 1) begin
+      plan_ready[g_1] = !group_used[g_1] ||
+          (recv_reg[UNIT_W*g_1+:UNIT_W] >= plan_needed_reg[UNIT_W*g_1+:UNIT_W]);
     end
   end
 
@@ -332,9 +351,11 @@ module fi_finterp (
   wire [OUT_LOG2:0] out_count;
   reg  [OUT_LOG2:0] flight_reg;
   wire              issue;
+  wire              load;
   wire              out_push;
 
-  assign issue = out_active_reg && (&plan_ready) && ((out_count + flight_reg) < (1 << OUT_LOG2));
+  assign issue = plan_valid_reg && (&plan_ready) && ((out_count + flight_reg) < (1 << OUT_LOG2));
+  assign load  = seq_active_reg && (!plan_valid_reg || issue);
 
   // input side
   wire [1:0] unit_group;
@@ -342,7 +363,7 @@ module fi_finterp (
 
   assign unit_group = comb_ctrl[1:0];
 
-  // a slot is free once neither the next plan nor the plan in stage a reads it
+  // a slot is free once neither the registered plan nor the plan in stage a reads it
   reg [UNIT_W-1:0] window_base;
 
   always @(*) begin
@@ -350,7 +371,8 @@ module fi_finterp (
     window_base = {UNIT_W{1'b0}};
     for (g_2 = 0; g_2 < NGROUP; g_2 = g_2 + 1) begin
       if (unit_group == g_2[1:0]) begin
-        window_base = valid_reg[0] ? a_first_reg[UNIT_W*g_2+:UNIT_W] : plan_first[UNIT_W*g_2+:UNIT_W];
+        window_base = valid_reg[0] ? a_first_reg[UNIT_W*g_2+:UNIT_W] :
+            plan_first_reg[UNIT_W*g_2+:UNIT_W];
         unit_space = (recv_reg[UNIT_W*g_2+:UNIT_W] - window_base) < SLOTS;
       end
     end
@@ -377,7 +399,7 @@ module fi_finterp (
   reg  [ NGROUP*5-1:0] t_next;
   reg  [          4:0] t_step;
 
-  assign out_last = (out_index_reg == nsc - 1'b1);
+  assign out_last = (seq_index_reg == nsc - 1'b1);
 
   always @(*) begin
     for (g_3 = 0; g_3 < NGROUP; g_3 = g_3 + 1) begin
@@ -410,8 +432,11 @@ module fi_finterp (
     if (!run) begin
       job_reg        <= 1'b0;
       hdr_load_reg   <= 1'b0;
-      out_active_reg <= 1'b0;
-      out_index_reg  <= {`FI_SC_W{1'b0}};
+      seq_active_reg <= 1'b0;
+      seq_index_reg  <= {`FI_SC_W{1'b0}};
+      plan_valid_reg <= 1'b0;
+      plan_last_reg  <= 1'b0;
+      plan_first_reg <= {NGROUP * UNIT_W{1'b0}};
       seg_left_reg   <= {`FI_SC_W{1'b0}};
       prb_left_reg   <= 9'd0;
       seg_unit0_reg  <= {UNIT_W{1'b0}};
@@ -424,14 +449,15 @@ module fi_finterp (
       hdr_load_reg <= hdr_fire;
 
       if (hdr_fire) begin
-        job_reg  <= 1'b1;
-        recv_reg <= {NGROUP * UNIT_W{1'b0}};
+        job_reg        <= 1'b1;
+        recv_reg       <= {NGROUP * UNIT_W{1'b0}};
+        plan_first_reg <= {NGROUP * UNIT_W{1'b0}};
       end
 
       // the decoded header is ready one cycle after the header beat
       if (hdr_load_reg) begin
-        out_active_reg <= 1'b1;
-        out_index_reg  <= {`FI_SC_W{1'b0}};
+        seq_active_reg <= 1'b1;
+        seq_index_reg  <= {`FI_SC_W{1'b0}};
         seg_left_reg   <= {first_seg_prb, 3'b000} + {1'b0, first_seg_prb, 2'b00};
         prb_left_reg   <= prb_count - first_seg_prb;
         seg_unit0_reg  <= {UNIT_W{1'b0}};
@@ -457,13 +483,22 @@ module fi_finterp (
       end
 
       if (issue) begin
-        out_index_reg <= out_index_reg + 1'b1;
-        m_reg         <= m_next;
-        t_reg         <= t_next;
-        phase_reg     <= phase_reg + slope_reg;
+        plan_valid_reg <= 1'b0;
+        if (plan_last_reg) begin
+          job_reg <= 1'b0;
+        end
+      end
+
+      if (load) begin
+        plan_valid_reg <= 1'b1;
+        plan_last_reg  <= out_last;
+        plan_first_reg <= plan_first;
+        seq_index_reg  <= seq_index_reg + 1'b1;
+        m_reg          <= m_next;
+        t_reg          <= t_next;
+        phase_reg      <= phase_reg + slope_reg;
         if (out_last) begin
-          out_active_reg <= 1'b0;
-          job_reg        <= 1'b0;
+          seq_active_reg <= 1'b0;
         end else if (seg_left_reg == 1) begin
           seg_unit0_reg <= seg_unit0_reg + seg_units_reg;
           if (prb_left_reg < bundle_prb) begin
@@ -482,6 +517,17 @@ module fi_finterp (
     end
   end
 
+  // plan data
+  always @(posedge aclk) begin
+    if (load) begin
+      plan_eff_reg    <= plan_eff;
+      plan_pos_reg    <= plan_pos;
+      plan_needed_reg <= plan_needed;
+      plan_sc_reg     <= {prb_start, 3'b000} + {1'b0, prb_start, 2'b00} + seq_index_reg;
+      plan_phase_reg  <= phase_reg[`FI_SLOPE_W-1-:10];
+    end
+  end
+
   // a: issued plan
   reg                a_last_reg;
   reg [`FI_SC_W-1:0] a_sc_reg;
@@ -489,11 +535,11 @@ module fi_finterp (
   reg [NGROUP*7-1:0] a_pos_reg;
 
   always @(posedge aclk) begin
-    a_last_reg  <= out_last;
-    a_sc_reg    <= {prb_start, 3'b000} + {1'b0, prb_start, 2'b00} + out_index_reg;
-    a_eff_reg   <= plan_eff;
-    a_pos_reg   <= plan_pos;
-    a_first_reg <= plan_first;
+    a_last_reg  <= plan_last_reg;
+    a_sc_reg    <= plan_sc_reg;
+    a_eff_reg   <= plan_eff_reg;
+    a_pos_reg   <= plan_pos_reg;
+    a_first_reg <= plan_first_reg;
   end
 
   wire [15:0] phasor_cos;
@@ -501,7 +547,7 @@ module fi_finterp (
 
   fi_chest_phasor u_phasor (
       .aclk   (aclk),
-      .index  (phase_reg[`FI_SLOPE_W-1-:10]),
+      .index  (plan_phase_reg),
       .cos_out(phasor_cos),
       .sin_out(phasor_sin)
   );
@@ -621,12 +667,10 @@ module fi_finterp (
     reg [35:0] rounded;
     begin
       rounded = $signed(value + (36'd1 << (shift - 1))) >>> shift;
-      if ($signed(rounded) > 36'sd32767) begin
-        round_sat = 16'h7fff;
-      end else if ($signed(rounded) < -36'sd32768) begin
-        round_sat = 16'h8000;
-      end else begin
+      if (rounded[35:15] == {21{rounded[15]}}) begin
         round_sat = rounded[15:0];
+      end else begin
+        round_sat = rounded[35] ? 16'h8000 : 16'h7fff;
       end
     end
   endfunction

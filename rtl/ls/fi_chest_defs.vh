@@ -2,7 +2,7 @@
 `define FI_CHEST_DEFS_VH
 
 // pilot element from fi_pilot
-`define FI_PIL_W 15
+`define FI_PIL_W 17
 `define FI_PIL_PILOT 0
 `define FI_PIL_GROUP_LSB 1
 `define FI_PIL_QPSK_LSB 3
@@ -10,6 +10,7 @@
 `define FI_PIL_NEG0_LSB 6
 `define FI_PIL_NEG1_LSB 10
 `define FI_PIL_LAST 14
+`define FI_PIL_QPSK1_LSB 15
 
 // comb header beat from fi_ls to fi_finterp, in comb_data
 `define FI_CH_PATTERN_LSB 0

@@ -91,6 +91,7 @@ module fi_ls (
   wire [             12:0] refoff;
   wire [              2:0] kernel;
   wire [3*`FI_CINIT_W-1:0] cinit;
+  wire [3*`FI_CINIT_W-1:0] cinit1;
 
   assign tag      = wi_reg[`FI_LSWI_TAG_LSB+:`FI_TAG_W];
   assign entry    = wi_reg[`FI_LSWI_ENTRY_LSB+:`FI_ENTRY_W];
@@ -105,6 +106,7 @@ module fi_ls (
   assign refoff   = wi_reg[`FI_LSWI_SCALE_LSB+16+:13];
   assign kernel   = wi_reg[`FI_LSWI_KERNEL_LSB+:3];
   assign cinit    = wi_reg[`FI_LSWI_CINIT_LSB+:3*`FI_CINIT_W];
+  assign cinit1   = wi_reg[`FI_LSWI_CINIT1_LSB+:3*`FI_CINIT_W];
 
   // pattern
   wire       pair;
@@ -280,6 +282,7 @@ module fi_ls (
   wire [`FI_COMB_W-1:0] comb_m_data;
   reg                   hdr_sent_reg;
   reg                   pil_sent_reg;
+  reg                   pil_part_reg;
 
   wire [ `FI_EXP_W-1:0] row_exp;
 
@@ -579,6 +582,7 @@ module fi_ls (
       outstanding_reg <= {(RET_LOG2 + 1) {1'b0}};
       hdr_sent_reg    <= 1'b0;
       pil_sent_reg    <= 1'b0;
+      pil_part_reg    <= 1'b0;
       settle_reg      <= 4'd0;
       total_seen_reg  <= 1'b0;
       rows_seen_reg   <= 1'b0;
@@ -612,6 +616,7 @@ module fi_ls (
           state_reg      <= ST_ISSUE;
           hdr_sent_reg   <= 1'b0;
           pil_sent_reg   <= 1'b0;
+          pil_part_reg   <= 1'b0;
           total_seen_reg <= 1'b0;
           rows_seen_reg  <= trs;
           meas_seen_reg  <= 1'b0;
@@ -621,8 +626,13 @@ module fi_ls (
           if (hdr_push) begin
             hdr_sent_reg <= 1'b1;
           end
+          // a double-symbol pair sends a second setup with the second symbol's c_init
           if (pil_setup_valid && pil_setup_ready) begin
-            pil_sent_reg <= 1'b1;
+            if (double_sym && !pil_part_reg) begin
+              pil_part_reg <= 1'b1;
+            end else begin
+              pil_sent_reg <= 1'b1;
+            end
           end
           if (start) begin
             state_reg     <= ST_RUN;
@@ -708,7 +718,7 @@ module fi_ls (
   end
 
   assign pil_setup_valid   = run && (state_reg == ST_ISSUE) && !pil_sent_reg;
-  assign pil_setup_cinit   = cinit;
+  assign pil_setup_cinit   = pil_part_reg ? cinit1 : cinit;
   assign pil_setup_start   = start_reg;
   assign pil_setup_pattern = pattern;
   assign pil_setup_ports   = ports;

@@ -129,6 +129,7 @@ module fi_ls_front #(
   wire                   pil_pilot;
   wire [            1:0] pil_group;
   wire                   pil_kprime;
+  wire [            1:0] pil_qpsk;
   wire                   useful;
   wire                   group_loo;
   wire                   beat_last_sym;
@@ -143,6 +144,7 @@ module fi_ls_front #(
   assign pil_pilot = pil_data[`FI_PIL_PILOT];
   assign pil_group = pil_data[`FI_PIL_GROUP_LSB+:2];
   assign pil_kprime = pil_data[`FI_PIL_KPRIME];
+  assign pil_qpsk = symbol_reg ? pil_data[`FI_PIL_QPSK1_LSB+:2] : pil_data[`FI_PIL_QPSK_LSB+:2];
   assign useful = pil_pilot && used[pil_group];
   assign group_loo = loo[pil_group];
   assign beat_last_sym = (symbol_reg == double_sym);
@@ -207,8 +209,8 @@ module fi_ls_front #(
   always @(posedge aclk) begin
     b0_word_reg      <= ret_data;
     b0_symbol_reg    <= symbol_reg;
-    b0_neg_re_reg    <= pil_data[`FI_PIL_QPSK_LSB];
-    b0_neg_im_reg    <= pil_data[`FI_PIL_QPSK_LSB+1];
+    b0_neg_re_reg    <= pil_qpsk[0];
+    b0_neg_im_reg    <= pil_qpsk[1];
     b0_group_reg     <= pil_group;
     b0_neg_reg       <= {pil_data[`FI_PIL_NEG1_LSB+:4], pil_data[`FI_PIL_NEG0_LSB+:4]};
     b0_index_reg     <= index_reg;
@@ -336,12 +338,10 @@ module fi_ls_front #(
   always @(*) begin
     for (c_3 = 0; c_3 < NCOMP; c_3 = c_3 + 1) begin
       v_round = $signed(b3_p_reg[35*c_3+:35] + 35'd32768) >>> 16;
-      if ($signed(v_round) > 35'sd32767) begin
-        v_next[16*c_3+:16] = 16'h7fff;
-      end else if ($signed(v_round) < -35'sd32768) begin
-        v_next[16*c_3+:16] = 16'h8000;
-      end else begin
+      if (v_round[34:15] == {20{v_round[15]}}) begin
         v_next[16*c_3+:16] = v_round[15:0];
+      end else begin
+        v_next[16*c_3+:16] = v_round[34] ? 16'h8000 : 16'h7fff;
       end
     end
   end
@@ -378,15 +378,14 @@ module fi_ls_front #(
   reg [      32:0] rot_sum;
   reg [      32:0] rot_round;
 
+  // saturation reads the high bits, so the rounding add before it is the only carry chain
   function automatic [15:0] clip16;
     input [32:0] value;
     begin
-      if ($signed(value) > 33'sd32767) begin
-        clip16 = 16'h7fff;
-      end else if ($signed(value) < -33'sd32768) begin
-        clip16 = 16'h8000;
-      end else begin
+      if (value[32:15] == {18{value[15]}}) begin
         clip16 = value[15:0];
+      end else begin
+        clip16 = value[32] ? 16'h8000 : 16'h7fff;
       end
     end
   endfunction
@@ -529,15 +528,6 @@ module fi_ls_front #(
   reg               m2_pair2_reg;
   reg               m4_lag_reg;
   reg               m5_lag_reg;
-  reg  [ SUM_W-1:0] corr_re_reg;
-  reg  [ SUM_W-1:0] corr_im_reg;
-  reg  [ SUM_W-1:0] corr2_re_reg;
-  reg  [ SUM_W-1:0] corr2_im_reg;
-  reg  [ SUM_W-1:0] power_reg;
-  reg  [ SUM_W-1:0] cross0_re_reg;
-  reg  [ SUM_W-1:0] cross0_im_reg;
-  reg  [ SUM_W-1:0] cross1_re_reg;
-  reg  [ SUM_W-1:0] cross1_im_reg;
 
   reg  [WORD_W-1:0] prev1_reg;
   reg  [WORD_W-1:0] prev2_reg;
@@ -751,29 +741,20 @@ module fi_ls_front #(
 
   always @(posedge aclk) begin
     if (!run || start) begin
-      m1_valid_reg  <= 1'b0;
-      m2_valid_reg  <= 1'b0;
-      m3_valid_reg  <= 1'b0;
-      m4_valid_reg  <= 1'b0;
-      m5_valid_reg  <= 1'b0;
-      m1_pair1_reg  <= 1'b0;
-      m1_pair2_reg  <= 1'b0;
-      m2_pair1_reg  <= 1'b0;
-      m2_pair2_reg  <= 1'b0;
-      m4_lag_reg    <= 1'b0;
-      m5_lag_reg    <= 1'b0;
-      run0_reg      <= 2'd0;
-      number_reg    <= 11'd0;
-      total_reg     <= 12'd0;
-      corr_re_reg   <= {SUM_W{1'b0}};
-      corr_im_reg   <= {SUM_W{1'b0}};
-      corr2_re_reg  <= {SUM_W{1'b0}};
-      corr2_im_reg  <= {SUM_W{1'b0}};
-      power_reg     <= {SUM_W{1'b0}};
-      cross0_re_reg <= {SUM_W{1'b0}};
-      cross0_im_reg <= {SUM_W{1'b0}};
-      cross1_re_reg <= {SUM_W{1'b0}};
-      cross1_im_reg <= {SUM_W{1'b0}};
+      m1_valid_reg <= 1'b0;
+      m2_valid_reg <= 1'b0;
+      m3_valid_reg <= 1'b0;
+      m4_valid_reg <= 1'b0;
+      m5_valid_reg <= 1'b0;
+      m1_pair1_reg <= 1'b0;
+      m1_pair2_reg <= 1'b0;
+      m2_pair1_reg <= 1'b0;
+      m2_pair2_reg <= 1'b0;
+      m4_lag_reg   <= 1'b0;
+      m5_lag_reg   <= 1'b0;
+      run0_reg     <= 2'd0;
+      number_reg   <= 11'd0;
+      total_reg    <= 12'd0;
     end else begin
       m1_valid_reg <= layer0_unit;
       m1_pair1_reg <= layer0_unit && stored && !seg_first_pipe_reg[OUT];
@@ -796,38 +777,65 @@ module fi_ls_front #(
           run0_reg <= run0_reg + 2'd1;
         end
       end
-
-      if (m2_pair1_reg) begin
-        corr_re_reg <= corr_re_reg + {{(SUM_W - 36) {m2_lag1_re_reg[35]}}, m2_lag1_re_reg};
-        corr_im_reg <= corr_im_reg + {{(SUM_W - 36) {m2_lag1_im_reg[35]}}, m2_lag1_im_reg};
-      end
-      if (m2_pair2_reg) begin
-        corr2_re_reg <= corr2_re_reg + {{(SUM_W - 36) {m2_lag2_re_reg[35]}}, m2_lag2_re_reg};
-        corr2_im_reg <= corr2_im_reg + {{(SUM_W - 36) {m2_lag2_im_reg[35]}}, m2_lag2_im_reg};
-      end
-      if (m2_valid_reg) begin
-        power_reg <= power_reg + {{(SUM_W - 36) {1'b0}}, m2_pow_reg};
-      end
-      if (m5_valid_reg) begin
-        cross0_re_reg <= cross0_re_reg + {{(SUM_W - 36) {m5_x0_re_reg[35]}}, m5_x0_re_reg};
-        cross0_im_reg <= cross0_im_reg + {{(SUM_W - 36) {m5_x0_im_reg[35]}}, m5_x0_im_reg};
-      end
-      if (m5_lag_reg) begin
-        cross1_re_reg <= cross1_re_reg + {{(SUM_W - 36) {m5_x1_re_reg[35]}}, m5_x1_re_reg};
-        cross1_im_reg <= cross1_im_reg + {{(SUM_W - 36) {m5_x1_im_reg[35]}}, m5_x1_im_reg};
-      end
     end
   end
 
-  assign corr_re    = corr_re_reg;
-  assign corr_im    = corr_im_reg;
-  assign corr2_re   = corr2_re_reg;
-  assign corr2_im   = corr2_im_reg;
-  assign cross0_re  = cross0_re_reg;
-  assign cross0_im  = cross0_im_reg;
-  assign cross1_re  = cross1_re_reg;
-  assign cross1_im  = cross1_im_reg;
-  assign power      = power_reg;
+  // measurement sums, settled well before the measurements read them
+  wire [9*SUM_W-1:0] sum_terms;
+  wire [        8:0] sum_enable;
+  wire [9*SUM_W-1:0] sums;
+  wire               sum_clear;
+
+  assign sum_clear = !run || start;
+  assign sum_terms = {
+    {{(SUM_W - 36) {1'b0}}, m2_pow_reg},
+    {{(SUM_W - 36) {m5_x1_im_reg[35]}}, m5_x1_im_reg},
+    {{(SUM_W - 36) {m5_x1_re_reg[35]}}, m5_x1_re_reg},
+    {{(SUM_W - 36) {m5_x0_im_reg[35]}}, m5_x0_im_reg},
+    {{(SUM_W - 36) {m5_x0_re_reg[35]}}, m5_x0_re_reg},
+    {{(SUM_W - 36) {m2_lag2_im_reg[35]}}, m2_lag2_im_reg},
+    {{(SUM_W - 36) {m2_lag2_re_reg[35]}}, m2_lag2_re_reg},
+    {{(SUM_W - 36) {m2_lag1_im_reg[35]}}, m2_lag1_im_reg},
+    {{(SUM_W - 36) {m2_lag1_re_reg[35]}}, m2_lag1_re_reg}
+  };
+  assign sum_enable = {
+    m2_valid_reg,
+    m5_lag_reg,
+    m5_lag_reg,
+    m5_valid_reg,
+    m5_valid_reg,
+    m2_pair2_reg,
+    m2_pair2_reg,
+    m2_pair1_reg,
+    m2_pair1_reg
+  };
+
+  genvar k;
+  generate
+    for (k = 0; k < 9; k = k + 1) begin : g_sum
+      fi_ls_acc #(
+          .WIDTH(SUM_W),
+          .LOW_W(SUM_W / 2)
+      ) u_acc (
+          .aclk   (aclk),
+          .clear  (sum_clear),
+          .restart(1'b0),
+          .enable (sum_enable[k]),
+          .addend (sum_terms[SUM_W*k+:SUM_W]),
+          .sum    (sums[SUM_W*k+:SUM_W])
+      );
+    end
+  endgenerate
+
+  assign corr_re    = sums[0+:SUM_W];
+  assign corr_im    = sums[SUM_W+:SUM_W];
+  assign corr2_re   = sums[2*SUM_W+:SUM_W];
+  assign corr2_im   = sums[3*SUM_W+:SUM_W];
+  assign cross0_re  = sums[4*SUM_W+:SUM_W];
+  assign cross0_im  = sums[5*SUM_W+:SUM_W];
+  assign cross1_re  = sums[6*SUM_W+:SUM_W];
+  assign cross1_im  = sums[7*SUM_W+:SUM_W];
+  assign power      = sums[8*SUM_W+:SUM_W];
   assign unit_count = total_reg;
 
   // beat position and credits

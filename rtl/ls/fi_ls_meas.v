@@ -34,10 +34,14 @@ module fi_ls_meas (
 );
 
   `include "fi_ls_meas_tbl.vh"
+  `include "fi_ls_len.vh"
 
   localparam CORDIC_W = 18;
   localparam ANGLE_W = 16;
   localparam SUM_W = 48;
+  localparam HALF_W = SUM_W / 2;
+  localparam PREP = 6;
+  localparam SETTLE = 3'd4;
 
   localparam [4:0] ST_IDLE = 5'd0;
   localparam [4:0] ST_C1 = 5'd1;
@@ -51,56 +55,122 @@ module fi_ls_meas (
   localparam [4:0] ST_SPREAD_WAIT = 5'd9;
   localparam [4:0] ST_ROOT = 5'd10;
   localparam [4:0] ST_ROOT_WAIT = 5'd11;
-  localparam [4:0] ST_RSRP = 5'd12;
-  localparam [4:0] ST_RSRP_WAIT = 5'd13;
-  localparam [4:0] ST_X0 = 5'd14;
-  localparam [4:0] ST_X0_WAIT = 5'd15;
-  localparam [4:0] ST_X1 = 5'd16;
-  localparam [4:0] ST_X1_WAIT = 5'd17;
-  localparam [4:0] ST_RHO = 5'd18;
-  localparam [4:0] ST_RHO_WAIT = 5'd19;
-  localparam [4:0] ST_TIME_ROOT = 5'd20;
-  localparam [4:0] ST_TIME_WAIT = 5'd21;
-  localparam [4:0] ST_DONE = 5'd22;
+  localparam [4:0] ST_SPREAD_OUT = 5'd12;
+  localparam [4:0] ST_RSRP = 5'd13;
+  localparam [4:0] ST_RSRP_WAIT = 5'd14;
+  localparam [4:0] ST_RSRP_OUT = 5'd15;
+  localparam [4:0] ST_X0 = 5'd16;
+  localparam [4:0] ST_X0_WAIT = 5'd17;
+  localparam [4:0] ST_X1 = 5'd18;
+  localparam [4:0] ST_X1_WAIT = 5'd19;
+  localparam [4:0] ST_RHO = 5'd20;
+  localparam [4:0] ST_RHO_WAIT = 5'd21;
+  localparam [4:0] ST_TIME_ROOT = 5'd22;
+  localparam [4:0] ST_TIME_WAIT = 5'd23;
+  localparam [4:0] ST_DOPPLER_OUT = 5'd24;
+  localparam [4:0] ST_DONE = 5'd25;
 
-  reg     [         4:0] state_reg;
+  reg  [4:0] state_reg;
+  reg  [2:0] settle_reg;
+  wire       settled;
 
-  // vectoring of one 48-bit complex sum
-  reg     [   SUM_W-1:0] vec_re_reg;
-  reg     [   SUM_W-1:0] vec_im_reg;
-  reg     [         5:0] vec_norm_reg;
-  reg                    cordic_start_reg;
-  wire                   cordic_valid;
-  wire    [CORDIC_W-1:0] cordic_mag;
-  /* verilator lint_off UNUSEDSIGNAL */  // the residual y of vectoring mode is not needed
-  wire    [CORDIC_W-1:0] cordic_y;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire    [ ANGLE_W-1:0] cordic_angle;
-  reg     [   SUM_W-1:0] vec_abs_re;
-  reg     [   SUM_W-1:0] vec_abs_im;
-  reg     [   SUM_W-1:0] vec_big;
-  reg     [         5:0] vec_length;
-  reg     [         5:0] vec_norm;
-  /* verilator lint_off UNUSEDSIGNAL */  // the cordic input keeps the low bits
-  reg     [   SUM_W-1:0] vec_x;
-  reg     [   SUM_W-1:0] vec_y;
-  /* verilator lint_on UNUSEDSIGNAL */
-  integer                b;
+  // The arithmetic below runs freely on registers that the sequencer holds still, and a state
+  // that reads a result waits until its pipeline has settled.
+  assign settled = (settle_reg == SETTLE);
 
-  always @(*) begin
-    vec_abs_re = vec_re_reg[SUM_W-1] ? -vec_re_reg : vec_re_reg;
-    vec_abs_im = vec_im_reg[SUM_W-1] ? -vec_im_reg : vec_im_reg;
-    vec_big    = (vec_abs_re > vec_abs_im) ? vec_abs_re : vec_abs_im;
-    vec_length = 6'd0;
-    for (b = 0; b < SUM_W; b = b + 1) begin
-      if (vec_big[b]) begin
-        vec_length = b[5:0] + 6'd1;
+  function automatic [15:0] clamp16;
+    input [37:0] value;
+    begin
+      if ($signed(value) > 38'sd32767) begin
+        clamp16 = 16'h7fff;
+      end else if ($signed(value) < -38'sd32768) begin
+        clamp16 = 16'h8000;
+      end else begin
+        clamp16 = value[15:0];
       end
     end
-    vec_norm = (vec_length > 6'd16) ? vec_length - 6'd16 : 6'd0;
-    vec_x    = $signed(vec_re_reg) >>> vec_norm;
-    vec_y    = $signed(vec_im_reg) >>> vec_norm;
+  endfunction
+
+  // vectoring of one 48-bit complex sum: magnitudes, length, shift in two steps
+  reg  [   SUM_W-1:0] vec_re_reg;
+  reg  [   SUM_W-1:0] vec_im_reg;
+  reg                 vec_go_reg;
+  reg  [    PREP-1:0] prep_reg;
+  reg                 zero_reg;
+  reg  [    HALF_W:0] neg_re_low_reg;
+  reg  [    HALF_W:0] neg_im_low_reg;
+  reg  [   SUM_W-1:0] abs_re_reg;
+  reg  [   SUM_W-1:0] abs_im_reg;
+  reg  [        23:0] vec_lengths_reg;
+  reg  [         5:0] vec_norm_reg;
+  reg  [        24:0] coarse_re_reg;
+  reg  [        24:0] coarse_im_reg;
+  reg  [CORDIC_W-1:0] cordic_x_reg;
+  reg  [CORDIC_W-1:0] cordic_y_reg;
+  reg  [         5:0] vec_length;
+  /* verilator lint_off UNUSEDSIGNAL */  // the cordic input keeps the low bits
+  reg  [   SUM_W-1:0] coarse_re;
+  reg  [   SUM_W-1:0] coarse_im;
+  reg  [        24:0] fine_re;
+  reg  [        24:0] fine_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                cordic_start;
+  wire                cordic_valid;
+  wire [CORDIC_W-1:0] cordic_mag;
+  /* verilator lint_off UNUSEDSIGNAL */  // the residual y of vectoring mode is not needed
+  wire [CORDIC_W-1:0] cordic_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ ANGLE_W-1:0] cordic_angle;
+
+  always @(*) begin
+    vec_length = join_lengths(vec_lengths_reg);
+    coarse_re  = $signed(vec_re_reg) >>> {vec_norm_reg[5:3], 3'b000};
+    coarse_im  = $signed(vec_im_reg) >>> {vec_norm_reg[5:3], 3'b000};
+    fine_re    = coarse_re_reg >> vec_norm_reg[2:0];
+    fine_im    = coarse_im_reg >> vec_norm_reg[2:0];
   end
+
+  always @(posedge aclk) begin
+    if (!run) begin
+      prep_reg <= {PREP{1'b0}};
+    end else begin
+      prep_reg <= {prep_reg[PREP-2:0], vec_go_reg};
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (vec_go_reg) begin
+      zero_reg       <= (vec_re_reg == {SUM_W{1'b0}}) && (vec_im_reg == {SUM_W{1'b0}});
+      neg_re_low_reg <= {1'b0, ~vec_re_reg[HALF_W-1:0]} + {{HALF_W{1'b0}}, 1'b1};
+      neg_im_low_reg <= {1'b0, ~vec_im_reg[HALF_W-1:0]} + {{HALF_W{1'b0}}, 1'b1};
+    end
+    if (prep_reg[0]) begin
+      abs_re_reg <= vec_re_reg[SUM_W-1] ? {
+        ~vec_re_reg[SUM_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, neg_re_low_reg[HALF_W]},
+        neg_re_low_reg[HALF_W-1:0]
+      } : vec_re_reg;
+      abs_im_reg <= vec_im_reg[SUM_W-1] ? {
+        ~vec_im_reg[SUM_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, neg_im_low_reg[HALF_W]},
+        neg_im_low_reg[HALF_W-1:0]
+      } : vec_im_reg;
+    end
+    if (prep_reg[1]) begin
+      vec_lengths_reg <= byte_lengths(abs_re_reg | abs_im_reg);
+    end
+    if (prep_reg[2]) begin
+      vec_norm_reg <= (vec_length > 6'd16) ? vec_length - 6'd16 : 6'd0;
+    end
+    if (prep_reg[3]) begin
+      coarse_re_reg <= coarse_re[24:0];
+      coarse_im_reg <= coarse_im[24:0];
+    end
+    if (prep_reg[4]) begin
+      cordic_x_reg <= fine_re[CORDIC_W-1:0];
+      cordic_y_reg <= fine_im[CORDIC_W-1:0];
+    end
+  end
+
+  assign cordic_start = prep_reg[PREP-1];
 
   fi_cordic #(
       .W        (CORDIC_W),
@@ -110,9 +180,9 @@ module fi_ls_meas (
   ) u_cordic (
       .aclk     (aclk),
       .aresetn  (run),
-      .in_valid (cordic_start_reg),
-      .x        (vec_x[CORDIC_W-1:0]),
-      .y        (vec_y[CORDIC_W-1:0]),
+      .in_valid (cordic_start),
+      .x        (cordic_x_reg),
+      .y        (cordic_y_reg),
       .angle    ({ANGLE_W{1'b0}}),
       .out_valid(cordic_valid),
       .out_x    (cordic_mag),
@@ -129,7 +199,9 @@ module fi_ls_meas (
   reg         sqrt_start_reg;
   reg  [63:0] sqrt_value_reg;
   wire        sqrt_done;
+  /* verilator lint_off UNUSEDSIGNAL */  // every root taken here is below 2^24
   wire [31:0] sqrt_root;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   fi_ls_div u_div (
       .aclk       (aclk),
@@ -151,23 +223,22 @@ module fi_ls_meas (
   );
 
   // results of the vectorings
-  reg [ANGLE_W-1:0] angle1_reg;
+  reg [ ANGLE_W-1:0] angle1_reg;
   reg [CORDIC_W-1:0] mag1_reg;
-  reg [5:0] norm1_reg;
+  reg [         5:0] norm1_reg;
   reg [CORDIC_W-1:0] mag2_reg;
-  reg [5:0] norm2_reg;
-  reg [ANGLE_W-1:0] angle_x0_reg;
+  reg [         5:0] norm2_reg;
+  reg [ ANGLE_W-1:0] angle_x0_reg;
   reg [CORDIC_W-1:0] mag_x1_reg;
-  reg [5:0] norm_x1_reg;
-  reg zero_reg;
+  reg [         5:0] norm_x1_reg;
 
   // ratio of two vectored magnitudes, |top| / |bottom| in Q0.16
-  reg [63:0] ratio_num;
-  reg [63:0] ratio_den;
-  reg ratio_full;
+  reg [        63:0] ratio_num;
+  reg [        63:0] ratio_den;
+  reg                ratio_full;
   reg [CORDIC_W-1:0] top_mag;
-  reg [5:0] top_norm;
-  reg [6:0] norm_gap;
+  reg [         5:0] top_norm;
+  reg [         6:0] norm_gap;
 
   always @(*) begin
     if (state_reg == ST_RATIO) begin
@@ -188,107 +259,171 @@ module fi_ls_meas (
     end
   end
 
-  wire [`FI_SLOPE_W-1:0] slope_new_measured;
+  // constant tables
+  reg [16:0] recip_reg;
+  reg [12:0] delay_scale_reg;
+  reg [15:0] cfo_scale_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // every entry is below 2^29
+  reg [31:0] doppler_scale_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // slope, spread and doppler arithmetic
-  reg [15:0] ratio_reg;
+  always @(posedge aclk) begin
+    recip_reg         <= span_recip(span);
+    delay_scale_reg   <= delay_scale(span);
+    cfo_scale_reg     <= cfo_scale(distance);
+    doppler_scale_reg <= doppler_scale(distance, scs);
+  end
+
+  // mean delay and slope from the lag-1 angle
+  reg [           33:0] residual_prod_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // rounded away
+  reg [           33:0] residual_round_reg;
+  reg [`FI_SLOPE_W-1:0] half_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [`FI_SLOPE_W-1:0] residual_reg;
+  reg [`FI_SLOPE_W-1:0] measured_reg;
+  reg [`FI_SLOPE_W-1:0] slope_next_reg;
+  reg [`FI_SLOPE_W+4:0] mean_shift_reg;
+  reg [           15:0] mean_next_reg;
+
+  always @(posedge aclk) begin
+    residual_prod_reg <= $signed(angle1_reg) * $signed({1'b0, recip_reg});
+    residual_round_reg <= residual_prod_reg + 34'd2048;
+    residual_reg <= -residual_round_reg[12+:`FI_SLOPE_W];
+    measured_reg <= slope + residual_reg;
+    half_reg <= residual_reg + {{(`FI_SLOPE_W - 1) {1'b0}}, 1'b1};
+    slope_next_reg <= slope + {half_reg[`FI_SLOPE_W-1], half_reg[`FI_SLOPE_W-1:1]};
+    mean_shift_reg <= $signed(
+        {{5{measured_reg[`FI_SLOPE_W-1]}}, measured_reg}
+    ) >>> (4'd12 - fft_log2);
+    mean_next_reg <= clamp16(
+        {{(38 - `FI_SLOPE_W - 5) {mean_shift_reg[`FI_SLOPE_W+4]}}, mean_shift_reg}
+    );
+  end
+
+  // delay spread from the root; the roots taken here are below 2^24
+  reg [36:0] spread_prod_reg;
+  reg [37:0] spread_shift_reg;
+  reg [15:0] spread_next_reg;
+  reg [37:0] spread_round;
+
+  always @(*) begin
+    spread_round = {1'b0, spread_prod_reg} + (38'd1 << (5'd23 - {1'b0, fft_log2}));
+  end
+
+  always @(posedge aclk) begin
+    spread_prod_reg  <= sqrt_root[23:0] * delay_scale_reg;
+    spread_shift_reg <= spread_round >> (5'd24 - {1'b0, fft_log2});
+    spread_next_reg  <= clamp16(spread_shift_reg);
+  end
+
+  // rsrp from the quotient
+  reg [23:0] rsrp_lengths_reg;
+  reg [ 5:0] rsrp_shift_reg;
+  reg [21:0] rsrp_next_reg;
+  reg [ 5:0] rsrp_length;
+  reg [ 7:0] rsrp_exp;
+
+  always @(*) begin
+    rsrp_length = join_lengths(rsrp_lengths_reg);
+    rsrp_exp = {common_exp[`FI_EXP_W-1], common_exp[`FI_EXP_W-1], common_exp} +
+        {common_exp[`FI_EXP_W-1], common_exp[`FI_EXP_W-1], common_exp} + 8'd4 +
+        {2'd0, rsrp_shift_reg};
+  end
+
+  always @(posedge aclk) begin
+    rsrp_lengths_reg <= byte_lengths({16'd0, div_quot});
+    rsrp_shift_reg <= (rsrp_length > 6'd16) ? rsrp_length - 6'd16 : 6'd0;
+    rsrp_next_reg <= {
+      ($signed(rsrp_exp) > 8'sd31) ? 6'd31 : ($signed(rsrp_exp) < -8'sd32) ? 6'h20 : rsrp_exp[5:0],
+      div_quot[rsrp_shift_reg[4:0]+:16]
+    };
+  end
+
+  // residual cfo from the angle against the previous symbol
+  reg [32:0] cfo_prod_reg;
+  reg [32:0] cfo_round_reg;
+  reg [15:0] cfo_next_reg;
+
+  always @(posedge aclk) begin
+    cfo_prod_reg  <= $signed(angle_x0_reg) * $signed({1'b0, cfo_scale_reg});
+    cfo_round_reg <= cfo_prod_reg + 33'd32768;
+    cfo_next_reg  <= clamp16($signed({{5{cfo_round_reg[32]}}, cfo_round_reg}) >>> 16);
+  end
+
+  // doppler, the root times the scale in two parts. The root of a 35-bit value is below 2^18
+  // and every scale below 2^29.
+  reg  [15:0] ratio_reg;
+  reg  [16:0] u_reg;
+  reg  [16:0] u_delay_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // rounded away
+  reg  [33:0] u_square_reg;
+  reg  [32:0] doppler_upper_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [18:0] v_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // the low half carries nothing into the result
+  reg  [34:0] doppler_low_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [31:0] doppler_high_reg;
+  reg  [15:0] doppler_next_reg;
+  wire [18:0] doppler_root;
+
+  assign doppler_root = {sqrt_root[17:0], 1'b0};
+
+  always @(posedge aclk) begin
+    u_reg <= 17'h10000 - {1'b0, ratio_reg};
+    u_delay_reg <= u_reg;
+    u_square_reg <= u_reg * u_reg;
+    v_reg <= {2'b00, u_delay_reg} + {3'd0, u_square_reg[33:18]} + {18'd0, u_square_reg[17]};
+    doppler_low_reg <= doppler_root * doppler_scale_reg[15:0];
+    doppler_high_reg <= doppler_root * doppler_scale_reg[28:16];
+    doppler_upper_reg <= {14'd0, doppler_low_reg[34:16]} + {1'b0, doppler_high_reg} + 33'h8000;
+    doppler_next_reg <= doppler_upper_reg[32] ? 16'hffff : doppler_upper_reg[31:16];
+  end
+
+  // spread arithmetic of the sequencer
   reg [31:0] square_reg;
   reg [32:0] spread_num;
   reg [34:0] spread_den;
-  reg [`FI_SLOPE_W-1:0] residual_reg;
-  reg [`FI_SLOPE_W-1:0] slope_new_reg;
-  reg [15:0] mean_reg;
-  reg [15:0] spread_reg;
-  reg [15:0] first_path_reg;
-  reg [21:0] rsrp_reg;
-  reg cfo_valid_reg;
-  reg [15:0] cfo_reg;
-  reg [15:0] doppler_reg;
-  reg done_reg;
-  reg [33:0] residual_wide;
-  /* verilator lint_off UNUSEDSIGNAL */  // rounded away
-  reg [`FI_SLOPE_W-1:0] half;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [`FI_SLOPE_W+4:0] mean_wide;
-  reg [37:0] spread_wide;
   reg [16:0] first_wide;
-  reg [5:0] rsrp_length;
-  reg [5:0] rsrp_shift;
-  reg [7:0] rsrp_exp;
-  reg [32:0] cfo_wide;
-  reg [16:0] u_value;
-  /* verilator lint_off UNUSEDSIGNAL */  // rounded away
-  reg [33:0] u_square;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [18:0] v_value;
-  reg [63:0] doppler_wide;
-  /* verilator lint_off UNUSEDSIGNAL */  // rounded away
-  reg [63:0] doppler_round;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign slope_new_measured = slope + residual_reg;
 
   always @(*) begin
-    residual_wide = $signed(angle1_reg) * $signed({1'b0, span_recip(span)});
-    residual_wide = residual_wide + 34'd2048;
-    half = residual_reg + {{(`FI_SLOPE_W - 1) {1'b0}}, 1'b1};
-    mean_wide = $signed({{5{slope_new_measured[`FI_SLOPE_W-1]}}, slope_new_measured}) >>>
-        (4'd12 - fft_log2);
-
     spread_num = {1'b1, 32'd0} - {1'b0, square_reg};
     spread_den = {1'b0, square_reg, 2'b00} - 35'h1_0000_0000;
-
-    spread_wide = sqrt_root * delay_scale(span);
-    spread_wide = spread_wide + (38'd1 << (5'd23 - {1'b0, fft_log2}));
-    spread_wide = spread_wide >> (5'd24 - {1'b0, fft_log2});
-    first_wide = {mean_reg[15], mean_reg} - {spread_reg[15], spread_reg};
-
-    rsrp_length = 6'd0;
-    for (b = 0; b < 32; b = b + 1) begin
-      if (div_quot[b]) begin
-        rsrp_length = b[5:0] + 6'd1;
-      end
-    end
-    rsrp_shift = (rsrp_length > 6'd16) ? rsrp_length - 6'd16 : 6'd0;
-    rsrp_exp = {common_exp[`FI_EXP_W-1], common_exp[`FI_EXP_W-1], common_exp} +
-        {common_exp[`FI_EXP_W-1], common_exp[`FI_EXP_W-1], common_exp} + 8'd4 + {2'd0, rsrp_shift};
-
-    cfo_wide = $signed(angle_x0_reg) * $signed({1'b0, cfo_scale(distance)});
-    cfo_wide = cfo_wide + 33'd32768;
-
-    u_value = 17'h10000 - {1'b0, ratio_reg};
-    u_square = u_value * u_value;
-    v_value = {2'b00, u_value} + {3'd0, u_square[33:18]} + {18'd0, u_square[17]};
-    doppler_wide = {sqrt_root[30:0], 1'b0} * doppler_scale(distance, scs);
-    doppler_round = doppler_wide + 64'h8000_0000;
   end
 
-  function automatic [15:0] clamp16;
-    input [37:0] value;
-    begin
-      if ($signed(value) > 38'sd32767) begin
-        clamp16 = 16'h7fff;
-      end else if ($signed(value) < -38'sd32768) begin
-        clamp16 = 16'h8000;
-      end else begin
-        clamp16 = value[15:0];
-      end
-    end
-  endfunction
+  // outputs
+  reg [`FI_SLOPE_W-1:0] slope_new_reg;
+  reg [           15:0] mean_reg;
+  reg [           15:0] spread_reg;
+  reg [           15:0] first_path_reg;
+  reg [           21:0] rsrp_reg;
+  reg                   cfo_valid_reg;
+  reg [           15:0] cfo_reg;
+  reg [           15:0] doppler_reg;
+  reg                   done_reg;
+
+  always @(*) begin
+    first_wide = {mean_reg[15], mean_reg} - {spread_reg[15], spread_reg};
+  end
 
   always @(posedge aclk) begin
     if (!run) begin
-      state_reg        <= ST_IDLE;
-      cordic_start_reg <= 1'b0;
-      div_start_reg    <= 1'b0;
-      sqrt_start_reg   <= 1'b0;
-      done_reg         <= 1'b0;
-      cfo_valid_reg    <= 1'b0;
+      state_reg      <= ST_IDLE;
+      settle_reg     <= 3'd0;
+      vec_go_reg     <= 1'b0;
+      div_start_reg  <= 1'b0;
+      sqrt_start_reg <= 1'b0;
+      done_reg       <= 1'b0;
+      cfo_valid_reg  <= 1'b0;
     end else begin
-      cordic_start_reg <= 1'b0;
-      div_start_reg    <= 1'b0;
-      sqrt_start_reg   <= 1'b0;
-      done_reg         <= 1'b0;
+      vec_go_reg     <= 1'b0;
+      div_start_reg  <= 1'b0;
+      sqrt_start_reg <= 1'b0;
+      done_reg       <= 1'b0;
+      if (!settled) begin
+        settle_reg <= settle_reg + 3'd1;
+      end
       case (state_reg)
         ST_IDLE: begin
           if (start) begin
@@ -301,10 +436,8 @@ module fi_ls_meas (
           end
         end
         ST_C1: begin
-          zero_reg         <= (vec_re_reg == {SUM_W{1'b0}}) && (vec_im_reg == {SUM_W{1'b0}});
-          vec_norm_reg     <= vec_norm;
-          cordic_start_reg <= 1'b1;
-          state_reg        <= ST_C1_WAIT;
+          vec_go_reg <= 1'b1;
+          state_reg  <= ST_C1_WAIT;
         end
         ST_C1_WAIT: begin
           if (cordic_valid) begin
@@ -317,23 +450,23 @@ module fi_ls_meas (
           end
         end
         ST_C2: begin
-          zero_reg         <= (vec_re_reg == {SUM_W{1'b0}}) && (vec_im_reg == {SUM_W{1'b0}});
-          vec_norm_reg     <= vec_norm;
-          cordic_start_reg <= 1'b1;
-          state_reg        <= ST_C2_WAIT;
+          vec_go_reg <= 1'b1;
+          state_reg  <= ST_C2_WAIT;
         end
         ST_C2_WAIT: begin
           if (cordic_valid) begin
-            mag2_reg     <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
-            norm2_reg    <= vec_norm_reg;
-            residual_reg <= -residual_wide[12+:`FI_SLOPE_W];
-            state_reg    <= ST_SLOPE;
+            mag2_reg   <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
+            norm2_reg  <= vec_norm_reg;
+            settle_reg <= 3'd0;
+            state_reg  <= ST_SLOPE;
           end
         end
         ST_SLOPE: begin
-          slope_new_reg <= slope + {half[`FI_SLOPE_W-1], half[`FI_SLOPE_W-1:1]};
-          mean_reg <= clamp16({{(38 - `FI_SLOPE_W - 5) {mean_wide[`FI_SLOPE_W+4]}}, mean_wide});
-          state_reg <= ST_RATIO;
+          if (settled) begin
+            slope_new_reg <= slope_next_reg;
+            mean_reg      <= mean_next_reg;
+            state_reg     <= ST_RATIO;
+          end
         end
         ST_RATIO: begin
           if (mag1_reg == {CORDIC_W{1'b0}}) begin
@@ -381,7 +514,13 @@ module fi_ls_meas (
         end
         ST_ROOT_WAIT: begin
           if (sqrt_done) begin
-            spread_reg <= clamp16(spread_wide);
+            settle_reg <= 3'd0;
+            state_reg  <= ST_SPREAD_OUT;
+          end
+        end
+        ST_SPREAD_OUT: begin
+          if (settled) begin
+            spread_reg <= spread_next_reg;
             state_reg  <= ST_RSRP;
           end
         end
@@ -394,28 +533,21 @@ module fi_ls_meas (
         end
         ST_RSRP_WAIT: begin
           if (div_done) begin
-            if (count == 12'd0) begin
-              rsrp_reg <= 22'd0;
-            end else begin
-              rsrp_reg <= {
-                ($signed(
-                    rsrp_exp
-                ) > 8'sd31) ? 6'd31 : ($signed(
-                    rsrp_exp
-                ) < -8'sd32) ? 6'h20 : rsrp_exp[5:0],
-                div_quot[rsrp_shift[4:0]+:16]
-              };
-            end
+            settle_reg <= 3'd0;
+            state_reg  <= ST_RSRP_OUT;
+          end
+        end
+        ST_RSRP_OUT: begin
+          if (settled) begin
+            rsrp_reg   <= (count == 12'd0) ? 22'd0 : rsrp_next_reg;
             vec_re_reg <= cross0_re;
             vec_im_reg <= cross0_im;
             state_reg  <= cross_valid ? ST_X0 : ST_DONE;
           end
         end
         ST_X0: begin
-          zero_reg         <= (vec_re_reg == {SUM_W{1'b0}}) && (vec_im_reg == {SUM_W{1'b0}});
-          vec_norm_reg     <= vec_norm;
-          cordic_start_reg <= 1'b1;
-          state_reg        <= ST_X0_WAIT;
+          vec_go_reg <= 1'b1;
+          state_reg  <= ST_X0_WAIT;
         end
         ST_X0_WAIT: begin
           if (cordic_valid) begin
@@ -426,26 +558,25 @@ module fi_ls_meas (
           end
         end
         ST_X1: begin
-          zero_reg         <= (vec_re_reg == {SUM_W{1'b0}}) && (vec_im_reg == {SUM_W{1'b0}});
-          vec_norm_reg     <= vec_norm;
-          cordic_start_reg <= 1'b1;
-          cfo_valid_reg    <= 1'b1;
-          cfo_reg          <= clamp16($signed({{5{cfo_wide[32]}}, cfo_wide}) >>> 16);
-          state_reg        <= ST_X1_WAIT;
+          vec_go_reg <= 1'b1;
+          state_reg  <= ST_X1_WAIT;
         end
         ST_X1_WAIT: begin
           if (cordic_valid) begin
-            mag_x1_reg  <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
-            norm_x1_reg <= vec_norm_reg;
-            state_reg   <= ST_RHO;
+            mag_x1_reg    <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
+            norm_x1_reg   <= vec_norm_reg;
+            cfo_valid_reg <= 1'b1;
+            cfo_reg       <= cfo_next_reg;
+            state_reg     <= ST_RHO;
           end
         end
         ST_RHO: begin
           if ((mag1_reg == {CORDIC_W{1'b0}}) || (mag_x1_reg == {CORDIC_W{1'b0}})) begin
             state_reg <= ST_DONE;
           end else if (ratio_full) begin
-            ratio_reg <= 16'hffff;
-            state_reg <= ST_TIME_ROOT;
+            ratio_reg  <= 16'hffff;
+            settle_reg <= 3'd0;
+            state_reg  <= ST_TIME_ROOT;
           end else begin
             div_num_reg   <= ratio_num;
             div_den_reg   <= ratio_den;
@@ -455,18 +586,27 @@ module fi_ls_meas (
         end
         ST_RHO_WAIT: begin
           if (div_done) begin
-            ratio_reg <= (div_quot > 32'd65535) ? 16'hffff : div_quot[15:0];
-            state_reg <= ST_TIME_ROOT;
+            ratio_reg  <= (div_quot > 32'd65535) ? 16'hffff : div_quot[15:0];
+            settle_reg <= 3'd0;
+            state_reg  <= ST_TIME_ROOT;
           end
         end
         ST_TIME_ROOT: begin
-          sqrt_value_reg <= {29'd0, v_value, 16'd0};
-          sqrt_start_reg <= 1'b1;
-          state_reg      <= ST_TIME_WAIT;
+          if (settled) begin
+            sqrt_value_reg <= {29'd0, v_reg, 16'd0};
+            sqrt_start_reg <= 1'b1;
+            state_reg      <= ST_TIME_WAIT;
+          end
         end
         ST_TIME_WAIT: begin
           if (sqrt_done) begin
-            doppler_reg <= (doppler_round[63:48] != 16'd0) ? 16'hffff : doppler_round[47:32];
+            settle_reg <= 3'd0;
+            state_reg  <= ST_DOPPLER_OUT;
+          end
+        end
+        ST_DOPPLER_OUT: begin
+          if (settled) begin
+            doppler_reg <= doppler_next_reg;
             state_reg   <= ST_DONE;
           end
         end

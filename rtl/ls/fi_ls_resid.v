@@ -89,7 +89,6 @@ module fi_ls_resid (
   integer              a_3;
   integer              a_4;
   integer              g;
-  integer              f;
 
   always @(*) begin
     for (g = 0; g < NGROUP; g = g + 1) begin
@@ -407,12 +406,10 @@ module fi_ls_resid (
     for (a_4 = 0; a_4 < 2 * NANT; a_4 = a_4 + 1) begin
       scaled = ({p0_prod_reg[33*a_4+32], p0_prod_reg[33*a_4+:33]} + 34'd8192);
       scaled = {{14{scaled[33]}}, scaled[33:14]};
-      if ($signed(scaled) > 34'sd32767) begin
-        xs_next[16*a_4+:16] = 16'h7fff;
-      end else if ($signed(scaled) < -34'sd32768) begin
-        xs_next[16*a_4+:16] = 16'h8000;
-      end else begin
+      if (scaled[33:15] == {19{scaled[15]}}) begin
         xs_next[16*a_4+:16] = scaled[15:0];
+      end else begin
+        xs_next[16*a_4+:16] = scaled[33] ? 16'h8000 : 16'h7fff;
       end
     end
   end
@@ -490,97 +487,104 @@ module fi_ls_resid (
     s_last_reg   <= {s_last_reg[5:0], issue_last};
   end
 
-  // p4: bundle and symbol sums
-  reg  [NFIELD*SUM_W-1:0] bundle_reg;
-  reg  [NFIELD*SUM_W-1:0] total_reg;
+  // p4: bundle and symbol sums. An accumulator shows its sum two cycles after its last add,
+  // so a bundle is finalized two cycles after its end.
   reg  [     COUNT_W-1:0] bundle_count_reg;
   reg  [     COUNT_W-1:0] total_count_reg;
-  reg  [NFIELD*SUM_W-1:0] bundle_next;
-  reg  [NFIELD*SUM_W-1:0] total_next;
-  reg  [     COUNT_W-1:0] bundle_count_next;
-  reg  [     COUNT_W-1:0] total_count_next;
-  reg                     total_pending_reg;
+  reg                     end1_reg;
+  reg                     last1_reg;
+  reg                     last2_reg;
+  reg                     fin_valid_reg;
+  reg                     fin_total_reg;
+  reg                     fin_use_total_reg;
+  reg  [     COUNT_W-1:0] fin_count_reg;
+  wire [NFIELD*SUM_W-1:0] bundle_sums;
+  wire [NFIELD*SUM_W-1:0] total_sums;
+  wire [NFIELD*SUM_W-1:0] fin_sums;
+  wire                    clear;
 
   wire                    p3_valid;
   wire                    p3_sample;
   wire                    p3_end;
   wire                    p3_last;
 
+  assign clear     = !run || start;
   assign p3_valid  = s_valid_reg[6];
   assign p3_sample = p3_valid && s_sample_reg[6];
   assign p3_end    = p3_valid && s_end_reg[6];
   assign p3_last   = p3_valid && s_last_reg[6];
 
-  always @(*) begin
-    bundle_next       = bundle_reg;
-    total_next        = total_reg;
-    bundle_count_next = bundle_count_reg;
-    total_count_next  = total_count_reg;
-    if (p3_sample) begin
-      for (f = 0; f < NFIELD; f = f + 1) begin
-        bundle_next[SUM_W*f+:SUM_W] = bundle_reg[SUM_W*f+:SUM_W] +
-            {{(SUM_W - 33) {p3_field_reg[33*f+32]}}, p3_field_reg[33*f+:33]};
-        total_next[SUM_W*f+:SUM_W] = total_reg[SUM_W*f+:SUM_W] +
-            {{(SUM_W - 33) {p3_field_reg[33*f+32]}}, p3_field_reg[33*f+:33]};
-      end
-      bundle_count_next = bundle_count_reg + 1'b1;
-      total_count_next  = total_count_reg + 1'b1;
-    end
-  end
+  genvar k_1;
+  generate
+    for (k_1 = 0; k_1 < NFIELD; k_1 = k_1 + 1) begin : g_sum
+      fi_ls_acc #(
+          .WIDTH(SUM_W),
+          .LOW_W(SUM_W / 2)
+      ) u_bundle (
+          .aclk   (aclk),
+          .clear  (clear),
+          .restart(end1_reg),
+          .enable (p3_sample),
+          .addend ({{(SUM_W - 33) {p3_field_reg[33*k_1+32]}}, p3_field_reg[33*k_1+:33]}),
+          .sum    (bundle_sums[SUM_W*k_1+:SUM_W])
+      );
 
-  // finalize requests
-  reg                    fin_valid;
-  reg                    fin_total;
-  reg [NFIELD*SUM_W-1:0] fin_sums;
-  reg [     COUNT_W-1:0] fin_count;
-
-  always @(*) begin
-    fin_valid = 1'b0;
-    fin_total = 1'b0;
-    fin_sums  = bundle_next;
-    fin_count = bundle_count_next;
-    if (total_pending_reg) begin
-      fin_valid = 1'b1;
-      fin_total = 1'b1;
-      fin_sums  = total_reg;
-      fin_count = total_count_reg;
-    end else if (p3_end) begin
-      fin_valid = 1'b1;
-      if (bundle_count_next == {COUNT_W{1'b0}}) begin
-        fin_sums  = total_next;
-        fin_count = total_count_next;
-      end
+      fi_ls_acc #(
+          .WIDTH(SUM_W),
+          .LOW_W(SUM_W / 2)
+      ) u_total (
+          .aclk   (aclk),
+          .clear  (clear),
+          .restart(1'b0),
+          .enable (p3_sample),
+          .addend ({{(SUM_W - 33) {p3_field_reg[33*k_1+32]}}, p3_field_reg[33*k_1+:33]}),
+          .sum    (total_sums[SUM_W*k_1+:SUM_W])
+      );
     end
-  end
+  endgenerate
 
   always @(posedge aclk) begin
-    if (!run || start) begin
-      bundle_reg        <= {NFIELD * SUM_W{1'b0}};
-      total_reg         <= {NFIELD * SUM_W{1'b0}};
+    if (clear) begin
       bundle_count_reg  <= {COUNT_W{1'b0}};
       total_count_reg   <= {COUNT_W{1'b0}};
-      total_pending_reg <= 1'b0;
+      end1_reg          <= 1'b0;
+      last1_reg         <= 1'b0;
+      last2_reg         <= 1'b0;
+      fin_valid_reg     <= 1'b0;
+      fin_total_reg     <= 1'b0;
+      fin_use_total_reg <= 1'b0;
+      fin_count_reg     <= {COUNT_W{1'b0}};
     end else begin
-      total_reg         <= total_next;
-      total_count_reg   <= total_count_next;
-      total_pending_reg <= p3_last;
-      if (p3_end) begin
-        bundle_reg       <= {NFIELD * SUM_W{1'b0}};
-        bundle_count_reg <= {COUNT_W{1'b0}};
+      end1_reg <= p3_end;
+      last1_reg <= p3_last;
+      last2_reg <= last1_reg;
+      total_count_reg <= total_count_reg + {{(COUNT_W - 1) {1'b0}}, p3_sample};
+      bundle_count_reg <= (end1_reg ? {COUNT_W{1'b0}} : bundle_count_reg) +
+          {{(COUNT_W - 1) {1'b0}}, p3_sample};
+
+      // a bundle without samples takes the sums of the symbol so far
+      fin_valid_reg <= last2_reg || end1_reg;
+      if (last2_reg) begin
+        fin_total_reg     <= 1'b1;
+        fin_use_total_reg <= 1'b1;
+        fin_count_reg     <= total_count_reg;
       end else begin
-        bundle_reg       <= bundle_next;
-        bundle_count_reg <= bundle_count_next;
+        fin_total_reg <= 1'b0;
+        fin_use_total_reg <= (bundle_count_reg == {COUNT_W{1'b0}});
+        fin_count_reg <= (bundle_count_reg == {COUNT_W{1'b0}}) ? total_count_reg : bundle_count_reg;
       end
     end
   end
+
+  assign fin_sums = fin_use_total_reg ? total_sums : bundle_sums;
 
   // bundle numbers
   reg [7:0] bundle_index_reg;
 
   always @(posedge aclk) begin
-    if (!run || start) begin
+    if (clear) begin
       bundle_index_reg <= 8'd0;
-    end else if (fin_valid && !fin_total) begin
+    end else if (fin_valid_reg && !fin_total_reg) begin
       bundle_index_reg <= bundle_index_reg + 8'd1;
     end
   end
@@ -588,11 +592,11 @@ module fi_ls_resid (
   fi_ls_cov u_cov (
       .aclk       (aclk),
       .run        (run),
-      .in_valid   (fin_valid),
-      .in_total   (fin_total),
+      .in_valid   (fin_valid_reg),
+      .in_total   (fin_total_reg),
       .in_bundle  (bundle_index_reg),
       .in_sums    (fin_sums),
-      .in_count   (fin_count),
+      .in_count   (fin_count_reg),
       .pscale     (pscale),
       .common_exp (common_exp),
       .cov_valid  (cov_valid),

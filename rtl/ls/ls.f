@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/ls
 rtl/ls/fi_chest_phasor.v
+rtl/ls/fi_ls_acc.v
 rtl/ls/fi_ls_front.v
 rtl/ls/fi_ls_resid.v
 rtl/ls/fi_ls_cov.v

@@ -9,7 +9,7 @@ module fi_pilot (
     output wire                     setup_ready,
     input  wire [3*`FI_CINIT_W-1:0] setup_cinit,
     input  wire [             15:0] setup_start,
-    /* verilator lint_off UNUSEDSIGNAL */  // the double and no-data bits do not shape the stream
+    /* verilator lint_off UNUSEDSIGNAL */  // the no-data bits do not shape the stream
     input  wire [             15:0] setup_pattern,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [             23:0] setup_ports,
@@ -30,6 +30,8 @@ module fi_pilot (
   reg     [        11:0] pattern_reg    [0:NBANK-1];
   reg     [        23:0] ports_reg      [0:NBANK-1];
   reg     [`FI_SC_W-1:0] nsc_reg        [0:NBANK-1];
+  reg     [   NBANK-1:0] lead_reg;
+  reg                    partner_reg;
   reg     [    NGEN-1:0] primed_reg;
   reg     [    NGEN-1:0] prime_sent_reg;
   reg     [    NGEN-1:0] parity_reg;
@@ -59,6 +61,10 @@ module fi_pilot (
   wire    [         1:0] ngroup;
   wire                   fcc;
   wire                   unit_pair;
+  wire                   lead;
+  wire                   other_bank;
+  wire                   rd_primed;
+  wire                   other_primed;
   wire                   streaming;
   wire                   last;
 
@@ -67,6 +73,7 @@ module fi_pilot (
   reg                    pilot;
   reg     [         1:0] group;
   reg     [         1:0] qpsk;
+  reg     [         1:0] qpsk1;
   reg                    kprime;
   reg     [         3:0] neg0;
   reg     [         3:0] neg1;
@@ -95,8 +102,14 @@ module fi_pilot (
   assign fcc = pattern[11];
   assign unit_pair = pair || fcc;
 
-  assign streaming = full_reg[rd_bank_reg] &&
-      (rd_bank_reg ? &primed_reg[NGEN-1:NGROUP] : &primed_reg[NGROUP-1:0]);
+  // a double-symbol pair takes two setups, the second symbol's c_init into the other bank, and
+  // both banks then stream together
+  assign lead = lead_reg[rd_bank_reg];
+  assign other_bank = !rd_bank_reg;
+  assign rd_primed = rd_bank_reg ? &primed_reg[NGEN-1:NGROUP] : &primed_reg[NGROUP-1:0];
+  assign other_primed = other_bank ? &primed_reg[NGEN-1:NGROUP] : &primed_reg[NGROUP-1:0];
+  assign streaming = full_reg[rd_bank_reg] && rd_primed &&
+      (!lead || (full_reg[other_bank] && other_primed));
   assign last = (index_reg == nsc_reg[rd_bank_reg] - 1'b1);
 
   assign pil_valid = run && streaming;
@@ -126,6 +139,7 @@ module fi_pilot (
     end
 
     qpsk   = gen_bits[2*(rd_bank_reg*NGROUP+group)+:2];
+    qpsk1  = lead ? gen_bits[2*(other_bank*NGROUP+group)+:2] : qpsk;
     kprime = unit_pair && parity_reg[rd_bank_reg*NGROUP+group];
 
     for (layer = 0; layer < `FI_NLAYER; layer = layer + 1) begin
@@ -134,7 +148,7 @@ module fi_pilot (
     end
   end
 
-  assign pil_data = {last, neg1, neg0, kprime, qpsk, group, pilot};
+  assign pil_data = {qpsk1, last, neg1, neg0, kprime, qpsk, group, pilot};
 
   // generator loads and steps
   always @(*) begin
@@ -146,7 +160,7 @@ module fi_pilot (
             !gen_busy[bank*NGROUP+g_1]) begin
           gen_step[bank*NGROUP+g_1] = 1'b1;
         end
-        if (pil_fire && pilot && (rd_bank_reg == bank[0]) && (group == g_1[1:0])) begin
+        if (pil_fire && pilot && ((rd_bank_reg == bank[0]) || lead) && (group == g_1[1:0])) begin
           gen_step[bank*NGROUP+g_1] = 1'b1;
         end
       end
@@ -186,6 +200,8 @@ module fi_pilot (
       full_reg       <= {NBANK{1'b0}};
       wr_bank_reg    <= 1'b0;
       rd_bank_reg    <= 1'b0;
+      partner_reg    <= 1'b0;
+      lead_reg       <= {NBANK{1'b0}};
       primed_reg     <= {NGEN{1'b0}};
       prime_sent_reg <= {NGEN{1'b0}};
       parity_reg     <= {NGEN{1'b0}};
@@ -210,6 +226,8 @@ module fi_pilot (
       if (setup_fire) begin
         full_reg[wr_bank_reg] <= 1'b1;
         wr_bank_reg           <= !wr_bank_reg;
+        partner_reg           <= setup_pattern[`FI_PW_DOUBLE] && !partner_reg;
+        lead_reg[wr_bank_reg] <= setup_pattern[`FI_PW_DOUBLE] && !partner_reg;
       end
 
       if (pil_fire) begin
@@ -218,9 +236,13 @@ module fi_pilot (
         end
         if (last) begin
           full_reg[rd_bank_reg] <= 1'b0;
-          rd_bank_reg           <= !rd_bank_reg;
-          index_reg             <= {`FI_SC_W{1'b0}};
-          phase_reg             <= 3'd0;
+          if (lead) begin
+            full_reg[other_bank] <= 1'b0;
+          end else begin
+            rd_bank_reg <= !rd_bank_reg;
+          end
+          index_reg <= {`FI_SC_W{1'b0}};
+          phase_reg <= 3'd0;
         end else begin
           index_reg <= index_reg + 1'b1;
           if (phase_reg == spacing - 3'd1) begin

@@ -477,12 +477,10 @@ module fi_tinterp (
       sum = {r3_pair_reg[33*v_2+32], r3_pair_reg[33*v_2+:33]} +
           {r3_pair_reg[33*(2*`FI_NLINK+v_2)+32], r3_pair_reg[33*(2*`FI_NLINK+v_2)+:33]};
       rounded = $signed(sum + 34'd512) >>> 10;
-      if ($signed(rounded) > 34'sd32767) begin
-        h_next[16*v_2+:16] = 16'h7fff;
-      end else if ($signed(rounded) < -34'sd32768) begin
-        h_next[16*v_2+:16] = 16'h8000;
-      end else begin
+      if (rounded[33:15] == {19{rounded[15]}}) begin
         h_next[16*v_2+:16] = rounded[15:0];
+      end else begin
+        h_next[16*v_2+:16] = rounded[33] ? 16'h8000 : 16'h7fff;
       end
     end
   end
@@ -560,18 +558,16 @@ module fi_tinterp (
     for (f_2 = 0; f_2 < NFIELD; f_2 = f_2 + 1) begin
       scaled = $signed(c2_sum_reg[19*f_2+:19]) * $signed({1'b0, c2_recip_reg});
       scaled = $signed(scaled + 35'd8192) >>> 14;
-      if ($signed(scaled) > 35'sd32767) begin
-        c3_next[16*f_2+:16] = 16'h7fff;
-      end else if ($signed(scaled) < -35'sd32768) begin
-        c3_next[16*f_2+:16] = 16'h8000;
-      end else begin
+      if (scaled[34:15] == {20{scaled[15]}}) begin
         c3_next[16*f_2+:16] = scaled[15:0];
+      end else begin
+        c3_next[16*f_2+:16] = scaled[34] ? 16'h8000 : 16'h7fff;
       end
     end
     c3_next[256+:6] = c2_exp_reg;
     scaled = {16'd0, c2_noise_reg} * {20'd0, c2_recip_reg};
     scaled = (scaled + 35'd8192) >> 14;
-    c3_next[262+:16] = (scaled > 35'd65535) ? 16'hffff : scaled[15:0];
+    c3_next[262+:16] = (scaled[34:16] != 19'd0) ? 16'hffff : scaled[15:0];
   end
 
   always @(posedge aclk) begin

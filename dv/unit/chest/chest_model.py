@@ -237,9 +237,14 @@ LSWI = dict(tag=(0, 4), entry=(4, 3), page0=(7, 5), page1=(12, 5), sym=(17, 4),
 JOB_TRS = 2
 
 
+LSWI_CINIT = 119
+LSWI_CINIT1 = 212
+
+
 def decode_lswi(word):
     item = {name: field(word, lsb, width) for name, (lsb, width) in LSWI.items()}
-    item["cinit"] = [field(word, 119 + 31 * g, 31) for g in range(3)]
+    item["cinit"] = [field(word, LSWI_CINIT + 31 * g, 31) for g in range(3)]
+    item["cinit1"] = [field(word, LSWI_CINIT1 + 31 * g, 31) for g in range(3)]
     return item
 
 
@@ -248,7 +253,8 @@ def encode_lswi(item):
     for name, (lsb, width) in LSWI.items():
         word |= (item[name] & ((1 << width) - 1)) << lsb
     for g in range(3):
-        word |= (item["cinit"][g] & 0x7fffffff) << (119 + 31 * g)
+        word |= (item["cinit"][g] & 0x7fffffff) << (LSWI_CINIT + 31 * g)
+        word |= (item["cinit1"][g] & 0x7fffffff) << (LSWI_CINIT1 + 31 * g)
     return word
 
 
@@ -416,8 +422,10 @@ def ls_symbol(item, pages, headers, state):
     # pilots
     start = ((prb_start - refoff) * pat.pilots_per_prb) & 0xffff
     pil_count = pat.pilots_per_prb * prb_count
-    gold = [gold_bits(item["cinit"][g], start, pil_count) if g < pat.ngroup else None
-            for g in range(3)]
+    # the second symbol of a pair has its own c_init
+    cinits = [item["cinit"], item["cinit1"]]
+    gold = [[gold_bits(cinits[s][g], start, pil_count) if g < pat.ngroup else None
+             for g in range(3)] for s in range(nsym)]
     taken = [0, 0, 0]
 
     segs = bundles(prb_start, prb_count, bundle_code)
@@ -447,7 +455,7 @@ def ls_symbol(item, pages, headers, state):
         phase = (slope * index) & 0xfffff
         cos_v, sin_v = phasor(phase >> 10)
         if group is not None:
-            bits = gold[group][taken[group]]
+            bits = [gold[s][group][taken[group]] for s in range(nsym)]
             kprime = (start + taken[group]) & 1 if pat.lf == 2 else 0
             taken[group] += 1
         for s in range(nsym):
@@ -458,8 +466,8 @@ def ls_symbol(item, pages, headers, state):
                 yi, yq = pages[s][index][a]
                 ur = rnd(yi, shifts[s][a])
                 ui = rnd(yq, shifts[s][a])
-                sr = 1 - 2 * bits[0]
-                si = 1 - 2 * bits[1]
+                sr = 1 - 2 * bits[s][0]
+                si = 1 - 2 * bits[s][1]
                 zr = ur * sr + ui * si
                 zi = ui * sr - ur * si
                 vals.append((sat(rnd(zr * scale, 16), 16), sat(rnd(zi * scale, 16), 16)))

@@ -35,6 +35,54 @@ if [ "$gen_ok" -ne 1 ] || [ ! -s "$build/cases.txt" ]; then
   finish
 fi
 
+# cross-port leakage, measured on the model while the testbench builds
+OMP_NUM_THREADS=1 timeout 300 python3 dv/unit/chest/leakage.py >"$build/leakage.log" 2>&1 &
+leak_pid=$!
+
+count_leakage() {
+  wait "$leak_pid"
+  leak_status=$?
+  while read -r line; do
+    echo "$line"
+    case "$line" in
+      *" PASS "* | *" PASS") passed=$((passed + 1)) ;;
+      *" FAIL "* | *" FAIL") failed=$((failed + 1)) ;;
+    esac
+  done < <(grep "^TEST " "$build/leakage.log")
+  if [ "$(grep -c "^TEST chest_derotate_leakage" "$build/leakage.log")" -ne 2 ] || [ "$leak_status" -gt 1 ]; then
+    tail -n 20 "$build/leakage.log"
+    echo "TEST leakage_run FAIL (exit $leak_status, see $build/leakage.log)"
+    failed=$((failed + 1))
+  fi
+}
+
+# pilot bench, built alongside
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 -CFLAGS -O0 \
+  -f rtl/lib/lib.f -f rtl/lib/macros/macros.f -f rtl/pilot/pilot.f dv/sva/fi_pilot_sva.sv \
+  dv/unit/chest/tb_pilot.sv --top-module tb_pilot -Mdir "$build/pilot_obj" -o tb_pilot \
+  >"$build/pilot_build.log" 2>&1 &
+pilot_pid=$!
+
+run_pilot() {
+  if ! wait "$pilot_pid"; then
+    tail -n 30 "$build/pilot_build.log"
+    echo "TEST pilot_build FAIL (see $build/pilot_build.log)"
+    failed=$((failed + 1))
+    return
+  fi
+  timeout 120 "$build/pilot_obj/tb_pilot" +verilator+rand+reset+2 +verilator+seed+7 \
+    >"$build/pilot.log" 2>&1
+  pilot_status=$?
+  grep -E "^TEST |error|Assertion|%Error" "$build/pilot.log" | head -40
+  if grep -q "^TEST pilot_banks PASS" "$build/pilot.log" && [ "$pilot_status" -eq 0 ] &&
+      ! grep -qE "Assertion failed|%Error" "$build/pilot.log"; then
+    passed=$((passed + 1))
+  else
+    echo "TEST pilot_run FAIL (exit $pilot_status, see $build/pilot.log)"
+    failed=$((failed + 1))
+  fi
+}
+
 # build
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -j 8 --output-split 20000 -CFLAGS -O0 \
@@ -46,8 +94,12 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   tail -n 30 "$build/build.log"
   echo "TEST build FAIL (see $build/build.log)"
   failed=$((failed + 1))
+  count_leakage
+  run_pilot
   finish
 fi
+count_leakage
+run_pilot
 
 # run
 timeout 600 "$build/obj/tb_chest" +cases="$build/cases.txt" +verilator+rand+reset+2 \

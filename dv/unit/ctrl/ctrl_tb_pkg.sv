@@ -144,6 +144,7 @@ package ctrl_tb_pkg;
       nodata_count = $countones(nodata);
       if (!(spacing == 2 || spacing == 4 || spacing == 6)) return C_PATTERN;
       if (ngroup == 0) return C_PATTERN;
+      if (fcc && !pair && spacing == 4) return C_PATTERN;
       if (ngroup > 1 && gstep < width) return C_PATTERN;
       if (offset + (ngroup - 1) * gstep + width > spacing) return C_PATTERN;
       for (int g = 0; g < 3; g++) if (nodata[g] && g >= ngroup) return C_PATTERN;

@@ -32,6 +32,17 @@ task automatic t_malformed();
   score.check(resp == SLVERR && cause == C_PATTERN, "comb spacing 3");
 
   d = Desc::pdsch(5, 14'h0004, 14'h3ff8);
+  d[2][3:1] = 4;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_PATTERN, "comb spacing 4 with fcc");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8, 2);
+  d[2][3:1] = 4;
+  d[2][12] = 0;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_PORTS, "comb spacing 4 without fcc, fcc port");
+
+  d = Desc::pdsch(5, 14'h0004, 14'h3ff8);
   d[2][6:4] = 1;
   commit(d, resp, tag, cause);
   score.check(resp == SLVERR && cause == C_PATTERN, "groups past the period");
@@ -93,7 +104,7 @@ task automatic t_malformed();
   score.check(resp == SLVERR && cause == C_SYMBOLS, "empty hold");
 
   bus.rd(R_CNT_REFUSED, value);
-  score.check(value == 18, $sformatf("refused count %0d", value));
+  score.check(value == 20, $sformatf("refused count %0d", value));
   expect_read(R_ERR_STATUS, 1, "commit bad status", 32'h7);
   expect_read(R_QUEUE, 0, "refused commits take no tag");
 endtask
