@@ -463,7 +463,8 @@ Mask rules (cause SYMBOLS):
   non-zero data mask, and TRS has a zero data mask.
 - With DOUBLE set, the RS symbols form non-overlapping pairs (l, l+1),
   counted upward from the lowest RS symbol.
-- The number of RS estimates (a pair counts once) is 1 to 4.
+- The number of RS estimates (a pair counts once) is 1 to 4, and 1 to 2 for
+  double-symbol DMRS, because the c_init words cover four RS symbols.
 - SSB: first symbol at most 10. HOLD: claimed mask non-zero.
 
 RS estimate i of a job is its i-th RS symbol (or pair) counted from symbol

@@ -249,7 +249,8 @@ module fi_ctrl_check (
   wire symbols_bad = (is_rs_job && ((syms_spare != 4'd0) || (rs_mask == {NSYM{1'b0}}) ||
       (is_trs && (data_mask != {NSYM{1'b0}})) || (!is_trs && (data_mask == {NSYM{1'b0}})) ||
       (double_sym && pairs_bad) || (rs_estimates == {NBITS_W{1'b0}}) ||
-      (rs_estimates > MAX_RS))) || (is_ssb && (ssb_first > SSB_FIRST_MAX)) ||
+      (rs_estimates > MAX_RS) || (double_sym && (rs_estimates > (MAX_RS / 2))))) ||
+      (is_ssb && (ssb_first > SSB_FIRST_MAX)) ||
       (is_hold && (rs_mask == {NSYM{1'b0}}));
 
   wire prb_bad = (prb_count == {`FI_PRB_W{1'b0}}) || (prb_end > {1'b0, act_n_prb});

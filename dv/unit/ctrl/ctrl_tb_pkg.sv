@@ -127,7 +127,7 @@ package ctrl_tb_pkg;
             end
           end
         end
-        if (nest < 1 || nest > 4) return C_SYMBOLS;
+        if (nest < 1 || nest > 4 || (dbl && nest > 2)) return C_SYMBOLS;
       end
       if (job_type == 3 && d[1][3:0] > 10) return C_SYMBOLS;
       if (job_type == 4 && rs == 0) return C_SYMBOLS;
