@@ -1,0 +1,74 @@
+module fi_search_sva (
+    input logic          aclk,
+    input logic          aresetn,
+    input logic          flush,
+    input logic          srch_start,
+    input logic          srch_busy,
+    input logic          srch_done,
+    input logic [511:0]  srch_peaks,
+    input logic          rep_valid,
+    input logic          rep_ready,
+    input logic [255:0]  rep_data,
+    input logic          job_start,
+    input logic          job_active,
+    input logic [4:0]    sub,
+    input logic          cand_valid
+);
+
+  logic live;
+  always_ff @(posedge aclk) live <= aresetn && !flush;
+
+  a_known :
+  assert property (@(posedge aclk) disable iff (!aresetn) !$isunknown({srch_busy, srch_done, rep_valid}))
+  else $error("fi_search: unknown control output");
+
+  // record handshake
+  a_rep_stable :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush || !live)
+      rep_valid && !rep_ready |=> rep_valid && $stable(rep_data))
+  else $error("fi_search: record changed while stalled");
+
+  a_done_busy :
+  assert property (@(posedge aclk) disable iff (!aresetn) srch_done |-> srch_busy)
+  else $error("fi_search: done outside a search");
+
+  a_rep_busy :
+  assert property (@(posedge aclk) disable iff (!aresetn) rep_valid |-> srch_busy)
+  else $error("fi_search: record outside a search");
+
+  // the list stays ranked with its valid entries first
+  for (genvar r = 1; r < 8; r++) begin : g_rank
+    a_ranked :
+    assert property (@(posedge aclk) disable iff (!aresetn)
+        srch_peaks[64*r+38] |-> srch_peaks[64*(r-1)+38] &&
+        (srch_peaks[64*(r-1)+48+:16] >= srch_peaks[64*r+48+:16]))
+    else $error("fi_search: peak list out of order at rank %0d", r);
+  end
+
+  // a window job reads for 32 cycles and never overlaps the next one
+  a_job_spacing :
+  assert property (@(posedge aclk) disable iff (!aresetn) job_start && job_active |-> sub == 5'd31)
+  else $error("fi_search: window job started over a running one");
+
+  a_cand_spacing :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) cand_valid |=> !cand_valid [* 31])
+  else $error("fi_search: candidates closer than a window job");
+
+endmodule
+
+bind fi_search fi_search_sva u_fi_search_sva (
+    .aclk      (aclk),
+    .aresetn   (aresetn),
+    .flush     (flush),
+    .srch_start(srch_start),
+    .srch_busy (srch_busy),
+    .srch_done (srch_done),
+    .srch_peaks(srch_peaks),
+    .rep_valid (rep_valid),
+    .rep_ready (rep_ready),
+    .rep_data  (rep_data),
+    .job_start (u_corr.job_start),
+    .job_active(u_corr.job_active_reg),
+    .sub       (u_corr.sub_reg),
+    .cand_valid(u_corr.cand_valid)
+);

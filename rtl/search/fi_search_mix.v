@@ -1,0 +1,170 @@
+`include "fi_defs.vh"
+
+module fi_search_mix (
+    input  wire                   aclk,
+    input  wire                   aresetn,
+    input  wire                   flush,
+    input  wire                   in_valid,
+    input  wire [  `FI_VEC_W-1:0] in_data,
+    input  wire [  `FI_IDX_W-1:0] in_index,
+    input  wire [`FI_PHASE_W-1:0] mix_word,
+    output wire                   out_valid,
+    output wire [  `FI_VEC_W-1:0] out_data,
+    output wire [  `FI_IDX_W-1:0] out_index
+);
+
+  localparam IQ_W = `FI_IQ_W;
+  localparam NANT = `FI_NANT;
+  localparam TBL_ADDR_W = 7;
+  localparam PROD_W = 2 * IQ_W;
+  localparam SUM_W = PROD_W + 1;
+  localparam ROUND_SHIFT = 15;
+  localparam PHASE_W = `FI_PHASE_W;
+  localparam signed [SUM_W:0] ROUND_HALF = 1 <<< (ROUND_SHIFT - 1);
+
+  `include "fi_search_mix_tbl.vh"
+
+  reg  [   PHASE_W-1:0] phase_reg;
+  reg  [           2:0] valid_reg;
+  reg  [ `FI_VEC_W-1:0] data0_reg;
+  reg  [ `FI_VEC_W-1:0] data1_reg;
+  reg  [ `FI_IDX_W-1:0] index0_reg;
+  reg  [ `FI_IDX_W-1:0] index1_reg;
+  reg  [ `FI_IDX_W-1:0] index2_reg;
+  reg  [ `FI_IDX_W-1:0] index3_reg;
+  reg  [           1:0] quadrant0_reg;
+  reg  [TBL_ADDR_W-1:0] entry0_reg;
+  reg  [      IQ_W-1:0] cos1_reg;
+  reg  [      IQ_W-1:0] sin1_reg;
+  reg  [ `FI_VEC_W-1:0] out_data_reg;
+  reg                   out_valid_reg;
+
+  wire [      IQ_W-1:0] table_cos;
+  wire [      IQ_W-1:0] table_sin;
+  reg  [      IQ_W-1:0] cos_sel;
+  reg  [      IQ_W-1:0] sin_sel;
+
+  // quarter-wave lookup at the centre of each of 512 phase steps
+  assign {table_sin, table_cos} = srch_mix_entry(entry0_reg);
+
+  always @(*) begin
+    case (quadrant0_reg)
+      2'd0: begin
+        cos_sel = table_cos;
+        sin_sel = table_sin;
+      end
+      2'd1: begin
+        cos_sel = -table_sin;
+        sin_sel = table_cos;
+      end
+      2'd2: begin
+        cos_sel = -table_cos;
+        sin_sel = -table_sin;
+      end
+      default: begin
+        cos_sel = table_sin;
+        sin_sel = -table_cos;
+      end
+    endcase
+  end
+
+  // phase and table stages
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      phase_reg     <= {PHASE_W{1'b0}};
+      valid_reg     <= 3'b000;
+      quadrant0_reg <= 2'd0;
+      entry0_reg    <= {TBL_ADDR_W{1'b0}};
+      cos1_reg      <= {IQ_W{1'b0}};
+      sin1_reg      <= {IQ_W{1'b0}};
+      out_valid_reg <= 1'b0;
+    end else begin
+      valid_reg <= {valid_reg[1:0], in_valid};
+      if (in_valid) begin
+        phase_reg     <= phase_reg + mix_word;
+        quadrant0_reg <= phase_reg[PHASE_W-1-:2];
+        entry0_reg    <= phase_reg[PHASE_W-3-:TBL_ADDR_W];
+      end
+      cos1_reg      <= cos_sel;
+      sin1_reg      <= sin_sel;
+      out_valid_reg <= valid_reg[2];
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (in_valid) begin
+      data0_reg  <= in_data;
+      index0_reg <= in_index;
+    end
+    data1_reg  <= data0_reg;
+    index1_reg <= index0_reg;
+    index2_reg <= index1_reg;
+    index3_reg <= index2_reg;
+  end
+
+  // per-antenna complex multiply by cos - j sin
+  genvar a;
+  generate
+    for (a = 0; a < NANT; a = a + 1) begin : g_ant
+      reg signed  [PROD_W-1:0] rr_reg;
+      reg signed  [PROD_W-1:0] is_reg;
+      reg signed  [PROD_W-1:0] ic_reg;
+      reg signed  [PROD_W-1:0] rs_reg;
+      wire signed [  IQ_W-1:0] x_re;
+      wire signed [  IQ_W-1:0] x_im;
+      wire signed [   SUM_W:0] sum_re;
+      wire signed [   SUM_W:0] sum_im;
+      wire signed [   SUM_W:0] shift_re;
+      wire signed [   SUM_W:0] shift_im;
+      wire        [  IQ_W-1:0] sat_re;
+      wire        [  IQ_W-1:0] sat_im;
+
+      assign x_re = data1_reg[2*IQ_W*a+:IQ_W];
+      assign x_im = data1_reg[2*IQ_W*a+IQ_W+:IQ_W];
+
+      always @(posedge aclk) begin
+        rr_reg <= x_re * $signed(cos1_reg);
+        is_reg <= x_im * $signed(sin1_reg);
+        ic_reg <= x_im * $signed(cos1_reg);
+        rs_reg <= x_re * $signed(sin1_reg);
+      end
+
+      assign sum_re   = fi_widen(rr_reg) + fi_widen(is_reg) + ROUND_HALF;
+      assign sum_im   = fi_widen(ic_reg) - fi_widen(rs_reg) + ROUND_HALF;
+      assign shift_re = sum_re >>> ROUND_SHIFT;
+      assign shift_im = sum_im >>> ROUND_SHIFT;
+
+      fi_search_sat #(
+          .IN_W (SUM_W + 1),
+          .OUT_W(IQ_W)
+      ) u_sat_re (
+          .in_data (shift_re),
+          .out_data(sat_re)
+      );
+
+      fi_search_sat #(
+          .IN_W (SUM_W + 1),
+          .OUT_W(IQ_W)
+      ) u_sat_im (
+          .in_data (shift_im),
+          .out_data(sat_im)
+      );
+
+      always @(posedge aclk) begin
+        out_data_reg[2*IQ_W*a+:2*IQ_W] <= {sat_im, sat_re};
+      end
+    end
+  endgenerate
+
+  function signed [SUM_W:0] fi_widen;
+    input signed [PROD_W-1:0] value;
+    begin
+      fi_widen = {{(SUM_W + 1 - PROD_W) {value[PROD_W-1]}}, value};
+    end
+  endfunction
+
+  assign out_valid = out_valid_reg;
+  assign out_data  = out_data_reg;
+  assign out_index = index3_reg;
+
+endmodule
