@@ -1,0 +1,94 @@
+"""Draws mutant lines with shuf and picks a fault for each from a fixed operator list.
+
+Rows are appended to dv/mutants/mutants.tsv; existing rows are never changed.
+"""
+import os
+import re
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+HEADER = "id\tunit\tclass\tfile\tline\told\tnew\ttest\n"
+
+UNIT_TEST = {
+    "ingress": "test_front", "cpml": "test_front", "loops": "test_front",
+    "fft": "test_fft", "search": "test_ssb", "ssb": "test_ssb",
+    "pilot": "test_chest", "ls": "test_chest", "finterp": "test_chest",
+    "tinterp": "test_chest", "eq": "test_eq", "ctrl": "test_ctrl",
+    "lib": "test_lib",
+}
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|count|cnt|busy|idle|full|empty|last|first|done|start|"
+    r"free|grant|req|flush|enable|_en\b|ptr|tag|page|entry|hold|commit|arm")
+
+# fixed operator list, tried in this order on the drawn line
+OPERATORS = [
+    ("==", "!="), ("!=", "=="), ("<=", "<"), (">=", ">"), (" < ", " <= "),
+    (" > ", " >= "), ("&&", "||"), ("||", "&&"), (" + ", " - "), (" - ", " + "),
+    ("1'b1", "1'b0"), ("1'b0", "1'b1"), (" & ", " | "), (" | ", " & "),
+    ("~", ""), (">>>", ">>"), ("<<", ">>"),
+]
+
+
+def candidate_lines(path):
+    out = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            code = text.split("//")[0]
+            if "<=" not in code and "assign" not in code and "=" not in code:
+                continue
+            if re.match(r"\s*(input|output|wire|reg|localparam|parameter|`)", code):
+                continue
+            for old, new in OPERATORS:
+                if old == "<=" and re.search(r"^\s*\w+(\[.*\])?\s*<=", code):
+                    if code.count("<=") < 2:
+                        continue
+                if old in code:
+                    out.append((number, text.rstrip("\n"), old, new))
+                    break
+    return out
+
+
+def main():
+    count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            rows = handle.readlines()[1:]
+    taken = {(r.split("\t")[3], r.split("\t")[4]) for r in rows}
+    pool = {"control": [], "data": []}
+    for unit in UNIT_TEST:
+        folder = os.path.join("rtl", unit)
+        for name in sorted(os.listdir(folder)):
+            if not name.endswith(".v"):
+                continue
+            path = os.path.join(folder, name)
+            for number, text, old, new in candidate_lines(path):
+                if (path, str(number)) in taken:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                entry = "%s\t%s\t%s\t%d\t%s\t%s\t%s" % (
+                    unit, kind, path, number, text.strip(), old, new)
+                pool[kind].append(entry)
+    picked = []
+    for kind, share in (("control", count // 2), ("data", count - count // 2)):
+        shuffled = subprocess.run(
+            ["shuf", "-n", str(share)],
+            input="\n".join(pool[kind]) + "\n", capture_output=True, text=True,
+            check=True).stdout.splitlines()
+        picked.extend(shuffled)
+    next_id = len(rows) + 1
+    with open(TABLE, "w") as handle:
+        handle.write(HEADER)
+        handle.writelines(rows)
+        for entry in picked:
+            unit, kind, path, number, text, old, new = entry.split("\t")
+            mutated = text.replace(old, new, 1)
+            handle.write("M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n" % (
+                next_id, unit, kind, path, number, text, mutated, UNIT_TEST[unit]))
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# applies each enabled mutant of dv/mutants/mutants.tsv to a copy of the tree and runs its test
+set -u
+cd "$(dirname "$0")/.."
+table=dv/mutants/mutants.tsv
+[ -s "$table" ] || { echo "mutants: $table missing"; exit 1; }
+jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
+mkdir -p build/mutants
+rm -f build/mutants/*.result
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy=build/mutants/$id
+  local result=build/mutants/$id.result
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+  if [ "$current" != "$old" ]; then
+    echo "$id gone line $file:$line no longer matches the table" >"$result"
+    return
+  fi
+  MUT_LINE=$line MUT_NEW=$new python3 - "$copy/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+number = int(os.environ["MUT_LINE"]) - 1
+indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+lines[number] = indent + os.environ["MUT_NEW"]
+open(path, "w").write("\n".join(lines))
+PY
+  local log=$copy/run.log
+  timeout 1200 make -C "$copy" --no-print-directory "$test" JOBS=1 >"$log" 2>&1
+  local rc=$?
+  local unit_name=${test#test_}
+  local closing
+  closing=$(grep -E "^$unit_name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
+  if [ $rc -eq 124 ]; then
+    echo "$id survived wall-clock time-out of $test, not a kill" >"$result"
+  elif [ -z "$closing" ] && grep -qE "^%Error(-[A-Z]+)?: [^ ]+\.(v|vh):" "$log"; then
+    echo "$id nobuild does not build" >"$result"
+  elif [ $rc -ne 0 ] || echo "$closing" | grep -qE ", [1-9][0-9]* failed"; then
+    echo "$id killed by $test" >"$result"
+  else
+    echo "$id survived $test" >"$result"
+  fi
+  rm -rf "$copy"
+}
+export -f run_one
+
+enabled=" $* "
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  [ "$id" = id ] && continue
+  case "$enabled" in *" $unit "*) ;; *) continue ;; esac
+  if grep -q "^$id	" dv/mutants/waivers.txt 2>/dev/null; then
+    echo "$id waived $(grep "^$id	" dv/mutants/waivers.txt | cut -f2-)" >"build/mutants/$id.result"
+    continue
+  fi
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done <"$table" | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+
+killed=0
+survived=0
+waived=0
+other=0
+for result in build/mutants/*.result; do
+  [ -e "$result" ] || continue
+  cat "$result"
+  case "$(awk '{print $2}' "$result")" in
+    killed) killed=$((killed + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    *) other=$((other + 1)) ;;
+  esac
+done
+echo "mutants: $killed killed, $survived survived, $waived waived, $other not run (gone or not building)"
+[ $((killed + waived + survived + other)) -gt 0 ] || { echo "mutants: nothing ran"; exit 1; }
+[ $survived -eq 0 ] && [ $other -eq 0 ]
