@@ -1,0 +1,283 @@
+Verification
+============
+
+The top-level testbench drives fi_irx through its ports only and compares every output with a bit-true transaction-level model of the block. The model and the tests are written from the interface specification, the register section and the numerics documents, never from the RTL. Where the RTL and the model disagree, the specification decides which one is changed.
+
+Structure
+---------
+
+The testbench is SystemVerilog for Verilator 5.052 (``--binary --timing --assert``) with plain classes. The model is C++ and is called over DPI-C. One simulation binary holds every test, and the test is chosen with ``+test=NAME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Component
+     - Function
+   * - ``fi_rx_drv``
+     - Front-end model on s_rx0 to s_rx3. One sample per beat, at least two cycles apart, a mean pace of 2.9 cycles or slower, optional jitter, per-lane skew and a stall on one lane. The front end shares the block's reset and offers the same beat again after it.
+   * - ``fi_axil``
+     - AXI4-Lite master with random delays between the address, data and response channels, a timeout on every channel and a lock that keeps one access at a time.
+   * - ``fi_stream_mon``
+     - Monitor and tready driver of m_eq, m_pbch and m_meas, with a random ready percentage and hold-off windows. m_meas words are assembled into records and their length field is checked against TLAST.
+   * - ``fi_fw``
+     - Firmware sequences: staging and commit of descriptors, flush, arm, status clears.
+   * - ``fi_desc``
+     - Job descriptor in the staging-area layout. It builds PDSCH, PDCCH, TRS, SSB and HOLD descriptors and holds the commit rules of the register section as a reference check, including their order.
+   * - ``fi_eq_sb``
+     - Scoreboard of m_eq. The stream is cut into packets at TLAST, and each packet (one data symbol of one job) is compared beat by beat with the model. Packets closed by a flush are checked for their structure.
+   * - ``compare_pbch``
+     - Scoreboard of m_pbch and of the SSB records.
+   * - ``tb_top``
+     - DUT instance, AXI4-Stream stability assertions on the three masters and on the AXI4-Lite responses, reset assertions, reserved sideband bits, a cycle watchdog (``+max_cycles``).
+
+The C++ side is in ``dv/model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``wave_seq.cpp``
+     - Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS c_init, QAM mapping of TS 38.211
+   * - ``wave_build.cpp``
+     - Resource grids of SSB bursts and RS occasions in the descriptor's generic pattern form, OFDM modulation with the normal and long cyclic prefixes, the per-symbol carrier phase of TS 38.211 clause 5.4, a tapped-delay-line channel with an exponential power-delay profile and Jakes Doppler, AWGN, CFO, SCO and fractional delay, clipping bursts and 16-bit quantization
+   * - ``model_ingress.cpp``, ``model_front.cpp``, ``model_search.cpp``
+     - fi_ingress, fi_cpml with its drift tracker, fi_loops (timeline, frequency and timing loops, CPE and ramp) and fi_search
+   * - ``model_fft.cpp``
+     - The radix-2^2 pipeline, block exponent, rotation and page mapping of fi_fft
+   * - ``model_chest.cpp``
+     - fi_pilot, fi_ls, fi_finterp and fi_tinterp, including the covariance records and the mean-delay slope
+   * - ``model_eq.cpp``
+     - fi_eq: the LDL core, bundle factors, solves, element output and the EQ record mean
+   * - ``model_ssb.cpp``
+     - fi_ssb: SSS and PBCH DMRS detection, channel, equalization and the SSB record
+   * - ``model_top.cpp``, ``model_dpi.cpp``
+     - The block as one transaction-level model and its DPI-C entry points
+
+The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them.
+
+Running
+-------
+
+``make test_top`` builds ``build/top`` (about four minutes for the whole design) and runs every test of ``dv/tb/TESTS`` in parallel, each from random initial state (``+verilator+rand+reset+2``) on its own fixed seed. A test passes when its log ends with ``TEST name PASS`` and the simulation exits cleanly. A crash, a timeout, a missing result line or an assertion counts as a failure. Logs are written to ``build/top/logs``. The closing line is ``top: N passed, M failed``. Tests listed in ``dv/tb/KNOWN_FAILING`` are run and printed separately as known failures, and they do not count in the closing line or the exit status. ``python3 dv/tb/run_tests.py --only NAME`` runs single tests. A test can also be run directly as ``build/top/obj/Vtb_top +test=NAME +seed=N``. ``pdsch_custom`` takes one job from plusargs (``+log2``, ``+nprb``, ``+type``, ``+rank``, ``+start``, ``+count``, ``+rs``, ``+eqmode``, ``+kernel``, ``+bundle``, ``+tmode``, ``+perre``, ``+snr``, ``+fading``) to narrow a disagreement down, ``+debug_front`` and ``+debug_rs`` log the CP estimates and RS records next to the model's, and ``+dry`` answers every register access without the bus, so that a test's model and waveform run alone.
+
+Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS, the QAM mapper and the OFDM modulator with the carrier phase against py3gpp. ``model_self`` runs the model on synthesized waveforms and requires the EVM floor without noise, the detection of the cell and SSB index with error-free PBCH decisions, correct search peaks at 0 and plus or minus 30 kHz, and the loops settling on a frequency offset.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Covers
+     - Review case
+   * - ``port_idle``
+     - Ports idle in reset, s_rx tready high out of reset, no output without work
+     -
+   * - ``rx_pace``
+     - Samples at 2.9 cycles with skewed lanes are taken without backpressure
+     -
+   * - ``reset_traffic``
+     - Resets of random length during sample traffic, tready in the first cycle after reset
+     -
+   * - ``reg_reset``
+     - Reset value of every register, twice, the second time after register traffic
+     -
+   * - ``reg_rw``
+     - Read and write registers, read-only registers ignore writes, partial writes refused, NCO load, renumbering pending bit
+     -
+   * - ``reg_status``
+     - Unmapped addresses, SLVERR and BUS error records, W1C, interrupt enables and levels
+     -
+   * - ``reg_first_access``
+     - A read and a write in the first cycle after reset, a write cut by reset
+     -
+   * - ``reg_arm``
+     - 60 shadow sets against the arm rules, the active set and the ARM error records
+     - DR7
+   * - ``reg_commit``
+     - Every refusal cause, a full queue, the COMMIT error records, a flush that retires sixteen jobs
+     -
+   * - ``commit_fuzz``
+     - 220 random descriptors with one or two broken rules against the rule check
+     -
+   * - ``reg_hold``
+     - HOLD commit, release of wrong tags, release of the HOLD
+     - DR4
+   * - ``commit_dataroom``
+     - Data in RS symbols whose pattern leaves no room, the order of the refusal causes
+     -
+   * - ``ingress_nco``
+     - NCO phase, sample index, power windows and clip counts after NCO loads
+     -
+   * - ``front_cfo``, ``front_timing``, ``front_carrier``
+     - Timeline, CP estimates, drift tracker, frequency and timing loops and slips on four slots of signal without jobs: NCO phase, AFC word, slip counts, timing error, the latest estimate, the SCO estimate and every LOOPS record
+     -
+   * - ``lane_skew``, ``lane_error``
+     - Lanes skewed within the alignment buffer, a lane that falls behind it, the LANE status, record and counter, pairing afterwards
+     -
+   * - ``meas_drop``
+     - m_meas held off: every record arrives whole or is counted in CNT_MEAS_DROP
+     -
+   * - ``trs_meas``
+     - Two TRS jobs in a delay-spread channel with CFO: every RS record word (noise variance, RSRP, mean delay, delay spread, residual CFO, Doppler) against the model
+     -
+   * - ``flush_front``
+     - Flush under sample traffic with the timeline and both loops running, s_rx held off, a new placement afterwards
+     - DR6
+   * - ``pdsch_r1`` .. ``pdsch_r4_perre``
+     - Ranks 1 to 4 in MMSE-IRC, MMSE and ZF, DMRS types 1 and 2, per-pair and per-element weights, all built-in kernels, bundles
+     -
+   * - ``pdsch_double``
+     - Double-symbol DMRS with time cover codes, each symbol with its own c_init
+     -
+   * - ``pdsch_time``
+     - Two RS symbols, linear interpolation and causal extrapolation, a second job, a delay-spread channel
+     -
+   * - ``pdsch_carrier``, ``loops_carrier``
+     - The carrier phase reset of TS 38.211 clause 5.4 undone through the carrier step
+     -
+   * - ``pdsch_15k``
+     - 15 kHz numerology at N = 512
+     -
+   * - ``pdcch``, ``pdcch_noise``
+     - Single-port PDCCH, its noise estimate at low SNR in a delay-spread channel
+     -
+   * - ``ssb_lmax4``, ``ssb_lmax8_hf1``, ``ssb_known``
+     - SSB jobs to m_pbch and the SSB record, L_max 8 in the second half-frame, known N_ID1
+     - DR13
+   * - ``acq_ssb``
+     - Search, coarse NCO from the best peak, placement on the peak, SSB job
+     -
+   * - ``loops_cfo``, ``loops_timing``
+     - Frequency and timing loops with CFO, SCO and delay, slips, and the front-end registers after the run
+     -
+   * - ``slip_dmrs``
+     - A drift chosen on the model so that a slip or insert falls at a DMRS symbol's CP
+     -
+   * - ``cfo_half``
+     - CFO just over half a subcarrier with the search hypothesis loaded
+     -
+   * - ``hold_late``
+     - PDSCH committed in its own slot under a HOLD, late commits refused without one
+     - DR4
+   * - ``commit_race``
+     - Commits from six samples before to four after the page start they need
+     - DR3
+   * - ``flush_holdoff``
+     - Flush with m_eq held off, the aborted closing beat, a new placement and job after it
+     - DR6
+   * - ``page_overflow``
+     - Ring overflow across an RS symbol, failed elements that still leave once
+     - DR8
+   * - ``numerology_change``
+     - A smaller carrier armed under traffic, unfit jobs retired
+     - DR5
+   * - ``arm_boundary``
+     - Arms ahead of and around the boundary decision, an inconsistent arm under traffic
+     - DR7
+   * - ``reset_jobs``
+     - Reset in the middle of job traffic, then the whole scenario again
+     -
+   * - ``rank_deficient_mmse``, ``rank_deficient_zf``
+     - A nearly zero channel column, the ill flag and minimum SINR
+     - DR9
+   * - ``deadlock_wiener``, ``deadlock_two``
+     - The estimate-store traces of the review with Wiener weights loaded through the coefficient window
+     - DR1
+   * - ``pdsch_r4_pair``, ``pdsch_r4_perre``
+     - Rank 4 with a different c_init for every CDM group
+     - DR14
+   * - ``clip_burst``
+     - A clipping burst above the threshold and the clip flag of m_eq
+     -
+   * - ``sib1_coreset0``
+     - A DMRS sequence counted from a reference PRB other than carrier PRB 0
+     -
+   * - ``throughput_4096``
+     - 273 PRBs, rank 4, N = 4096 at 2.9 cycles a sample, DMRS in symbol 2: no s_rx backpressure and the last beat within 120 us of the slot's last sample
+     - DR2
+   * - ``latency_dmrs3``
+     - The same with DMRS in symbol 3, latency recorded only
+     - DR2
+
+Invariants
+----------
+
+Every test checks these properties with the model or with assertions:
+
+- Every data element of a job leaves m_eq exactly once, data symbols of one job in ascending order, each with its TLAST.
+- Every accepted job ends with exactly one job status record with the expected outcome, and a refused commit leaves none.
+- The NCO phase, the slip and insert counts and the AFC word after a run equal those of the model, which applies exactly the commands it computed.
+- No page is overwritten before its last reader: a page reused under a reader changes the data of an element, which the bit-true comparison finds, and ``commit_race`` requires every page free and six entries free after the traffic.
+- Every RS estimate leaves one RS record that equals the model's, except the entry number, which is the block's choice.
+- AXI4-Stream outputs hold TVALID and their payload until the handshake, the AXI4-Lite responses likewise, and no port accepts a transfer in reset.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Tests
+   * - Every refusal cause 1 to 11
+     - ``reg_commit``, ``commit_fuzz``, ``hold_late``
+   * - Commit before, in and after a page start
+     - ``commit_race``
+   * - Every job outcome: DONE, LATE, UNFIT, FLUSHED, FAILED
+     - ``reg_commit``, ``numerology_change``, ``flush_holdoff``, ``page_overflow``
+   * - Ranks 1 to 4, each equalizer mode, pair and per-element weights
+     - ``pdsch_*``
+   * - Each frequency kernel, each time mode, extrapolation
+     - ``pdsch_*``, ``deadlock_*``
+   * - Slip or insert at a DMRS symbol
+     - ``slip_dmrs``
+   * - Arm in the boundary cycle
+     - ``arm_boundary``
+   * - Dropped RS symbol
+     - ``page_overflow``
+   * - m_eq, m_pbch and m_meas backpressure, hold-off through a flush
+     - every model test, ``flush_holdoff``
+
+The cover points are reached by construction of the tests and are not yet counted from coverage data.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Measured by
+     - Make target
+   * - Throughput without backpressure at 100 MHz, rank 4
+     - ``throughput_4096``
+     - ``make test_top``
+   * - Latency 120 us with DMRS in symbol 2
+     - ``throughput_4096``
+     - ``make test_top``
+   * - Latency with DMRS in symbol 3 (known issue)
+     - ``latency_dmrs3``, figure in its log
+     - ``make test_top``
+   * - EVM floor -40 dB, 256QAM without noise
+     - ``model_self`` on the model, ``pdsch_r1`` on the RTL against it
+     - ``make test_top``
+
+The CFO estimator's bound, the loop accuracy in fading and the implementation loss are measured by the unit tests and the double-precision model and are not repeated here.
+
+Disagreements
+-------------
+
+``dv/tb/FAILURES.md`` lists every case where the RTL and the model, or two sections of the specification, disagree, with its stimulus, the expected and the seen values. ``dv/tb/KNOWN_FAILING`` names the tests that fail for those reasons.
+
+Limits
+------
+
+The model cannot predict which of two readers of one page wins arbitration or in which order records of different units reach m_meas, so records are compared per type and tag. Cycle-timed outcomes (a commit against a page start, an arm against a boundary) are checked for consistency and then modeled as the block decided them.

@@ -1,0 +1,374 @@
+#include <algorithm>
+#include <map>
+
+#include "fi_model.h"
+#include "fi_wave.h"
+
+fiw::Wave& fi_wave_get();
+
+namespace fim {
+
+int cp_of(int scs, int sym) {
+  int c = 9;
+  if (scs && sym == 0) c = 11;
+  if (!scs && (sym == 0 || sym == 7)) c = 10;
+  return c;
+}
+
+// timeline with both loops disabled: F, I, T, R and S stay zero
+std::vector<TlEvent> timeline_open_loop(const TopConfig& cfg, uint32_t place_index, int place_sym,
+                                        int place_slot, uint32_t end_index) {
+  std::vector<TlEvent> ev;
+  int h = cfg.log2 - 8;
+  uint32_t start = place_index;
+  int sym = place_sym;
+  int slot = place_slot;
+  uint32_t c_acc = 0;
+  bool first = true;
+  while ((int32_t)(end_index - start) > 0) {
+    int c = cp_of(cfg.scs, sym);
+    TlEvent e;
+    e.start = start;
+    e.cp = c << (h + 1);
+    e.log2 = cfg.log2;
+    e.scs = cfg.scs;
+    e.sym = sym;
+    e.slot = slot;
+    e.backoff = cfg.backoff;
+    e.n_prb = cfg.n_prb;
+    uint32_t stp = cfg.carrier_step;
+    if (first) c_acc = stp * ((uint32_t)c << (h + 1));
+    else c_acc += stp * ((uint32_t)(128 + c) << (h + 1));
+    first = false;
+    e.cpe = (uint32_t)(((uint64_t)c_acc + (1u << 15)) >> 16) & 0xffff;
+    int64_t num = (int64_t)cfg.backoff * 65536 + (int64_t(1) << (h + 3));
+    e.ramp = (uint32_t)(num >> (h + 4)) & 0xfffff;
+    ev.push_back(e);
+    start += (uint32_t)((1 << cfg.log2) + e.cp);
+    if (++sym == 14) {
+      sym = 0;
+      slot = (slot + 1) & 0xffff;
+    }
+  }
+  return ev;
+}
+
+void Top::reset() { *this = Top(); }
+
+void Top::add_job(const uint32_t w[24], int tag) {
+  Job j;
+  j.decode(w);
+  j.tag = tag;
+  jobs.push_back(j);
+  job_log2.push_back(cfg.log2);
+  job_scs.push_back(cfg.scs);
+}
+
+int Top::front_clip_thr(int slot) const {
+  int thr = cfg.clip_thr;
+  for (auto& c : cfg_at_slot)
+    if (c.first <= slot) thr = c.second.clip_thr;
+  return thr;
+}
+
+void Top::run(int vectors) {
+  fiw::Wave& wave = fi_wave_get();
+  ingress.reset(cfg.log2win);
+  ingress.nco_now(fw_at == 0 ? cfg.nco_word : 0);
+  front.reset(cfg);
+  front.base = cfg.nco_word;
+  estimates.clear();
+  events.clear();
+  search.reset(cfg.log2, cfg.scs, ssb_mix);
+  size_t searched = 0;
+  if (search_at == 0) search.start(search_window);
+  const std::vector<Vector>& vec = ingress.out;
+
+  // the placement event is announced before the first sample after it
+  bool placed = false;
+  auto place = [&]() {
+    if (fw_nco) ingress.nco_now(cfg.nco_word);
+    if (place_valid) {
+      events.push_back(front.next_event(true, place_index, place_sym, place_slot));
+      placed = true;
+    }
+  };
+  if (fw_at == 0) place();
+  size_t applied = 0;
+  size_t next_est = 0;
+  uint32_t rho = 0x8000;
+  int w = cfg.cpml_win;
+  for (int n = 0; n < vectors; n++) {
+    if (fw_at > 0 && n == fw_at) place();
+    uint32_t raw[4];
+    for (int a = 0; a < 4; a++) raw[a] = wave.sample(a, n);
+    ingress.input(raw);
+    while (searched < vec.size()) {
+      search.input(vec[searched++]);
+      if (search_at > 0 && (int)searched == search_at) search.start(search_window);
+    }
+    if (vec.empty() || !placed) continue;
+    uint32_t last = vec.back().index;
+
+    // next event once the start of the last announced symbol is seen
+    while ((int32_t)(last - events.back().start) >= 0) {
+      size_t k = events.size();
+      while (applied < estimates.size() && applied + 3 <= k) front.apply(estimates[applied++]);
+      const TlEvent& p = events.back();
+      int sym = p.sym + 1, slot = p.slot;
+      if (sym == 14) {
+        sym = 0;
+        slot = (slot + 1) & 0xffff;
+      }
+      uint32_t start = p.start + (uint32_t)((1 << p.log2) + p.cp);
+      if (sym == 0) {
+        auto it = cfg_at_slot.find(slot);
+        if (it != cfg_at_slot.end()) {
+          TopConfig c = it->second;
+          front.cfg = c;
+          w = c.cpml_win;
+        }
+      }
+      TlEvent e = front.next_event(false, start, sym, slot);
+      if (e.slip) ingress.slip_at(e.start, e.slip < 0);
+      if (front.nco_pending) {
+        ingress.nco_at(e.start + (uint32_t)((1 << e.log2) + e.cp), front.issued);
+        front.nco_pending = false;
+      }
+      events.push_back(e);
+    }
+
+    // estimates whose window is complete
+    while (next_est < events.size()) {
+      const TlEvent& e = events[next_est];
+      uint32_t end = e.start + (uint32_t)(e.cp + w - 1 + (1 << e.log2));
+      if ((int32_t)(last - end) < 0) break;
+      Estimate est = cpml_estimate(vec, e, w, rho, cfg.gate);
+      rho = est.metric;
+      est.drift = front.drift(est, e.slip);
+      estimates.push_back(est);
+      next_est++;
+    }
+  }
+  uint32_t end = vec.empty() ? 0 : vec.back().index + 1;
+
+  // estimates that arrive after the last event still update the loops
+  while (applied < estimates.size()) front.apply(estimates[applied++]);
+
+  // pages of every symbol whose window is complete, clip flags from the symbol's own vectors
+  pages.clear();
+  std::map<std::pair<int, int>, int> page_of;
+  for (size_t k = 0; k < events.size(); k++) {
+    const TlEvent& e = events[k];
+    uint32_t w0 = e.start + (uint32_t)e.cp - (uint32_t)e.backoff;
+    int n = 1 << e.log2;
+    if ((uint64_t)w0 + n > end) break;
+    Page p;
+    p.slot = e.slot;
+    p.sym = e.sym;
+    p.scs = e.scs;
+    p.log2 = e.log2;
+    p.n_prb = e.n_prb;
+    int thr = k < events.size() ? front_clip_thr(e.slot) : 0;
+    if (thr > 0) {
+      int count[4] = {0, 0, 0, 0};
+      for (uint32_t i = e.start; i != e.start + (uint32_t)(e.cp + n) && i < end; i++)
+        for (int a = 0; a < 4; a++)
+          if ((vec[i].clip >> a) & 1) count[a]++;
+      for (int a = 0; a < 4; a++)
+        if (count[a] >= thr) p.clip |= 1 << a;
+    }
+    if (dropped.count({e.slot, e.sym})) {
+      p.dropped = true;
+    } else {
+      std::vector<Cplx16> x[4];
+      for (int a = 0; a < 4; a++) {
+        x[a].resize(n);
+        for (int i = 0; i < n; i++) x[a][i] = vec[w0 + i].s[a];
+      }
+      fft_page(x, e.log2, e.ramp, e.cpe, e.n_prb, p);
+    }
+    page_of[{e.slot, e.sym}] = (int)pages.size();
+    pages.push_back(p);
+  }
+
+  // jobs that no longer fit the numerology of their slot
+  unfit.clear();
+  std::vector<bool> fits(jobs.size(), true);
+  for (size_t j = 0; j < jobs.size(); j++) {
+    const Job& job = jobs[j];
+    for (const TlEvent& e : events) {
+      if (e.slot != job.slot) continue;
+      bool ok = true;
+      if (job.type <= 2) ok = job.prb_start + job.prb_count <= e.n_prb;
+      if (job.type == 3) ok = job.kssb + 240 <= 12 * e.n_prb;
+      if (e.log2 != job_log2[j] || e.scs != job_scs[j]) ok = false;
+      if (!ok) {
+        fits[j] = false;
+        unfit.push_back(job.tag);
+      }
+      break;
+    }
+  }
+
+  // rs estimates in page order, jobs in commit order
+  chest.reset();
+  for (auto& c : coefs) {
+    if ((c.first >> 11) & 1) chest.tcoef(c.first & 2047, c.second);
+    else chest.coef(c.first & 2047, c.second);
+  }
+  entries.assign(jobs.size(), std::vector<Entry>());
+  for (size_t j = 0; j < jobs.size(); j++) entries[j].resize(jobs[j].estimates());
+  // fi_ls order: a job reserves all its entries at once, in the order its first rs page is
+  // written (commit order on one page), only the oldest triggered job can reserve, and the oldest
+  // reserved job with a written estimate goes first. A data symbol is taken as done when its page
+  // is written and its entries are complete, which frees the entries no later symbol lists.
+  std::vector<long> first_page(jobs.size(), -1);
+  std::vector<int> state(jobs.size(), 0);  // 0 waiting, 1 triggered, 2 reserved, 3 ended
+  std::vector<std::vector<bool>> est_done(jobs.size()), entry_held(jobs.size());
+  std::vector<uint16_t> data_done(jobs.size(), 0);
+  auto page_index = [&](int slot, int sym) -> long {
+    auto it = page_of.find({slot, sym});
+    return it == page_of.end() ? -1 : it->second;
+  };
+  for (size_t j = 0; j < jobs.size(); j++) {
+    est_done[j].assign(jobs[j].estimates(), false);
+    entry_held[j].assign(jobs[j].estimates(), false);
+    if (jobs[j].type > 2 || jobs[j].estimates() == 0 || !fits[j]) continue;
+    first_page[j] = page_index(jobs[j].slot, jobs[j].rs_symbol(0));
+  }
+  std::vector<size_t> waiting, reserved;
+  int free_entries = 6;
+  for (long pi = 0; pi < (long)pages.size(); pi++) {
+    for (size_t j = 0; j < jobs.size(); j++)
+      if (state[j] == 0 && first_page[j] == pi) {
+        state[j] = 1;
+        waiting.push_back(j);
+      }
+    bool changed = true;
+    while (changed) {
+      changed = false;
+      while (!waiting.empty() && jobs[waiting[0]].estimates() <= free_entries) {
+        size_t j = waiting[0];
+        waiting.erase(waiting.begin());
+        state[j] = 2;
+        free_entries -= jobs[j].estimates();
+        for (size_t i = 0; i < entry_held[j].size(); i++) entry_held[j][i] = true;
+        reserved.push_back(j);
+        changed = true;
+      }
+      for (size_t j : reserved) {
+        if (state[j] != 2) continue;
+        const Job& job = jobs[j];
+        for (int i = 0; i < job.estimates(); i++) {
+          if (est_done[j][i]) continue;
+          int l = job.rs_symbol(i);
+          long q0 = page_index(job.slot, l);
+          long q1 = job.dbl ? page_index(job.slot, l + 1) : q0;
+          if (q0 < 0 || q1 < 0 || q1 > pi) continue;
+          const Page* p1 = job.dbl ? &pages[q1] : nullptr;
+          if (pages[q0].dropped || (p1 && p1->dropped)) {
+            entries[j][i].failed = true;
+            entries[j][i].sym = l;
+          } else {
+            entries[j][i] = chest.estimate(job, i, pages[q0], p1);
+          }
+          est_done[j][i] = true;
+          changed = true;
+        }
+        // data symbols that can run, and the entries they release
+        for (int l = 0; l < 14; l++) {
+          if (!((job.data_mask >> l) & 1) || ((data_done[j] >> l) & 1)) continue;
+          long q = page_index(job.slot, l);
+          if (q < 0 || q > pi) continue;
+          bool ready = true;
+          for (int k : Chest::entry_list(job, l)) ready = ready && est_done[j][k];
+          if (!ready) continue;
+          data_done[j] |= (uint16_t)(1 << l);
+          changed = true;
+        }
+        for (int i = 0; i < job.estimates(); i++) {
+          if (!entry_held[j][i] || !est_done[j][i]) continue;
+          bool listed = false, pending = false;
+          for (int l = 0; l < 14; l++) {
+            if (!((job.data_mask >> l) & 1)) continue;
+            for (int k : Chest::entry_list(job, l))
+              if (k == i) {
+                listed = true;
+                pending = pending || !((data_done[j] >> l) & 1);
+              }
+          }
+          if (!listed || pending) continue;
+          entry_held[j][i] = false;
+          free_entries++;
+          changed = true;
+        }
+        bool ended = (job.data_mask & ~data_done[j]) == 0;
+        for (int k = 0; k < job.estimates(); k++) ended = ended && est_done[j][k];
+        if (ended) {
+          state[j] = 3;
+          for (int i = 0; i < job.estimates(); i++)
+            if (entry_held[j][i]) {
+              entry_held[j][i] = false;
+              free_entries++;
+            }
+          changed = true;
+        }
+      }
+    }
+  }
+
+  // ssb jobs
+  ssb.clear();
+  ssb_tag.clear();
+  for (size_t j = 0; j < jobs.size(); j++) {
+    const Job& job = jobs[j];
+    if (job.type != 3 || !fits[j]) continue;
+    const Page* pg[4];
+    bool all = true;
+    for (int s = 0; s < 4; s++) {
+      auto it = page_of.find({job.slot, job.ssb_first + s});
+      if (it == page_of.end() || pages[it->second].dropped) {
+        all = false;
+        break;
+      }
+      pg[s] = &pages[it->second];
+    }
+    if (!all) continue;
+    ssb.push_back(ssb_job(job, pg));
+    ssb_tag.push_back(job.tag);
+  }
+
+  // data symbols
+  packets.clear();
+  for (size_t j = 0; j < jobs.size(); j++) {
+    const Job& job = jobs[j];
+    if (job.type > 1 || !fits[j]) continue;
+    for (int l = 0; l < 14; l++) {
+      if (!((job.data_mask >> l) & 1)) continue;
+      auto it = page_of.find({job.slot, l});
+      if (it == page_of.end()) continue;
+      std::vector<int> list = Chest::entry_list(job, l);
+      std::vector<const Entry*> ents;
+      bool failed = pages[it->second].dropped;
+      for (int k : list) {
+        ents.push_back(&entries[j][k]);
+        failed = failed || entries[j][k].failed;
+      }
+      bool isrs = (job.rs_mask >> l) & 1;
+      Packet pk;
+      pk.job = (int)j;
+      pk.tag = job.tag;
+      pk.sym = l;
+      if (failed) {
+        pk.beats = equalize(job, l, true, &pages[it->second], true, nullptr, isrs);
+      } else {
+        TiOut ti = chest.interpolate(job, l, ents);
+        pk.beats = equalize(job, l, true, &pages[it->second], false, &ti, isrs);
+      }
+      packets.push_back(pk);
+    }
+  }
+}
+
+}  // namespace fim

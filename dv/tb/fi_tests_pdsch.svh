@@ -1,0 +1,1036 @@
+// m_eq against the model, packet by packet (one data symbol of one job)
+class fi_eq_sb;
+  int expected_beats = 0;
+  int aborted = 0;
+
+  function int total_expected();
+    int n = fm_top_npackets();
+    int total = 0;
+    for (int k = 0; k < n; k++) total += fm_top_packet(k) >> 8;
+    return total;
+  endfunction
+
+  // a tag is reused once its job has ended, so the packets of one tag are matched in order:
+  // the model's in commit and symbol order, the block's in arrival order
+  function void compare(fi_stream_mon mon);
+    int n = fm_top_npackets();
+    int expected[int][$];
+    int taken[int];
+    fi_beat pkt[$];
+    for (int k = 0; k < n; k++) expected[fm_top_packet(k) & 15].push_back(k);
+    foreach (mon.beats[i]) begin
+      pkt.push_back(mon.beats[i]);
+      if (mon.beats[i].last) begin
+        if (mon.beats[i].user[`FI_EQU_ABORT_LSB]) begin
+          check_aborted(pkt);
+        end else begin
+          int tag = int'(pkt[0].user[21:18]);
+          if (!taken.exists(tag)) taken[tag] = 0;
+          if (!expected.exists(tag) || taken[tag] >= expected[tag].size())
+            fi_log::error($sformatf("m_eq packet of tag %0d symbol %0d not expected", tag,
+                                    pkt[0].user[3:0]));
+          else check_packet(pkt, expected[tag][taken[tag]]);
+          taken[tag]++;
+        end
+        pkt.delete();
+      end
+    end
+    fi_log::check(pkt.size() == 0, $sformatf("%0d m_eq beats after the last TLAST", pkt.size()));
+    foreach (expected[tag]) begin
+      int got = taken.exists(tag) ? taken[tag] : 0;
+      for (int k = got; k < expected[tag].size(); k++) begin
+        int info = fm_top_packet(expected[tag][k]);
+        fi_log::error($sformatf("tag %0d symbol %0d never left m_eq", tag, (info >> 4) & 15));
+      end
+    end
+  endfunction
+
+  // a packet cut by a flush: one closing beat with zero data and the tag of the packet
+  function void check_aborted(fi_beat pkt[$]);
+    fi_beat b = pkt[pkt.size()-1];
+    aborted++;
+    fi_log::check(b.data == 0, "aborted m_eq beat carries data");
+    foreach (pkt[i]) begin
+      fi_log::check(pkt[i].user[21:18] == b.user[21:18], "aborted packet mixes tags");
+      if (i + 1 < pkt.size())
+        fi_log::check(!pkt[i].user[`FI_EQU_ABORT_LSB], "two aborted beats in one packet");
+    end
+  endfunction
+
+  function void check_packet(fi_beat pkt[$], int k);
+    int tag = int'(pkt[0].user[21:18]);
+    int sym = int'(pkt[0].user[3:0]);
+    int info;
+    int nbeats;
+    int bad = 0;
+    fi_log::check(((fm_top_packet(k) >> 4) & 15) == sym, $sformatf(
+                  "tag %0d: symbol %0d left where the model expects symbol %0d", tag, sym,
+                  (fm_top_packet(k) >> 4) & 15));
+    info = fm_top_packet(k);
+    nbeats = info >> 8;
+    fi_log::check(pkt.size() == nbeats, $sformatf(
+                  "tag %0d symbol %0d: %0d beats, model %0d", tag, sym, pkt.size(), nbeats));
+    for (int b = 0; b < pkt.size() && b < nbeats; b++) begin
+      longint data;
+      int user;
+      int last;
+      fm_top_beat(k, b, data, user, last);
+      if (pkt[b].data != 64'(data) || pkt[b].user != 32'(user) || pkt[b].last != 1'(last)) begin
+        bad++;
+        if (bad <= 4)
+          fi_log::error($sformatf(
+                        "tag %0d symbol %0d beat %0d: %016h %08h %0d, model %016h %08h %0d",
+                        tag,
+                        sym,
+                        b,
+                        pkt[b].data,
+                        pkt[b].user,
+                        pkt[b].last,
+                        data,
+                        user,
+                        last
+                        ));
+      end
+    end
+    fi_log::check(bad == 0, $sformatf("tag %0d symbol %0d: %0d beats differ", tag, sym, bad));
+  endfunction
+endclass
+
+class fi_ssb_burst;
+  int slot  = 0;
+  int first = 2;
+  int sc0   = 0;
+  int nid1  = 0;
+  int nid2  = 0;
+  int i_ssb = 0;
+  int n_hf  = 0;
+  int lmax  = 4;
+endclass
+
+// m_pbch and the SSB records against the model, one packet per SSB job
+function automatic void compare_pbch(fi_stream_mon pbch, fi_stream_mon meas);
+  fi_beat pkt[$];
+  fi_record recs[$];
+  int done = 0;
+  fi_rec_check::take(meas, `FI_REC_SSB, recs);
+  foreach (pbch.beats[i]) begin
+    pkt.push_back(pbch.beats[i]);
+    if (pbch.beats[i].last) begin
+      int tag = int'(pkt[0].user[27:24]);
+      int k = -1;
+      int bad = 0;
+      for (int j = 0; j < fm_top_nssb(); j++) if (fm_top_ssb_tag(j) == tag) k = j;
+      if (k < 0) begin
+        fi_log::error($sformatf("m_pbch packet of tag %0d not expected", tag));
+      end else begin
+        fi_log::check(pkt.size() == 432, $sformatf("m_pbch packet of %0d beats", pkt.size()));
+        for (int b = 0; b < pkt.size() && b < 432; b++) begin
+          longint data;
+          int user;
+          int last;
+          fm_top_pbch_beat(k, b, data, user, last);
+          if (pkt[b].data != 64'(data) || pkt[b].user != 32'(user) || pkt[b].last != 1'(last)) begin
+            bad++;
+            if (bad <= 4)
+              fi_log::error($sformatf(
+                            "m_pbch tag %0d beat %0d: %016h %08h, model %016h %08h",
+                            tag,
+                            b,
+                            pkt[b].data,
+                            pkt[b].user,
+                            data,
+                            user
+                            ));
+          end
+        end
+        fi_log::check(bad == 0, $sformatf("m_pbch tag %0d: %0d beats differ", tag, bad));
+        done++;
+      end
+      pkt.delete();
+    end
+  end
+  fi_log::check(done == fm_top_nssb(), $sformatf(
+                "%0d of %0d SSB jobs left m_pbch", done, fm_top_nssb()));
+  for (int j = 0; j < fm_top_nssb(); j++) begin
+    int found = 0;
+    foreach (recs[i]) begin
+      if (recs[i].tag() != fm_top_ssb_tag(j)) continue;
+      found++;
+      for (int w = 0; w < 8; w++)
+      fi_log::check(w < recs[i].word.size() && recs[i].word[w] == 32'(fm_top_ssb_record(j, w)),
+                    $sformatf(
+                    "SSB record of tag %0d word %0d: %08h, model %08h",
+                    fm_top_ssb_tag(
+                        j
+                    ),
+                    w,
+                    w < recs[i].word.size() ? recs[i].word[w] : 0,
+                    fm_top_ssb_record(
+                        j, w
+                    )
+                    ));
+    end
+    fi_log::check(found == 1, $sformatf("%0d SSB records for tag %0d", found, fm_top_ssb_tag(j)));
+  end
+endfunction
+
+// open-loop reception of PDSCH and PDCCH jobs at a small FFT size
+class fi_test_pdsch extends fi_reg_test;
+  fi_ssb_burst bursts[$];
+  int log2 = 8;
+  int scs = 1;
+  int n_prb = 17;
+  int nslots = 1;
+  int backoff = 3;
+  bit [31:0] carrier_step = 0;
+  int lead = 600;
+  real snr = 30.0;
+  int fading = 1;
+  real delay_spread = 0.0;
+  int ready_pct = 70;
+  int loop_en = 0;
+  bit [31:0] loop_gain = {16'h1f01, 16'h0702};
+  real cfo_hz = 0.0;
+  real sco_ppm = 0.0;
+  real delay = 0.0;
+  bit [31:0] nco_word = 0;
+  bit check_front = 0;
+  int null_col = -1;
+  bit late_flag[$];
+  fi_desc jobs[$];
+  int qm[$];
+  fi_eq_sb sb;
+
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+    sb = new;
+    configure();
+  endfunction
+
+  function fi_desc pdsch(int dmrs_type, int rank, bit two, bit [13:0] rs, int start, int count);
+    fi_desc d = new;
+    bit [13:0] all = two ? (rs | (rs << 1)) : rs;
+    d.make_pdsch(dmrs_type, rank, two, rs, 14'h3fff & ~all, start, count);
+    return d;
+  endfunction
+
+  // jobs and impairments of each named variant
+  virtual function void configure();
+    fi_desc d;
+    case (name)
+      "pdsch_r1": begin
+        d = pdsch(1, 1, 0, 14'h0004, 0, 17);
+        d.eqmode = `FI_EQ_MMSE;
+        jobs.push_back(d);
+        qm.push_back(8);
+        snr = 300.0;
+        fading = 0;
+        ready_pct = 100;
+      end
+      "pdsch_r2_irc": begin
+        d = pdsch(1, 2, 0, 14'h0004, 2, 12);
+        d.kernel = `FI_KERN_CUBIC;
+        jobs.push_back(d);
+        qm.push_back(6);
+      end
+      "pdsch_r3_zf": begin
+        d = pdsch(2, 3, 0, 14'h0008, 0, 17);
+        d.eqmode = `FI_EQ_ZF;
+        d.kernel = `FI_KERN_PARABOLIC;
+        d.data_mask |= 16'h0008;
+        jobs.push_back(d);
+        qm.push_back(4);
+      end
+      "pdsch_r4_pair": begin
+        d = pdsch(1, 4, 0, 14'h0004, 0, 17);
+        d.kernel = `FI_KERN_SECOND;
+        d.bundle = 3'd2;
+        jobs.push_back(d);
+        qm.push_back(6);
+        snr = 35.0;
+      end
+      "pdsch_r4_perre": begin
+        d = pdsch(2, 4, 0, 14'h0004, 1, 15);
+        d.perre = 1;
+        d.eqmode = `FI_EQ_MMSE;
+        jobs.push_back(d);
+        qm.push_back(8);
+        snr = 35.0;
+      end
+      "pdsch_double": begin
+        d = pdsch(1, 2, 1, 14'h0004, 0, 17);
+        d.lmap[1] = 4'b1000;
+        jobs.push_back(d);
+        qm.push_back(4);
+      end
+      "pdsch_time": begin
+        d = pdsch(1, 2, 0, 14'h0804, 0, 17);
+        d.tmode = `FI_TIME_LINEAR;
+        jobs.push_back(d);
+        qm.push_back(6);
+        d = pdsch(2, 1, 0, 14'h0204, 3, 9);
+        d.tmode = `FI_TIME_LINEAR;
+        d.extrap = 1;
+        d.kernel = `FI_KERN_CUBIC;
+        jobs.push_back(d);
+        qm.push_back(4);
+        fading = 2;
+        delay_spread = 300.0;
+      end
+      "pdsch_carrier": begin
+        d = pdsch(1, 2, 0, 14'h0004, 0, 17);
+        jobs.push_back(d);
+        qm.push_back(6);
+        carrier_step = 32'h1357_9bdf;
+      end
+      "pdsch_15k": begin
+        scs = 0;
+        log2 = 9;
+        n_prb = 30;
+        d = pdsch(1, 2, 0, 14'h0004, 4, 20);
+        d.bundle = 3'd1;
+        jobs.push_back(d);
+        qm.push_back(6);
+      end
+      "ssb_lmax4", "ssb_lmax8_hf1", "ssb_known": begin
+        fi_ssb_burst b = new;
+        log2 = 9;
+        n_prb = 24;
+        b.sc0 = rng.range(0, 12 * n_prb - 240);
+        b.nid1 = rng.range(0, 335);
+        b.nid2 = rng.range(0, 2);
+        b.lmax = name == "ssb_lmax4" ? 4 : 8;
+        b.i_ssb = rng.range(0, b.lmax - 1);
+        b.n_hf = name == "ssb_lmax8_hf1" ? 1 : rng.range(0, 1);
+        bursts.push_back(b);
+        d = new;
+        d.make_ssb(b.first, b.sc0, b.nid2, b.lmax == 8, name == "ssb_known", b.nid1);
+        jobs.push_back(d);
+        qm.push_back(2);
+        snr = 8.0;
+        ready_pct = 60;
+      end
+      "loops_cfo", "loops_timing", "cfo_half", "loops_carrier", "front_cfo", "front_timing",
+      "front_carrier": begin
+        nslots = 4;
+        check_front = 1;
+        for (int sl = 0; sl < nslots; sl++) begin
+          d = pdsch(1, 1, 0, 14'h0004, 0, 17);
+          d.eqmode = `FI_EQ_MMSE;
+          d.slot = 16'(sl);
+          jobs.push_back(d);
+          qm.push_back(6);
+          // the front_* variants send the same signal but commit no job
+          late_flag.push_back(name.substr(0, 4) == "front");
+        end
+        snr = 25.0;
+        fading = 0;
+        if (name == "loops_cfo" || name == "front_cfo") begin
+          loop_en = 1;
+          cfo_hz  = 0.2 * 30000.0;
+        end else if (name == "loops_timing" || name == "front_timing") begin
+          loop_en = 3;
+          delay   = 1.4;
+          sco_ppm = 60.0;
+          cfo_hz  = -1234.0;
+        end else if (name == "loops_carrier" || name == "front_carrier") begin
+          loop_en = 3;
+          cfo_hz = 2500.0;
+          carrier_step = 32'h2468_ace1;
+        end else begin
+          // just over half a subcarrier, with the 20 kHz search hypothesis loaded
+          loop_en  = 1;
+          cfo_hz   = 0.5 * 30000.0 + 400.0;
+          nco_word = 32'd11184811;
+        end
+      end
+      "rank_deficient_mmse", "rank_deficient_zf": begin
+        d = pdsch(1, 2, 0, 14'h0004, 0, 17);
+        d.eqmode = name == "rank_deficient_zf" ? `FI_EQ_ZF : `FI_EQ_MMSE_IRC;
+        jobs.push_back(d);
+        qm.push_back(4);
+        fading   = 1;
+        null_col = 1;
+      end
+      "deadlock_wiener": begin
+        // rank 2 with four DMRS symbols and Wiener weights, a PDCCH queued behind it
+        d = pdsch(1, 2, 0, 14'h0924, 0, 10);
+        d.tmode = `FI_TIME_WIENER;
+        jobs.push_back(d);
+        qm.push_back(4);
+        d = new;
+        d.make_pdcch(14'h0007, 10, 6);
+        jobs.push_back(d);
+        qm.push_back(2);
+        for (int l = 0; l < 14; l++)
+        for (int pos = 0; pos < 4; pos++) begin
+          coef_addr.push_back(2048 + 4 * l + pos);
+          coef_data.push_back(256);
+        end
+      end
+      "deadlock_two": begin
+        // two jobs of four estimates each compete for six entries
+        d = pdsch(1, 2, 0, 14'h0924, 0, 8);
+        d.tmode = `FI_TIME_WIENER;
+        d.tset = 1;
+        jobs.push_back(d);
+        qm.push_back(4);
+        d = pdsch(2, 1, 0, 14'h0924, 8, 9);
+        d.tmode = `FI_TIME_LINEAR;
+        jobs.push_back(d);
+        qm.push_back(4);
+        for (int l = 0; l < 14; l++)
+        for (int pos = 0; pos < 4; pos++) begin
+          coef_addr.push_back(2048 + 64 + 4 * l + pos);
+          coef_data.push_back(pos == 0 ? 700 : 108);
+        end
+      end
+      "clip_burst": begin
+        d = pdsch(1, 2, 0, 14'h0004, 0, 17);
+        jobs.push_back(d);
+        qm.push_back(6);
+        clip_thr = 3;
+      end
+      "sib1_coreset0": begin
+        d = pdsch(1, 1, 0, 14'h0004, 4, 8);
+        d.refoff = 13'd4;
+        d.nodata = 3'b011;
+        d.data_mask &= ~16'h0004;
+        jobs.push_back(d);
+        qm.push_back(2);
+      end
+      "pdcch_noise": begin
+        d = new;
+        d.make_pdcch(14'h0001, 0, 17);
+        d.eqmode = `FI_EQ_MMSE;
+        jobs.push_back(d);
+        qm.push_back(2);
+        snr = 3.0;
+        fading = 2;
+        delay_spread = 100.0;
+      end
+      "throughput_4096", "latency_dmrs3": begin
+        log2 = 12;
+        n_prb = 273;
+        d = pdsch(1, 4, 0, name == "latency_dmrs3" ? 14'h0008 : 14'h0004, 0, 273);
+        d.bundle = 3'd1;
+        jobs.push_back(d);
+        qm.push_back(8);
+        ready_pct = 100;
+        lead = 2000;
+        snr = 30.0;
+      end
+      "trs_meas": begin
+        nslots = 2;
+        d = new;
+        d.make_trs(14'h0110, 0, 17);
+        d.offset = 3'd1;
+        d.slot = 1;
+        jobs.push_back(d);
+        qm.push_back(2);
+        d = new;
+        d.make_trs(14'h1200, 2, 12);
+        d.slot = 1;
+        jobs.push_back(d);
+        qm.push_back(2);
+        fading = 2;
+        delay_spread = 300.0;
+        cfo_hz = 700.0;
+        snr = 20.0;
+      end
+      "pdsch_custom": begin
+        // any single job from plusargs, for narrowing a disagreement down
+        int v;
+        int dmrs_type = 1, nrank = 1, start = 0, count = 17, rs = 4;
+        if ($value$plusargs("log2=%d", v)) log2 = v;
+        if ($value$plusargs("nprb=%d", v)) n_prb = v;
+        if ($value$plusargs("type=%d", v)) dmrs_type = v;
+        if ($value$plusargs("rank=%d", v)) nrank = v;
+        if ($value$plusargs("start=%d", v)) start = v;
+        if ($value$plusargs("count=%d", v)) count = v;
+        if ($value$plusargs("rs=%h", v)) rs = v;
+        if ($value$plusargs("snr=%d", v)) snr = $itor(v);
+        if ($value$plusargs("fading=%d", v)) fading = v;
+        d = pdsch(dmrs_type, nrank, 0, 14'(rs), start, count);
+        if ($value$plusargs("eqmode=%d", v)) d.eqmode = 2'(v);
+        if ($value$plusargs("kernel=%d", v)) d.kernel = 3'(v);
+        if ($value$plusargs("bundle=%d", v)) d.bundle = 3'(v);
+        if ($value$plusargs("tmode=%d", v)) d.tmode = 2'(v);
+        if ($value$plusargs("perre=%d", v)) d.perre = 1'(v);
+        jobs.push_back(d);
+        qm.push_back(6);
+        if ($value$plusargs("lead=%d", v)) lead = v;
+      end
+      "pdcch": begin
+        d = new;
+        d.make_pdcch(14'h0003, 2, 6);
+        d.eqmode = `FI_EQ_MMSE;
+        jobs.push_back(d);
+        qm.push_back(2);
+        snr = 10.0;
+      end
+      default: ;
+    endcase
+    foreach (jobs[j]) begin
+      int i = 0;
+      jobs[j].pscale = 8'd64;
+      // one c_init per rs symbol and group, as TS 38.211 clause 7.4.1.1.1 builds it
+      for (int l = 0; l < 14; l++) begin
+        if (!jobs[j].rs_mask[l]) continue;
+        for (int g = 0; g < 3; g++)
+        if (i < 4)
+          jobs[j].cinit[i][g] = 31'(fi_wave_pdsch_cinit(14 * int'(jobs[j].slot), l, 100 + j, 0, g));
+        i++;
+      end
+    end
+  endfunction
+
+  function void build_wave(output int len);
+    fi_wave_clear();
+    fi_wave_num(log2, scs, n_prb, nslots, 0);
+    fi_wave_chan(fading, 4, 4, delay_spread, 0.0, snr, cfo_hz, sco_ppm, delay, 12.0,
+                 int'(carrier_step), lead, int'(seed));
+    foreach (bursts[i])
+    fi_wave_ssb(bursts[i].slot, bursts[i].first, bursts[i].sc0, bursts[i].nid1, bursts[i].nid2,
+                bursts[i].i_ssb, bursts[i].n_hf, bursts[i].lmax, int'(seed) + 40 + i);
+    foreach (jobs[j]) begin
+      fi_desc d = jobs[j];
+      int lmap = 0;
+      int occ;
+      bit [13:0] first = d.first_symbols();
+      if (!d.is_rs_job()) continue;
+      for (int y = 0; y < 4; y++) lmap |= int'(d.lmap[y]) << (4 * y);
+      occ = fi_wave_occ(
+          int'(d.jtype),
+          int'(d.slot),
+          int'(first),
+          int'(d.data_mask[13:0]),
+          int'(d.pat),
+          int'(d.spacing),
+          int'(d.offset),
+          int'(d.gstep),
+          int'(d.ngroup),
+          int'(d.dbl),
+          int'(d.fcc),
+          int'(d.nodata),
+          int'(d.rank),
+          lmap,
+          int'(d.prb_start),
+          int'(d.prb_count),
+          int'($signed(
+              d.refoff
+          )),
+          $itor(
+              d.pscale
+          ) / 64.0,
+          qm[j],
+          int'(seed) + j
+      );
+      // every rs symbol, second symbols of pairs included, carries its own c_init
+      for (int i = 0, l = 0; l < 14; l++) begin
+        if (!d.rs_mask[l]) continue;
+        for (int g = 0; g < 3; g++) fi_wave_cinit(occ, l, g, i < 4 ? int'(d.cinit[i][g]) : 0);
+        i++;
+      end
+    end
+    if (null_col >= 0) fi_wave_null_col(null_col);
+    if (name == "clip_burst") fi_wave_clip(lead + 1500, 300, 16.0);
+    len = fi_wave_build();
+  endfunction
+
+  // jobs accepted by the block, in commit order, with the outcome their record must carry
+  fi_desc acc_jobs[$];
+  int acc_tags[$];
+  int acc_outcome[$];
+  int clip_thr = 0;
+  int drop_count = 0;
+
+  task automatic commit_job(fi_desc d, int want_cause, output int tag);
+    bit [1:0] resp;
+    int cause;
+    fw.commit(d, resp, tag, cause);
+    if (want_cause >= 0)
+      fi_log::check(
+          want_cause == CAUSE_NONE ? resp == RESP_OKAY : resp == RESP_SLVERR && cause == want_cause,
+          $sformatf(
+          "commit of %s: resp %0d cause %0d, expected cause %0d",
+          d.describe(),
+          resp,
+          cause,
+          want_cause
+          ));
+    if (resp == RESP_OKAY) begin
+      acc_jobs.push_back(d);
+      acc_tags.push_back(tag);
+      acc_outcome.push_back(d.jtype == `FI_JOB_HOLD || want_cause < 0 ? -1 : OUT_DONE);
+    end else begin
+      tag = -1;
+    end
+  endtask
+
+  task automatic setup_dut();
+    bit [1:0] resp;
+    int tag;
+    start_clean();
+    fw.wr(R_SH_NUMER, fw.numer(scs, log2, n_prb));
+    fw.wr(R_SH_BACKOFF, 32'(backoff));
+    fw.wr(R_SH_CARRIER_STEP, carrier_step);
+    fw.wr(R_SH_LOOP_GAIN, loop_gain);
+    fw.wr(R_SH_LOOP_EN, 32'(loop_en));
+    fw.wr(R_SH_INGRESS, {11'd0, 5'd10, 4'd0, 12'(clip_thr)});
+    fw.arm(resp);
+    fi_log::check(resp == RESP_OKAY, "arm of the test configuration refused");
+    fw.wr(R_NCO_LOAD, nco_word);
+    load_coefficients();
+    fw.wr(R_PLACE_INDEX, 32'(lead));
+    fw.wr(R_PLACE_POS, 32'd0);
+    fw.wr(R_PLACE_CMD, 32'd1);
+    foreach (jobs[j])
+      if (j >= late_flag.size() || !late_flag[j]) commit_job(jobs[j], CAUSE_NONE, tag);
+  endtask
+
+  // coefficient writes of the test, mirrored into the model
+  int coef_addr[$];
+  int coef_data[$];
+  task automatic load_coefficients();
+    foreach (coef_addr[i]) fw.wr(16'(R_COEF0 + 4 * coef_addr[i]), 32'(coef_data[i]));
+  endtask
+
+  // pages the block dropped, from its error records and the job records
+  function void note_drops();
+    foreach (env.meas.records[i]) begin
+      fi_record r = env.meas.records[i];
+      if (fi_rec_check::is_error(r, ERRREC_PAGE_DROP)) begin
+        fm_top_drop(int'(r.word[1][15:0]), int'(r.word[1][19:16]));
+        drop_count++;
+      end
+      if (r.rtype() == `FI_REC_JOB && r.word.size() == 3)
+        for (int l = 0; l < 14; l++) if (r.word[2][16+l]) fm_top_drop(int'(r.word[1][15:0]), l);
+    end
+  endfunction
+
+  virtual task automatic model_setup();
+    fm_top_reset();
+    fm_top_config(scs, log2, n_prb, backoff, int'(carrier_step), int'(nco_word), 10);
+    fm_top_loops(loop_en, int'(loop_gain[15:0]), int'(loop_gain[31:16]), 8, 32'he666);
+    fm_top_clip_thr(clip_thr);
+    fm_top_place(lead, 0, 0);
+    foreach (coef_addr[i]) fm_top_coef(coef_addr[i], coef_data[i]);
+  endtask
+
+  task automatic model_run(int len);
+    model_setup();
+    foreach (acc_jobs[j]) begin
+      if (acc_jobs[j].jtype == `FI_JOB_HOLD) continue;
+      for (int n = 0; n < 24; n++) fm_top_desc(n, int'(acc_jobs[j].word(n)));
+      fm_top_commit(acc_tags[j]);
+    end
+    note_drops();
+    fm_top_run(len);
+  endtask
+
+  // firmware steps taken while the samples flow
+  bit actions_done;
+  virtual task automatic actions();
+  endtask
+
+  // wait until lane 0 has delivered the given sample
+  task automatic at_sample(longint index);
+    while (env.rx.beat[0] < index) @(posedge vif.aclk);
+  endtask
+
+  // first sample of a symbol's FFT window
+  function longint window_start(int slot, int sym);
+    int n = 1 << log2;
+    int slot_len = n * 14 + n / 128 * (9 * 14 + (scs ? 2 : 2));
+    longint start = lead + longint'(slot) * slot_len;
+    for (int l = 0; l < sym; l++)
+    start += n + n / 128 * (l == 0 || (!scs && l == 7) ? (scs ? 11 : 10) : 9);
+    return start + n / 128 * (sym == 0 || (!scs && sym == 7) ? (scs ? 11 : 10) : 9) - backoff;
+  endfunction
+
+  // every job ends: the queue empties, then the streams settle
+  task automatic drain();
+    bit [31:0] q;
+    int waited = 0;
+    int limit = 60 * (1 << log2) * nslots + 400000;
+    do begin
+      env.cycles(500);
+      waited += 500;
+      fw.rd(R_QUEUE, q);
+    end while (q[4:0] != 0 && waited < limit);
+    fi_log::check(q[4:0] == 0, $sformatf("%0d jobs still queued after %0d cycles", q[4:0], waited));
+    env.cycles(1000);
+  endtask
+
+  // log every new cp estimate as the registers show it, for comparison with the model
+  task automatic poll_estimates();
+    bit [31:0] pos, last_pos = 32'hffffffff, t, m, lane, last_lane = 0;
+    bit [63:0] last_tm = 0;
+    repeat (20000) begin
+      fw.rd(R_CNT_LANE_ERR, lane);
+      if (lane != last_lane) begin
+        fi_log::info($sformatf("lane errors now %0d, lane beats %0d %0d %0d %0d", lane,
+                               env.rx.beat[0], env.rx.beat[1], env.rx.beat[2], env.rx.beat[3]));
+        last_lane = lane;
+      end
+      fw.rd(R_EST_POS, pos);
+      fw.rd(R_EST_TIMING, t);
+      fw.rd(R_EST_METRIC, m);
+      if (pos != last_pos || {t, m} != last_tm) begin
+        last_tm = {t, m};
+        fi_log::info($sformatf(
+                     "block estimate: slot %0d sym %0d time %0d cfo %04h metric %04h gate %0d drift %0d",
+                     pos[31:16], pos[3:0], t[7:0], t[31:16], m[15:0], m[16], m[18:17]));
+        last_pos = pos;
+      end
+      if (actions_done && env.rx.beat[0] >= env.rx.wave_len) break;
+    end
+  endtask
+
+  // front-end registers once the samples have stopped
+  task automatic compare_front();
+    bit [15:0] addr[8] = '{R_AFC_WORD, R_NCO_PHASE, R_SLIP_COUNT, R_TIM_ERR, R_EST_POS,
+                           R_EST_TIMING, R_EST_METRIC, R_CPML_SCO};
+    bit [31:0] mask[8] = '{32'hffffffff, 32'hffffffff, 32'hffffffff, 32'h0000ffff, 32'hffff000f,
+                           32'hffff00ff, 32'h0007ffff, 32'h0000ffff};
+    string label[8] = '{"AFC_WORD", "NCO_PHASE", "SLIP_COUNT", "TIM_ERR", "EST_POS", "EST_TIMING",
+                        "EST_METRIC", "CPML_SCO"};
+    real afc_hz;
+    real scs_hz = scs ? 30000.0 : 15000.0;
+    int word;
+    fi_record recs[$];
+    bit [31:0] v;
+    expect_reg(R_CNT_LANE_ERR, 0, 32'hffffffff, "CNT_LANE_ERR");
+    fw.rd(R_SV_INDEX, v);
+    fi_log::check(v == 32'(fm_top_reg(8) - 1), $sformatf(
+                  "SV_INDEX %0d after %0d vectors in the model", v, fm_top_reg(8)));
+    for (int k = 0; k < 8; k++) expect_reg(addr[k], 32'(fm_top_reg(k)), mask[k], label[k]);
+    // loops records of the seven-word layout, slot by slot
+    fi_rec_check::take(env.meas, `FI_REC_LOOPS, recs);
+    fi_log::check(recs.size() == fm_top_nloops(), $sformatf(
+                  "%0d LOOPS records, model %0d", recs.size(), fm_top_nloops()));
+    foreach (recs[i]) begin
+      if (i >= fm_top_nloops() || recs[i].word.size() != 7) continue;
+      for (int w = 1; w < 7; w++)
+        fi_log::check(recs[i].word[w] == 32'(fm_top_loops_word(i, w)), $sformatf(
+                      "LOOPS record %0d word %0d: %08h, model %08h", i, w, recs[i].word[w],
+                      fm_top_loops_word(i, w)));
+    end
+    if ($test$plusargs("debug_front"))
+      for (int k = 0; k < fm_top_nest(); k++)
+        fi_log::info($sformatf(
+                     "model estimate %0d: slot %0d sym %0d time %0d cfo %04h metric %04h gate %0d", k,
+                     fm_top_est(k, 1), fm_top_est(k, 0), fm_top_est(k, 2), fm_top_est(k, 3),
+                     fm_top_est(k, 4), fm_top_est(k, 5)));
+    // the model itself must have settled on the offset of the waveform
+    if (loop_en & 1) begin
+      word = fm_top_reg(0);
+      afc_hz = $itor(word) / 4294967296.0 * $itor(1 << log2) * scs_hz;
+      fi_log::check(afc_hz - cfo_hz < 0.02 * 30000.0 && cfo_hz - afc_hz < 0.02 * 30000.0,
+                    $sformatf("model AFC at %.0f Hz for an offset of %.0f Hz", afc_hz, cfo_hz));
+    end
+  endtask
+
+  // index of each accepted job among the jobs given to the model (HOLD jobs are not)
+  function int model_index(int j);
+    int k = 0;
+    for (int i = 0; i < j; i++) if (acc_jobs[i].jtype != `FI_JOB_HOLD) k++;
+    return k;
+  endfunction
+
+  // one RS record per estimate of every job, matched per tag and symbol in order; the entry
+  // field is the block's own choice and is not compared
+  task automatic check_rs_records();
+    fi_record recs[$];
+    int used[int];
+    fi_rec_check::take(env.meas, `FI_REC_RS, recs);
+    foreach (acc_jobs[j]) begin
+      int k = model_index(j);
+      if (acc_jobs[j].jtype > `FI_JOB_TRS || acc_outcome[j] != OUT_DONE) continue;
+      for (int i = 0; i < fm_top_nest_of(k); i++) begin
+        bit [31:0] w0 = 32'(fm_top_rs_record(k, i, 0));
+        int found = -1;
+        if (fm_top_rs_record(k, i, 0) == -1) continue;
+        foreach (recs[r]) begin
+          if (found >= 0 || used.exists(r) || recs[r].word.size() != 6 || recs[r].word[0] != w0)
+            continue;
+          found = r;
+        end
+        if (found < 0) begin
+          fi_log::error($sformatf("no RS record for tag %0d estimate %0d", acc_tags[j], i));
+          continue;
+        end
+        used[found] = 1;
+        if ($test$plusargs("debug_rs"))
+          fi_log::info($sformatf("RS record %08h %08h %08h %08h %08h %08h", recs[found].word[0],
+                                 recs[found].word[1], recs[found].word[2], recs[found].word[3],
+                                 recs[found].word[4], recs[found].word[5]));
+        for (int w = 1; w < 6; w++) begin
+          bit [31:0] mask = w == 1 ? 32'h0000ffff : 32'hffffffff;
+          fi_log::check((recs[found].word[w] & mask) == (32'(fm_top_rs_record(k, i, w)) & mask),
+                        $sformatf("RS record of tag %0d symbol %0d word %0d: %08h, model %08h",
+                                  acc_tags[j], w0[19:16], w, recs[found].word[w],
+                                  fm_top_rs_record(k, i, w)));
+        end
+      end
+    end
+    fi_log::check(used.size() == recs.size(), $sformatf(
+                  "%0d RS records, %0d expected", recs.size(), used.size()));
+  endtask
+
+  // one status record per accepted job with the outcome it must have, records of a reused tag
+  // in commit order; for jobs that ran, the failed and dropped symbols and the EQ record
+  task automatic check_job_records();
+    fi_record recs[$];
+    fi_record eqs[$];
+    int next_job[int];
+    int next_eq[int];
+    records(`FI_REC_JOB, recs, 100);
+    fi_rec_check::take(env.meas, `FI_REC_EQ, eqs);
+    foreach (acc_tags[j]) begin
+      int t = acc_tags[j];
+      int k = model_index(j);
+      int n = 0;
+      fi_record r = null;
+      bit modeled = acc_jobs[j].jtype != `FI_JOB_HOLD;
+      if (!next_job.exists(t)) next_job[t] = 0;
+      foreach (recs[i]) begin
+        if (recs[i].tag() != t) continue;
+        if (n == next_job[t]) r = recs[i];
+        n++;
+      end
+      next_job[t]++;
+      if (r == null) begin
+        fi_log::error($sformatf("no job record for tag %0d (type %0d)", t, acc_jobs[j].jtype));
+        continue;
+      end
+      fi_log::check(int'(r.word[0][18:16]) == int'(acc_jobs[j].jtype) &&
+                    (acc_outcome[j] < 0 || int'(r.word[0][23:20]) == acc_outcome[j]), $sformatf(
+                    "job record of tag %0d: %08h, expected type %0d outcome %0d", t, r.word[0],
+                    acc_jobs[j].jtype, acc_outcome[j]));
+      if (modeled && acc_outcome[j] == OUT_DONE && acc_jobs[j].jtype != `FI_JOB_SSB)
+        fi_log::check(int'(r.word[1][19:16]) == fm_top_job_summary(k, 0) &&
+                      int'(r.word[1][23:20]) == fm_top_job_summary(k, 1) &&
+                      int'(r.word[2][13:0]) == fm_top_job_summary(k, 2) &&
+                      int'(r.word[2][29:16]) == fm_top_job_summary(k, 3), $sformatf(
+                      "JOB record of tag %0d: %08h %08h, model failed %0d/%0d mask %04h dropped %04h",
+                      t, r.word[1], r.word[2], fm_top_job_summary(k, 0), fm_top_job_summary(k, 1),
+                      fm_top_job_summary(k, 2), fm_top_job_summary(k, 3)));
+      // the EQ record of a data job
+      if (modeled && acc_outcome[j] == OUT_DONE && acc_jobs[j].jtype <= `FI_JOB_PDCCH &&
+          fm_top_eq_summary(k, 0) > 0) begin
+        fi_record e = null;
+        n = 0;
+        if (!next_eq.exists(t)) next_eq[t] = 0;
+        foreach (eqs[i]) begin
+          if (eqs[i].tag() != t) continue;
+          if (n == next_eq[t]) e = eqs[i];
+          n++;
+        end
+        next_eq[t]++;
+        fi_log::check(e != null && e.word.size() == 5, $sformatf(
+                      "no EQ record of five words for tag %0d", t));
+        if (e != null && e.word.size() == 5)
+          for (int w = 1; w < 5; w++)
+            fi_log::check((w < 4 ? e.word[w] : {16'd0, e.word[w][15:0]}) ==
+                          32'(fm_top_eq_summary(k, w - 1)), $sformatf(
+                          "EQ record of tag %0d word %0d: %08h, model %08h", t, w, e.word[w],
+                          fm_top_eq_summary(k, w - 1)));
+      end
+    end
+    fi_log::check(recs.size() == acc_tags.size(), $sformatf(
+                  "%0d job records for %0d accepted jobs", recs.size(), acc_tags.size()));
+  endtask
+
+  task run();
+    int len;
+    bit expect_output = 0;
+    build_wave(len);
+    env.rx.wave_len = len;
+    env.eq.ready_pct = ready_pct;
+    env.pbch.ready_pct = ready_pct;
+    env.rx.mark_beat = window_start(nslots, 0) + backoff - (1 << log2) / 128 * (scs ? 11 : 10) - 1;
+    setup_dut();
+    actions_done = 0;
+    fork
+      begin
+        actions();
+        actions_done = 1;
+      end
+    join_none
+    if ($test$plusargs("debug_front")) begin
+      fork
+        poll_estimates();
+      join_none
+    end
+    env.rx.run_to(len, 20 * len + 10000);
+    wait (actions_done);
+    drain();
+    model_run(len);
+    fi_log::info($sformatf(
+                 "%0d samples, %0d pages, %0d m_eq beats, %0d SSB jobs, %0d drops",
+                 len,
+                 fm_top_npages(),
+                 sb.total_expected(),
+                 fm_top_nssb(),
+                 drop_count
+                 ));
+    foreach (acc_jobs[j])
+      if (acc_jobs[j].jtype inside {`FI_JOB_PDSCH, `FI_JOB_PDCCH, `FI_JOB_SSB})
+        expect_output = 1;
+    fi_log::check(sb.total_expected() > 0 || fm_top_nssb() > 0 || !expect_output,
+                  "the model expects no output");
+    sb.compare(env.eq);
+    compare_pbch(env.pbch, env.meas);
+    if (check_front) compare_front();
+    check_rs_records();
+    check_job_records();
+    if (name == "throughput_4096" || name == "latency_dmrs3") measure_latency();
+  endtask
+
+  // last m_eq beat against the last sample of the slot, 120 us is 43,200 cycles
+  task automatic measure_latency();
+    longint last = env.eq.beats.size() ? longint'(env.eq.beats[env.eq.beats.size()-1].cycle) : 0;
+    longint cycles = last - env.rx.mark_cycle;
+    real us = $itor(cycles) * 2.778e-3;
+    fi_log::info($sformatf("latency %0d cycles (%.1f us) after the slot's last sample", cycles, us
+                 ));
+    fi_log::check(env.rx.blocked_cycles == 0, $sformatf(
+                  "s_rx held off for %0d lane cycles", env.rx.blocked_cycles));
+    if (name == "throughput_4096")
+      fi_log::check(cycles <= 43200, $sformatf("latency %.1f us over 120 us", us));
+  endtask
+endclass
+
+// acquisition as firmware runs it: search, coarse NCO, placement on the peak, SSB job
+class fi_test_acq extends fi_test_pdsch;
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  virtual function void configure();
+    int hyp = rng.range(1, 7);
+    int sc0 = rng.range(0, 12 * 24 - 240);
+    int nid1 = rng.range(0, 335);
+    int nid2 = rng.range(0, 2);
+    log2 = 9;
+    n_prb = 24;
+    nslots = 3;
+    snr = 6.0;
+    fading = 1;
+    cfo_hz = $itor(hyp - 4) * 10000.0 + 300.0;
+    for (int sl = 0; sl < 3; sl += 2) begin
+      fi_ssb_burst b = new;
+      b.slot  = sl;
+      b.sc0   = sc0;
+      b.nid1  = nid1;
+      b.nid2  = nid2;
+      b.lmax  = 8;
+      b.i_ssb = sl + 1;
+      bursts.push_back(b);
+    end
+  endfunction
+
+  task run();
+    int len;
+    int r = 1 << (log2 - 8);
+    int start_at = 300;
+    int slot_len = (1 << log2) * 15 + (1 << log2) / 128 * (9 * 14 + 2);
+    int window = (slot_len + 3000) / r;
+    int fw_at;
+    real fs = $itor(1 << log2) * 30000.0;
+    real word_real;
+    int hyp;
+    bit [31:0] mix;
+    bit [31:0] v;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    bit [1:0] resp;
+    int tag;
+    int cause;
+    int cp;
+    int waited = 0;
+    fi_desc d = new;
+    fi_record recs[$];
+    build_wave(len);
+    env.rx.wave_len = len;
+    env.pbch.ready_pct = 80;
+    word_real = $itor(bursts[0].sc0 + 120 - 6 * n_prb) * 30000.0 / fs * 4294967296.0;
+    mix = 32'(longint'(word_real));
+
+    start_clean();
+    fw.wr(R_SH_NUMER, fw.numer(scs, log2, n_prb));
+    fw.wr(R_SH_SSB_MIX, mix);
+    fw.arm(resp);
+    fi_log::check(resp == RESP_OKAY, "arm refused");
+    fw.wr(R_SRCH_WINDOW, 32'(window));
+
+    // the correlator needs 8192 / N cycles between vectors
+    env.rx.pace = 8192.0 / $itor(1 << log2) + 0.5;
+    env.rx.run_to(start_at);
+    env.cycles(50);
+    fw.wr(R_CTRL, 32'd2);
+    fw_at = start_at + window * r + 64;
+    env.rx.run_to(fw_at, 40 * fw_at);
+    do begin
+      env.cycles(200);
+      fw.rd(R_SRCH_STATUS, v);
+      waited += 200;
+    end while (!v[1] && waited < 100000);
+    fi_log::check(v[1], "search did not finish");
+
+    // firmware acts on the best peak
+    fw.rd(R_PEAK0_LO, lo);
+    fw.rd(R_PEAK0_LO + 4, hi);
+    fi_log::check(hi[6], "no valid peak");
+    hyp = int'(hi[5:2]) - 4;
+    word_real = $itor(hyp) * 10000.0 / fs * 4294967296.0;
+    nco_word = 32'(longint'(word_real));
+    fw.wr(R_NCO_LOAD, nco_word);
+    cp = (1 << log2) / 128 * 9;
+    fw.wr(R_PLACE_INDEX, lo - 32'(cp) + 32'(2 * slot_len));
+    fw.wr(R_PLACE_POS, {16'd2, 12'd0, 4'(bursts[1].first)});
+    fw.wr(R_PLACE_CMD, 32'd1);
+    d.make_ssb(bursts[1].first, bursts[1].sc0, int'(hi[1:0]), 1, 0, 0);
+    d.slot = 16'd2;
+    jobs.push_back(d);
+    fw.commit(d, resp, tag, cause);
+    fi_log::check(resp == RESP_OKAY, $sformatf("SSB commit refused, cause %0d", cause));
+
+    // the model follows the same firmware steps
+    fm_top_reset();
+    fm_top_config(scs, log2, n_prb, 0, 0, int'(nco_word), 10);
+    fm_top_search(start_at, window, int'(mix));
+    fm_top_fw_at(fw_at, 1);
+    fm_top_place(int'(lo - 32'(cp) + 32'(2 * slot_len)), bursts[1].first, 2);
+    for (int n = 0; n < 24; n++) fm_top_desc(n, int'(d.word(n)));
+    fm_top_commit(tag);
+    fm_top_run(len);
+
+    for (int k = 0; k < 8; k++) begin
+      expect_reg(16'(R_PEAK0_LO + 8 * k), 32'(fm_top_peak(k, 0)), 32'hffffffff, $sformatf(
+                 "PEAK%0d_LO", k));
+      expect_reg(16'(R_PEAK0_LO + 8 * k + 4), 32'(fm_top_peak(k, 1)), 32'hffffffff, $sformatf(
+                 "PEAK%0d_HI", k));
+    end
+    fi_log::check((int'(fm_top_peak(0, 1)) & 3) == bursts[0].nid2, "model peak has the wrong N_ID2");
+
+    env.rx.pace = 2.9;
+    env.rx.run_to(len, 20 * len);
+    waited = 0;
+    while (env.pbch.beats.size() < 432 && waited < 200000) begin
+      env.cycles(200);
+      waited += 200;
+    end
+    env.cycles(2000);
+    compare_pbch(env.pbch, env.meas);
+    fi_log::check(fm_top_nssb() == 1 && (fm_top_ssb_record(0, 0) >> 16 & 511) == bursts[1].nid1,
+                  "model did not find the cell");
+    fi_rec_check::take(env.meas, `FI_REC_SEARCH, recs);
+    fi_log::check(
+        recs.size() == 1 && recs[0].word.size() >= 3 && recs[0].word[1] == 32'(fm_top_peak(0, 0
+        )) && recs[0].word[2] == 32'(fm_top_peak(0, 1)),
+        "SEARCH record does not carry the best peak");
+  endtask
+endclass

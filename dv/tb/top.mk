@@ -1,0 +1,32 @@
+TOP_BUILD := build/top
+TOP_SIM := $(TOP_BUILD)/obj/Vtb_top
+TOP_TB_SRC := dv/tb/fi_tb_if.sv dv/tb/fi_tb_pkg.sv dv/tb/tb_top.sv
+TOP_TB_INC := $(wildcard dv/tb/*.svh)
+TOP_MODEL_HDR := $(wildcard dv/model/*.h)
+TOP_MODEL_SRC := $(filter-out dv/model/seqdump.cpp dv/model/model_check.cpp,$(wildcard dv/model/*.cpp))
+TOP_SVA := $(sort $(wildcard dv/sva/*.sv))
+TOP_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/lib/macros/*.v)
+TOP_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module tb_top \
+  +incdir+rtl/include +incdir+dv/tb -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model"
+
+.PHONY: test_top build_top
+
+$(TOP_SIM): $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_MODEL_SRC) $(TOP_MODEL_HDR) $(TOP_SVA) $(TOP_RTL_DEPS)
+	mkdir -p $(TOP_BUILD)
+	$(VERILATOR) $(TOP_VFLAGS) -j $(JOBS) -Mdir $(TOP_BUILD)/obj -o Vtb_top \
+	  -f $(RTL_F) -f rtl/lib/macros/macros.f $(TOP_SVA) $(TOP_TB_SRC) $(TOP_MODEL_SRC) \
+	  >$(TOP_BUILD)/build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/build.log; false)
+
+$(TOP_BUILD)/seqdump: dv/model/seqdump.cpp dv/model/wave_seq.cpp dv/model/wave_build.cpp $(TOP_MODEL_HDR)
+	mkdir -p $(TOP_BUILD)
+	g++ -O2 -std=c++17 -Wall -o $@ dv/model/seqdump.cpp dv/model/wave_seq.cpp dv/model/wave_build.cpp
+
+$(TOP_BUILD)/model_check: dv/model/model_check.cpp $(TOP_MODEL_SRC) $(TOP_MODEL_HDR)
+	mkdir -p $(TOP_BUILD)
+	g++ -O2 -std=c++17 -Wall -Idv/model -o $@ dv/model/model_check.cpp $(TOP_MODEL_SRC)
+
+build_top: $(TOP_SIM) $(TOP_BUILD)/seqdump $(TOP_BUILD)/model_check
+
+test_top:
+	$(PYTHON) dv/tb/run_tests.py --jobs $(JOBS)

@@ -1,0 +1,109 @@
+Disagreements found while writing the model and the top-level tests. Each case names the
+specification section that decides it, then the stimulus, what the specification or model
+expects and what was seen. A case is removed when the section or the RTL is fixed.
+
+1. numerics_fft, Input injection
+   Stimulus: any window at N = 512 or 2048 (K odd).
+   Expected: the text gives lsb(h0) = 0, 1, 1, 2, 2 for K = 12, 11, 10, 9, 8, so the input
+   shift is 0 at K = 11 and 1 at K = 9.
+   Seen: the format table gives the input lsb of stages 1 and 3 as 2^0 and 2^1, and only a
+   shift of 1 (K = 11) and 2 (K = 9) makes y * 2^(5 - (12 - K)) the DFT as the same section
+   states. With the listed values the odd sizes come out a factor 2 small against their
+   exponent. The model follows the table (0, 0, 1, 1, 2).
+
+2. numerics_chest, Mean delay
+   Stimulus: any RS symbol whose layer-0 phase slope is negative.
+   Expected: unstated whether the CORDIC angle (16-bit, unsigned turns) enters
+   r = -rnd(angle * RD, 12) as a signed or unsigned value. The two differ by 2^20 / D modulo
+   2^20.
+   Seen: the model takes it as signed (-1/2 to 1/2 turn), and the RTL agrees on the RS
+   records of trs_meas. The residual CFO of the Measurements section has the same question.
+
+3. numerics_eq with numerics_chest, IRC at rank 4 without noise
+   Stimulus: rank 4, DMRS type 1, MMSE-IRC, a flat well-conditioned 4x4 channel, no noise,
+   256QAM at -12 dBFS (model_self case list, N = 256).
+   Expected: the requirement sets an EVM floor of -40 dB without noise or fading.
+   Seen in the model: the leave-one-out residuals are all zero except a one-LSB step on one
+   antenna, so the bundle covariance has a single non-zero diagonal term. Three R pivots are
+   clamped at the floor, the fourth pivot of A then falls under its floor, and the EVM is
+   -4.8 dB. ZF and MMSE without IRC reach -61 and -50 dB on the same waveform. The target
+   holds for IRC only when the covariance estimate has noise in every antenna.
+
+4. registers, Shadow configuration
+   Expected: reset values of the ACT_* registers are not listed. The testbench expects the
+   reset values of the shadow registers (reg_reset).
+
+5. registers, Descriptor layout
+   Expected: unstated whether reserved descriptor bits read back. The testbench writes them
+   as zero and compares only named bits (reg_rw).
+
+6. interface, Clock and reset (registers, SV_INDEX)
+   Stimulus: reset from random initial state, read SV_INDEX before any sample (reg_reset).
+   Expected: reset clears every register. SV_INDEX is the index of the latest vector
+   produced, which leaves its value before the first vector to the general rule, so 0.
+   Seen: SV_INDEX reads the random power-up value (0xb18320b2 with seed 11) until the first
+   vector is produced.
+
+7. registers, Refusal causes
+   Stimulus: PDSCH, DMRS type 2, NODATA 0b111, RS symbols 2 and 8 also in the data mask
+   (commit_dataroom).
+   Expected: the data-room rule is stated under the mask rules (cause 3, SYMBOLS) and again
+   under the pattern rules (cause 4, PATTERN). The checks are made in table order, so the
+   first failing one is SYMBOLS.
+   Seen: SLVERR with cause 4. commit_fuzz accepts either cause for this case until the
+   section names one.
+
+8. interface, Flush (fi_ingress)
+   Stimulus: timeline placed, both loops on, samples at 2.9 cycles, CTRL.FLUSH written in
+   slot 1 (flush_front, seeds 25 to 27).
+   Expected: the flush holds s_rx off and clears the datapath without losing the sample
+   order.
+   Seen: fi_ingress_sva a_sequence ("sample index out of sequence") fails within a few
+   cycles of the flush.
+
+9. interface, Flush (fi_cpml)
+   Stimulus: PDSCH jobs in slots 0 to 3 at N = 256, m_eq held off, CTRL.FLUSH written at
+   slot 1 symbol 8 (flush_holdoff, seed 83).
+   Expected: the flush completes once m_eq drains.
+   Seen: fi_cpml_sva a_side_match ("cordic result without its side data") fails during the
+   flush.
+
+10. numerics_lib, fi_ram_sp, with the reset rules of the interface
+    Stimulus: power-up from random initial state (+verilator+rand+reset+2) with seed 32
+    (pdsch_r2_irc) or 36 (pdsch_double), before the first reset edge.
+    Expected: checkers hold from reset on.
+    Seen: fi_ram_sp_sva a_addr_range fails at the first clock edge ("address 3804 beyond depth
+    3276" on a page bank of the ring), so the test stops before reset. The same tests pass
+    with other seeds.
+
+11. numerics_chest and numerics_eq, two jobs in one slot
+    Stimulus: pdsch_time (seed 37): job 0 DMRS type 1 rank 2 on PRBs 0 to 16 with RS in
+    symbols 2 and 11, job 1 DMRS type 2 rank 1 on PRBs 3 to 11 with RS in symbols 2 and 9,
+    cubic kernel, causal linear weights. deadlock_two (seed 90) is the same pattern with four
+    RS symbols each and six entries for eight estimates.
+    Expected: the model's m_eq for job 1.
+    Seen: every RS record and every beat of job 0 agree, but job 1 differs from its first
+    element (symbol 0, subcarrier 36: 0xfff21272d554d43a against 0xfff2126dd509d458), by a few
+    LSB in deadlock_two. Each job alone agrees (pdsch_custom with the same fields). The
+    interplay between the jobs is the mean-delay slope that fi_ls carries from one RS symbol
+    to the next and the order in which reserved jobs are served; the model follows the
+    reservation rules of the register section.
+
+12. numerics_fft and numerics_eq, N = 4096
+    Stimulus: pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 (seed 5), or
+    throughput_4096.
+    Expected: the model's m_eq.
+    Seen: every data element differs from the first (0xfff3fd1029cb3fa1 against
+    0xfff3244921f3f25c), while the RS record agrees word for word. The same job at N = 512,
+    1024 and 2048 agrees. The RS record shows a saturated mean delay (0x7fff) on a flat
+    channel, in the model as well, which points at the page contents at N = 4096 for both.
+    throughput_4096 measures 43,323 cycles (120.4 us) from the slot's last sample to the last
+    beat, against 43,200.
+
+13. numerics_ssb, Equalization
+    Stimulus: ssb_lmax4 (seed 51), ssb_lmax8_hf1 (seed 52), acq_ssb (seed 71).
+    Expected: the model's m_pbch beats.
+    Seen: the SSB record and N_ID, SSB index and half-frame agree, and so do the search peaks
+    of acq_ssb, but m_pbch differs in X_re only (seed 51, element 0: 0x0b9d against 0x0e7f,
+    X_im 0x0bdb in both) or in the SINR field only (seed 52, element 0: 0x11a8 against
+    0x3a49).
