@@ -119,7 +119,7 @@ module fi_fft_ring (
           .ADDR_W(SC_W)
       ) u_bank (
           .aclk (aclk),
-          .en   (write || (select != {NREADER{1'b0}})),
+          .en   (aresetn && (write || (select != {NREADER{1'b0}}))),
           .we   (write),
           .addr (write ? wr_addr : read_addr),
           .wdata(wr_data),

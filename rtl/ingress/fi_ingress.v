@@ -262,7 +262,9 @@ module fi_ingress (
   end
 
   always @(posedge aclk) begin
-    if (nco_out_valid) begin
+    if (!aresetn) begin
+      out_index_reg <= {IDX_W{1'b0}};
+    end else if (nco_out_valid) begin
       out_index_reg <= side_index;
     end
   end
