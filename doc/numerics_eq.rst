@@ -63,7 +63,9 @@ The covariance record holds R00, R11, R22 and R33, then R01, R02, R03, R12, R13 
 
 With IRC the diagonal values are ``max(field, 0)`` and the other terms are the record's. Without IRC the diagonal is the noise variance (unsigned) and the other terms are zero. When the four diagonal values are all zero, R is replaced by 2^14 times the identity with exponent -64. Otherwise the 17-bit set of the diagonal and terms is normalized with rounding, giving Rn with exponent ``eR = record exponent + d``. The true covariance is ``Rn * 2^eR``.
 
-The core runs on Rn with the floor ``F = max((trace of Rn) * 2^2, 1)``, which is the mean diagonal times 2^-12.
+The pivot floor has two terms. The relative term is the mean diagonal of Rn times 2^-12. The absolute term is the power of half an LSB of the aligned page word, ``2^(2 ey - 2)`` with ``ey`` from the input alignment of the work item, because an estimated covariance cannot hold less noise than the quantization of the data it is applied to. Without it, a noiseless estimate whose residuals are zero except for an occasional LSB step gives an R with a single non-zero diagonal term, and a solve with that R misses the EVM floor by tens of dB.
+
+In the core's units the absolute term is ``2^fe`` with ``fe = 2 ey + 14 - eR``. When ``fe > 30``, R lies under it and is brought to it: every value of Rn becomes ``rnd(v, min(fe - 30, 16))``, ``eR`` becomes ``2 ey - 16`` and ``fe`` becomes 30. Every diagonal value is then at most 2^14, so every pivot sits at the floor and only the correlation of R remains. A zero covariance becomes ``2^(2 ey - 2)`` times the identity in this way. The core runs on Rn with the floor ``F = max((trace of Rn) * 2^2, 2^fe)``, where the second term is 1 for negative ``fe``.
 
 Every pivot reciprocal is split as ``rho[k] = 2 s[k] + c[k]`` with ``s[k] = floor(rho[k] / 2)`` and c[k] of 0 or 1. Row k of X with its unit diagonal (2^22) is shifted by ``min(smax - s[k], 32)`` with rounding, where ``smax = max s[k]``. The 32-bit set of the four diagonal values and six complex terms is then normalized with rounding into the 16-bit lower triangular T with exponent ``eT = -22 + smax + d``. The bundle factor is T, eT, r[0..3], c[0..3] and eR. In input units ``Rn^-1`` is ``T^H M T`` with T taken as ``T * 2^eT`` and ``M = diag(r[k] 2^c[k])``.
 
@@ -116,7 +118,9 @@ While flush is high, a beat already offered stays offered until it is taken. Aft
 Report record
 -------------
 
-After the last beat of a work item whose LAST flag is set, fi_eq sends an EQ record for the job with words: 0 the type 0x06, length 5 and the tag, 1 the number of beats sent for the job, 2 those flagged failed, 3 those flagged ill, 4 [15:0] the mean SINR (signed dB, Q8.8) over the other beats. Counts are of beats, one layer of one element each. With ``Sg`` the 40-bit sum of the SINR fields and C their number, ``k = lrs_40(Sg)``, ``sm = floor(Sg * 2^k / 2^24)``, ``b = bitlen(C)`` and ``rc = recip(top16(C))``, the mean is ``sat(rnd(sm * rc, k + b - 10), 16)``, and -32768 when C is zero. The record waits in a four-record queue, and a record that finds the queue full is dropped. Flush clears the queue and every count.
+After the last beat of a work item whose LAST flag is set, fi_eq sends an EQ record for the job with words: 0 the type 0x06, length 5 and the tag, 1 the number of beats sent for the job, 2 those flagged failed, 3 those flagged ill, 4 [15:0] the mean SINR (signed dB, Q8.8) over the other beats. Counts are of beats, one layer of one element each. With ``Sg`` the 40-bit sum of the SINR fields and C their number, ``k = lrs_40(Sg)``, ``sm = floor(Sg * 2^k / 2^24)``, ``b = bitlen(C)`` and ``rc = recip(top16(C))``, the mean is ``sat(rnd(sm * rc, k + b - 10), 16)``, and -32768 when C is zero.
+
+Records wait for rep_ready in a four-record queue, and no record is dropped. The last beat of a job is offered on m_eq only when a place in the queue is free, and that place stays held until its record is taken on rep. m_eq therefore stalls only while four EQ records wait, which fi_ctrl prevents by taking a record within a few cycles. Flush clears the queue, the places and every count.
 
 Constants
 ---------
@@ -129,8 +133,8 @@ Constants
      - Value
      - Use
    * - Floor of R pivots
-     - trace * 2^-14
-     - Mean diagonal of the normalized R times 2^-12
+     - max(trace * 2^-14, 2^(2 ey - 2))
+     - Mean diagonal of R times 2^-12, and the power of half an LSB of the aligned page word
    * - Floor of A pivots
      - trace * 2^-12
      - Sum of the active diagonal of A times 2^-12
@@ -150,14 +154,14 @@ Constants
 Reads and flush
 ---------------
 
-Page words and fi_tinterp rows are requested for the data subcarriers in ascending order, the ti_set of a work item after the last row request of the previous one has been taken. Bundle starts are computed from the PRB field as fi_tinterp computes them (a bundle edge at every multiple of 2^b carrier PRBs, or one bundle for code 0), and the covariance on the row that carries ti_rsp_bstart is factored. The checker asserts that both agree.
+A work item is registered at the port, and the header of its page is read one or more cycles later, when the item moves on. Page ownership keeps that header unchanged while the job holds the page. Page words and fi_tinterp rows are requested for the data subcarriers in ascending order, the ti_set of a work item after the last row request of the previous one has been taken. Bundle starts are computed from the PRB field as fi_tinterp computes them (a bundle edge at every multiple of 2^b carrier PRBs, or one bundle for code 0), and the covariance on the row that carries ti_rsp_bstart is factored. The checker asserts that both agree.
 
 When flush rises, an offered beat on m_eq stays until it is taken, and the request ports drop their requests. Work items, elements and factors in flight are discarded in one cycle. Read responses that are still due are counted and discarded as they arrive, for at most 32 cycles of flush. After that the count is cleared, and a response that arrives while no read is outstanding is discarded. idle stays low until the open packets are closed and the due responses have arrived or been given up.
 
 Buffering and throughput
 ------------------------
 
-The solver accepts one solve a cycle, so it does one 2x2 solve a cycle at ranks 1 and 2 and one 4x4 solve every cycle at ranks 3 and 4. With per-pair weights it needs one solve every two cycles. The equalized elements wait in a queue of 256 elements, each up to four beats, so that at rank 4 the solver runs up to 1,024 beats ahead of m_eq. fi_eq keeps up to 128 fi_tinterp rows and 32 page words outstanding and limits its requests to that buffer space. The covariance of a bundle is factored as its first row arrives, at most 16 bundles ahead of the solver. The first beat of a work item leaves about 160 cycles after its first channel row arrives, 55 of them for the factorization of its first bundle. When work is queued, the requests run up to 128 rows ahead, which hides that factorization, and m_eq stays busy across symbols (measured 0.9997 beats a cycle at rank 1 and 1.0 at rank 4 over two full-carrier symbols).
+The solver accepts one solve a cycle, so it does one 2x2 solve a cycle at ranks 1 and 2 and one 4x4 solve every cycle at ranks 3 and 4. With per-pair weights it needs one solve every two cycles. The equalized elements wait in a queue of 256 elements, each up to four beats, so that at rank 4 the solver runs up to 1,024 beats ahead of m_eq. fi_eq keeps up to 128 fi_tinterp rows and 32 page words outstanding and limits its requests to that buffer space. The covariance of a bundle is factored as its first row arrives, at most 16 bundles ahead of the solver. The first beat of a work item leaves about 170 cycles after its first channel row arrives, 60 of them for the factorization of its first bundle. When work is queued, the requests run up to 128 rows ahead, which hides that factorization, and m_eq stays busy across symbols (measured 0.9997 beats a cycle at rank 1 and 1.0 at rank 4 over two full-carrier symbols).
 
 Limits
 ------

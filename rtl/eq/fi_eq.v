@@ -53,6 +53,7 @@ module fi_eq (
   wire                     fac_in_valid;
   wire [`FI_COV_REC_W-1:0] fac_in_cov;
   wire                     fac_in_irc;
+  wire [              5:0] fac_in_yexp;
   wire                     fac_made;
   wire                     fac_used;
   wire                     el_valid;
@@ -99,6 +100,7 @@ module fi_eq (
       .fac_in_valid (fac_in_valid),
       .fac_in_cov   (fac_in_cov),
       .fac_in_irc   (fac_in_irc),
+      .fac_in_yexp  (fac_in_yexp),
       .fac_made     (fac_made),
       .fac_used     (fac_used),
       .el_valid     (el_valid),
@@ -137,6 +139,7 @@ module fi_eq (
       .in_valid (fac_in_valid),
       .in_cov   (fac_in_cov),
       .in_irc   (fac_in_irc),
+      .in_yexp  (fac_in_yexp),
       .out_valid(fac_out_valid),
       .out_fac  (fac_out)
   );

@@ -43,18 +43,17 @@ module fi_eq_apply (
     end
   endfunction
 
-  wire                      valid_7;
-  wire                      valid_14;
-  wire        [4*EXP_W-1:0] wexp_7;
-  wire signed [        7:0] yexp_7;
+  wire                    valid_7;
+  wire                    valid_15;
+  wire signed [      7:0] yexp_7;
 
   // the second element of a pair reuses the weights of the first
-  reg         [  REC_W-1:0] rec_hold_reg;
-  reg                       second_reg;
+  reg         [REC_W-1:0] rec_hold_reg;
+  reg                     second_reg;
 
-  wire        [  REC_W-1:0] rec_in;
-  wire        [  REC_W-1:0] rec_now;
-  wire                      take;
+  wire        [REC_W-1:0] rec_in;
+  wire        [REC_W-1:0] rec_now;
+  wire                    take;
 
   assign rec_in     = {w_meta, w_clamp, w_mexp, w_mse, w_exp, w_data};
   assign rec_now    = w_valid ? rec_in : rec_hold_reg;
@@ -322,10 +321,14 @@ module fi_eq_apply (
       .out_data(meta_10)
   );
 
-  // stage 11: log2 of the SINR in Q.12
+  // stage 11: logarithms of the gain and the MSE in Q.12, stage 12: their difference
   localparam L_W = 26;
-  reg signed [L_W-1:0] l2_11_reg[0:3];
+  reg signed [L_W-1:0] lgain_11_reg[0:3];
+  reg signed [L_W-1:0] lmse_11_reg[0:3];
+  reg zf_11_reg;
   reg ill_11_reg[0:3];
+  reg signed [L_W-1:0] l2_12_reg[0:3];
+  reg ill_12_reg[0:3];
   wire signed [L_W-1:0] log_mse[0:3];
   wire signed [L_W-1:0] log_gain[0:3];
 
@@ -336,66 +339,71 @@ module fi_eq_apply (
         logside_10[4*EXP_W+i*EXP_W+:EXP_W],
         12'd0
       };
-      assign log_gain[i] = {{(L_W - EXP_W - 12) {logside_10[i*EXP_W+EXP_W-1]}}, logside_10[i*EXP_W+:EXP_W],
-                            12'd0} + 26'sd61440;
+      assign log_gain[i] = {
+        {(L_W - EXP_W - 12) {logside_10[i*EXP_W+EXP_W-1]}}, logside_10[i*EXP_W+:EXP_W], 12'd0
+      };
     end
   endgenerate
 
   always @(posedge aclk) begin : l2_loop
     integer a;
+    zf_11_reg <= meta_10[4+3];
     for (a = 0; a < 4; a = a + 1) begin
+      lgain_11_reg[a] <= log_gain[a] + 26'sd61440 + $signed({13'd0, glog_10[a*13+:13]});
+      lmse_11_reg[a]  <= log_mse[a] + $signed({13'd0, vlog_10[a*13+:13]});
       if (meta_10[4+3]) begin
-        l2_11_reg[a]  <= -(log_mse[a] + $signed({13'd0, vlog_10[a*13+:13]}));
         ill_11_reg[a] <= meta_10[a] || logside_10[8*EXP_W+a];
       end else begin
-        l2_11_reg[a] <= log_gain[a] + $signed(
-            {13'd0, glog_10[a*13+:13]}
-        ) - (log_mse[a] + $signed(
-            {13'd0, vlog_10[a*13+:13]}
-        ));
         ill_11_reg[a] <= logside_10[8*EXP_W+a];
       end
+      if (zf_11_reg) begin
+        l2_12_reg[a] <= -lmse_11_reg[a];
+      end else begin
+        l2_12_reg[a] <= lgain_11_reg[a] - lmse_11_reg[a];
+      end
+      ill_12_reg[a] <= ill_11_reg[a];
     end
   end
 
-  // stage 12: products with the dB scale, stage 13: rounded sum, stage 14: saturated
+  // stage 13: products with the dB scale, stage 14: rounded sum, stage 15: saturated
   localparam DB_W = L_W + 31;
-  reg signed [L_W+17:0] db_hi_12_reg[0:3];
-  reg [28:0] db_lo_12_reg[0:3];
-  reg ill_12_reg[0:3];
-  reg signed [DB_W-1:0] db_13_reg[0:3];
+  reg signed [L_W+17:0] db_hi_13_reg[0:3];
+  reg [28:0] db_lo_13_reg[0:3];
+  reg ill_13_reg[0:3];
+  reg signed [DB_W-1:0] db_14_reg[0:3];
+  reg ill_14_reg[0:3];
 
   wire signed [L_W+17:0] db_int[0:3];
   /* verilator lint_off UNUSEDSIGNAL */  // the fraction bits are rounded away
   wire signed [DB_W-1:0] db_scaled[0:3];
   /* verilator lint_on UNUSEDSIGNAL */
   reg [MANT_W-1:0] sinr_sat[0:3];
-  reg ill_13_reg[0:3];
 
   generate
     for (i = 0; i < 4; i = i + 1) begin : g_db
-      assign db_int[i]    = $signed({{18{l2_11_reg[i][L_W-1]}}, l2_11_reg[i]}) >>> 12;
-      assign db_scaled[i] = db_13_reg[i] >>> 18;
+      assign db_int[i]    = $signed({{18{l2_12_reg[i][L_W-1]}}, l2_12_reg[i]}) >>> 12;
+      assign db_scaled[i] = db_14_reg[i] >>> 18;
     end
   endgenerate
 
   always @(posedge aclk) begin : db_hi_loop
     integer a;
     for (a = 0; a < 4; a = a + 1) begin
-      db_hi_12_reg[a] <= db_int[a] * $signed({1'b0, DB_SCALE});
-      db_lo_12_reg[a] <= l2_11_reg[a][11:0] * DB_SCALE[15:0];
-      ill_12_reg[a] <= ill_11_reg[a];
-      db_13_reg[a]    <= {{(DB_W - L_W - 30) {db_hi_12_reg[a][L_W+17]}}, db_hi_12_reg[a], 12'd0} +
+      db_hi_13_reg[a] <= db_int[a] * $signed({1'b0, DB_SCALE});
+      db_lo_13_reg[a] <= l2_12_reg[a][11:0] * DB_SCALE[15:0];
+      ill_13_reg[a] <= ill_12_reg[a];
+      db_14_reg[a]    <= {{(DB_W - L_W - 30) {db_hi_13_reg[a][L_W+17]}}, db_hi_13_reg[a], 12'd0} +
           $signed(
-          {28'd0, db_lo_12_reg[a]}
+          {28'd0, db_lo_13_reg[a]}
       ) + (57'sd1 <<< 17);
+      ill_14_reg[a] <= ill_13_reg[a];
     end
   end
 
   always @(*) begin : sinr_loop
     integer a;
     for (a = 0; a < 4; a = a + 1) begin
-      if (ill_13_reg[a]) begin
+      if (ill_14_reg[a]) begin
         sinr_sat[a] = SINR_MIN;
       end else if (db_scaled[a] > 57'sd32767) begin
         sinr_sat[a] = 16'h7fff;
@@ -407,19 +415,11 @@ module fi_eq_apply (
     end
   end
 
-  // unbiased output (stage 13: product, stage 14: rounded)
-  localparam XSIDE_W = 4 * CPLX_W + 4 * 8 + 4 * EXP_W + 4 * EXP_W + 8;
-  wire [XSIDE_W-1:0] xside_12;
-
-  fi_eq_dline #(
-      .W(XSIDE_W),
-      .N(5)
-  ) u_xside (
-      .aclk    (aclk),
-      .aresetn (aresetn),
-      .in_data ({yexp_7, gexp_pack_7, wexp_7, x_delta, x_norm}),
-      .out_data(xside_12)
-  );
+  // output exponent, formed while the reciprocal runs
+  wire [4*EXP_W-1:0] wexp_7;
+  reg signed [EXP_W-1:0] oexp_part_8_reg[0:3];
+  reg signed [EXP_W-1:0] oexp_gap_8_reg[0:3];
+  reg [4*EXP_W-1:0] oexp_9_reg;
 
   fi_eq_dline #(
       .W(4 * EXP_W + 8),
@@ -431,9 +431,47 @@ module fi_eq_apply (
       .out_data({yexp_7, wexp_7})
   );
 
-  reg signed [2*MANT_W:0] out_re_13_reg [0:3];
-  reg signed [2*MANT_W:0] out_im_13_reg [0:3];
-  reg signed [ EXP_W-1:0] out_exp_13_reg[0:3];
+  always @(posedge aclk) begin : oexp_loop
+    integer a;
+    for (a = 0; a < 4; a = a + 1) begin
+      oexp_part_8_reg[a] <= $signed(
+          wexp_7[a*EXP_W+:EXP_W]
+      ) + $signed(
+          {{(EXP_W - 8) {yexp_7[7]}}, yexp_7}
+      ) - 12'sd15;
+      oexp_gap_8_reg[a] <= $signed(
+          {{(EXP_W - 8) {x_delta[a*8+7]}}, x_delta[a*8+:8]}
+      ) - gexp_7_reg[a];
+      oexp_9_reg[a*EXP_W+:EXP_W] <= oexp_part_8_reg[a] + oexp_gap_8_reg[a];
+    end
+  end
+
+  // unbiased output (stage 13: product, stage 14: rounded)
+  wire [4*CPLX_W-1:0] xside_12;
+  wire [ 4*EXP_W-1:0] oexp_13;
+
+  fi_eq_dline #(
+      .W(4 * CPLX_W),
+      .N(5)
+  ) u_xside (
+      .aclk    (aclk),
+      .aresetn (aresetn),
+      .in_data (x_norm),
+      .out_data(xside_12)
+  );
+
+  fi_eq_dline #(
+      .W(4 * EXP_W),
+      .N(4)
+  ) u_oexp (
+      .aclk    (aclk),
+      .aresetn (aresetn),
+      .in_data (oexp_9_reg),
+      .out_data(oexp_13)
+  );
+
+  reg signed [2*MANT_W:0] out_re_13_reg[0:3];
+  reg signed [2*MANT_W:0] out_im_13_reg[0:3];
 
   always @(posedge aclk) begin : out_re_loop
     integer a;
@@ -448,36 +486,8 @@ module fi_eq_apply (
       ) * $signed(
           {1'b0, grecip_12[a*MANT_W+:MANT_W]}
       );
-      out_exp_13_reg[a] <= $signed(
-          {{(EXP_W - 8) {xside_12[4*CPLX_W+a*8+7]}}, xside_12[4*CPLX_W+a*8+:8]}
-      ) + $signed(
-          xside_12[4*CPLX_W+32+a*EXP_W+:EXP_W]
-      ) + $signed(
-          {{(EXP_W - 8) {xside_12[XSIDE_W-1]}}, xside_12[XSIDE_W-8+:8]}
-      ) - $signed(
-          xside_12[4*CPLX_W+32+4*EXP_W+a*EXP_W+:EXP_W]
-      ) - 12'sd15;
     end
   end
-
-  // fields of the element at stage 14
-  wire [23:0] tags_13;
-  wire [2:0] rank_13;
-  wire fail_13;
-
-  fi_eq_dline #(
-      .W(24 + 3),
-      .N(8)
-  ) u_tags13 (
-      .aclk    (aclk),
-      .aresetn (aresetn),
-      .in_data ({meta_5[2:0], tags_5}),
-      .out_data({rank_13, tags_13})
-  );
-
-  assign fail_13 = tags_13[21];
-
-  reg [286:0] elem_14_reg;
 
   wire signed [2*MANT_W+1:0] round_re[0:3];
   wire signed [2*MANT_W+1:0] round_im[0:3];
@@ -485,8 +495,9 @@ module fi_eq_apply (
   wire signed [2*MANT_W+1:0] scaled_re[0:3];
   wire signed [2*MANT_W+1:0] scaled_im[0:3];
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [MANT_W-1:0] sat_re[0:3];
-  reg [MANT_W-1:0] sat_im[0:3];
+  reg [MANT_W-1:0] sat_re_14_reg[0:3];
+  reg [MANT_W-1:0] sat_im_14_reg[0:3];
+  reg [EXP_W-1:0] oexp_14_reg[0:3];
 
   generate
     for (i = 0; i < 4; i = i + 1) begin : g_round
@@ -497,44 +508,63 @@ module fi_eq_apply (
     end
   endgenerate
 
-  always @(*) begin : sat_re_loop
+  always @(posedge aclk) begin : sat_re_loop
     integer a;
     for (a = 0; a < 4; a = a + 1) begin
       if (scaled_re[a] > 34'sd32767) begin
-        sat_re[a] = 16'h7fff;
+        sat_re_14_reg[a] <= 16'h7fff;
       end else if (scaled_re[a] < -34'sd32768) begin
-        sat_re[a] = 16'h8000;
+        sat_re_14_reg[a] <= 16'h8000;
       end else begin
-        sat_re[a] = scaled_re[a][MANT_W-1:0];
+        sat_re_14_reg[a] <= scaled_re[a][MANT_W-1:0];
       end
       if (scaled_im[a] > 34'sd32767) begin
-        sat_im[a] = 16'h7fff;
+        sat_im_14_reg[a] <= 16'h7fff;
       end else if (scaled_im[a] < -34'sd32768) begin
-        sat_im[a] = 16'h8000;
+        sat_im_14_reg[a] <= 16'h8000;
       end else begin
-        sat_im[a] = scaled_im[a][MANT_W-1:0];
+        sat_im_14_reg[a] <= scaled_im[a][MANT_W-1:0];
       end
+      oexp_14_reg[a] <= oexp_13[a*EXP_W+:EXP_W];
     end
   end
 
-  always @(posedge aclk) begin : ill_loop
+  // fields of the element at stage 15
+  wire [23:0] tags_14;
+  wire [2:0] rank_14;
+  wire fail_14;
+
+  fi_eq_dline #(
+      .W(24 + 3),
+      .N(9)
+  ) u_tags14 (
+      .aclk    (aclk),
+      .aresetn (aresetn),
+      .in_data ({meta_5[2:0], tags_5}),
+      .out_data({rank_14, tags_14})
+  );
+
+  assign fail_14 = tags_14[21];
+
+  reg [286:0] elem_15_reg;
+
+  always @(posedge aclk) begin : elem_loop
     integer a;
     for (a = 0; a < 4; a = a + 1) begin
-      ill_13_reg[a] <= ill_12_reg[a];
-      if (fail_13) begin
-        elem_14_reg[a*LAYER_W+:LAYER_W] <= {1'b0, {MANT_W{1'b0}}, SINR_MIN, {(2 * MANT_W) {1'b0}}};
+      if (fail_14) begin
+        elem_15_reg[a*LAYER_W+:LAYER_W] <= {1'b0, {MANT_W{1'b0}}, SINR_MIN, {(2 * MANT_W) {1'b0}}};
       end else begin
-        elem_14_reg[a*LAYER_W+:LAYER_W] <= {
-          ill_13_reg[a],
-          {{(MANT_W - EXP_W) {out_exp_13_reg[a][EXP_W-1]}}, out_exp_13_reg[a]},
+        elem_15_reg[a*LAYER_W+:LAYER_W] <= {
+          ill_14_reg[a],
+          {{(MANT_W - EXP_W) {oexp_14_reg[a][EXP_W-1]}}, oexp_14_reg[a]},
           sinr_sat[a],
-          sat_im[a],
-          sat_re[a]
+          sat_im_14_reg[a],
+          sat_re_14_reg[a]
         };
       end
     end
-    elem_14_reg[260+:24] <= tags_13;
-    elem_14_reg[284+:3]  <= rank_13;
+    elem_15_reg[260+:24] <= tags_14;
+    elem_15_reg[284+:3]  <= rank_14;
   end
 
   // valid chain
@@ -556,16 +586,16 @@ module fi_eq_apply (
   );
 
   fi_eq_vpipe #(
-      .N(7)
-  ) u_valid14 (
+      .N(8)
+  ) u_valid15 (
       .aclk     (aclk),
       .aresetn  (aresetn),
       .in_valid (valid_7),
-      .out_valid(valid_14)
+      .out_valid(valid_15)
   );
 
-  assign out_valid = valid_14;
-  assign out_elem  = elem_14_reg;
+  assign out_valid = valid_15;
+  assign out_elem  = elem_15_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the side queue is never empty here, its checker asserts so
   wire unused_side_valid;

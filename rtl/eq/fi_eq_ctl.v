@@ -28,6 +28,7 @@ module fi_eq_ctl (
     output wire                            fac_in_valid,
     output wire [       `FI_COV_REC_W-1:0] fac_in_cov,
     output wire                            fac_in_irc,
+    output wire [                     5:0] fac_in_yexp,
     input  wire                            fac_made,
     input  wire                            fac_used,
     output wire                            el_valid,
@@ -94,13 +95,60 @@ module fi_eq_ctl (
 
   assign work_resetn = aresetn && !flush;
 
+  // work items are registered at the port, then with the header of their page
+  wire                  wi_slice_ready;
+  wire                  taken_valid;
+  wire                  taken_ready;
+  wire [`FI_EQWI_W-1:0] taken;
+  reg  [ `FI_HDR_W-1:0] taken_header;
+  wire                  item_valid;
+  wire                  item_ready;
+  wire [`FI_EQWI_W-1:0] item;
+  wire [ `FI_HDR_W-1:0] item_header;
+
+  fi_reg_slice #(
+      .WIDTH(`FI_EQWI_W)
+  ) u_wi_slice (
+      .aclk   (aclk),
+      .aresetn(work_resetn),
+      .s_valid(wi_valid),
+      .s_ready(wi_slice_ready),
+      .s_data (wi),
+      .m_valid(taken_valid),
+      .m_ready(taken_ready),
+      .m_data (taken)
+  );
+
+  always @(*) begin : header_loop
+    integer p;
+    taken_header = {`FI_HDR_W{1'b0}};
+    for (p = 0; p < `FI_NPAGE; p = p + 1) begin
+      if (taken[`FI_EQWI_PAGE_LSB+:`FI_PAGE_W] == p[`FI_PAGE_W-1:0]) begin
+        taken_header = page_hdr[p*`FI_HDR_W+:`FI_HDR_W];
+      end
+    end
+  end
+
+  fi_reg_slice #(
+      .WIDTH(`FI_HDR_W + `FI_EQWI_W)
+  ) u_hdr_slice (
+      .aclk   (aclk),
+      .aresetn(work_resetn),
+      .s_valid(taken_valid),
+      .s_ready(taken_ready),
+      .s_data ({taken_header, taken}),
+      .m_valid(item_valid),
+      .m_ready(item_ready),
+      .m_data ({item_header, item})
+  );
+
   // context of a work item
   wire [CTX_W-1:0] ctx_in;
 
   fi_eq_ctx u_ctx (
-      .wi      (wi),
-      .page_hdr(page_hdr),
-      .ctx     (ctx_in)
+      .wi    (item),
+      .header(item_header),
+      .ctx   (ctx_in)
   );
 
   // one context queue for each consumer
@@ -123,8 +171,9 @@ module fi_eq_ctl (
   wire [CTX_DEPTH_LOG2:0] el_ctx_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wi_ready = work_resetn && ti_ctx_in_ready && pg_ctx_in_ready && el_ctx_in_ready;
-  assign wi_take  = wi_valid && wi_ready;
+  assign wi_ready   = work_resetn && wi_slice_ready;
+  assign item_ready = ti_ctx_in_ready && pg_ctx_in_ready && el_ctx_in_ready;
+  assign wi_take    = item_valid && item_ready;
 
   fi_fifo #(
       .WIDTH     (CTX_W),
@@ -341,7 +390,7 @@ module fi_eq_ctl (
   wire                       cov_fifo_valid;
   wire                       irc_fifo_in_ready;
   wire                       irc_fifo_valid;
-  wire                       irc_fifo_data;
+  wire [                6:0] irc_fifo_data;
   wire                       join_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed, space is guaranteed by credits
   wire [    PG_DEPTH_LOG2:0] pg_fifo_count;
@@ -395,15 +444,16 @@ module fi_eq_ctl (
       .count  (cov_fifo_count)
   );
 
+  // mode and page exponent of every bundle, for its factor
   fi_fifo #(
-      .WIDTH     (1),
+      .WIDTH     (7),
       .DEPTH_LOG2(COV_DEPTH_LOG2)
   ) u_irc_fifo (
       .aclk   (aclk),
       .aresetn(work_resetn),
       .s_valid(ti_load_bstart),
       .s_ready(irc_fifo_in_ready),
-      .s_data (ti_ctx[C_IRC]),
+      .s_data ({ti_ctx[C_YEXP+:6], ti_ctx[C_IRC]}),
       .m_valid(irc_fifo_valid),
       .m_ready(fac_in_valid),
       .m_data (irc_fifo_data),
@@ -411,7 +461,8 @@ module fi_eq_ctl (
   );
 
   assign fac_in_valid = cov_fifo_valid && irc_fifo_valid;
-  assign fac_in_irc   = irc_fifo_data;
+  assign fac_in_irc   = irc_fifo_data[0];
+  assign fac_in_yexp  = irc_fifo_data[6:1];
 
   // join page words, channel rows and factors into elements
   reg                 el_state_reg;
@@ -527,10 +578,14 @@ module fi_eq_ctl (
   assign ti_rsp_taken = ti_rsp_valid && (ti_out_reg != 9'd0);
   assign rd_rsp_taken = rd_rvalid && (pg_out_reg != 7'd0);
 
-  assign busy = ti_ctx_valid || pg_ctx_valid || el_ctx_valid || (ti_state_reg != T_IDLE) ||
-      (pg_state_reg != P_IDLE) || (el_state_reg != J_IDLE) || ti_rd_valid_reg || rd_valid_reg ||
-      (ti_out_reg != 9'd0) || (pg_out_reg != 7'd0) || pg_fifo_valid || ti_fifo_valid ||
-      cov_fifo_valid || irc_fifo_valid || (elem_count_reg != 10'd0) || (fac_ready_reg != 6'd0);
+  wire queue_busy;
+  wire read_busy;
+
+  assign queue_busy = taken_valid || item_valid || ti_ctx_valid || pg_ctx_valid || el_ctx_valid ||
+      (ti_state_reg != T_IDLE) || (pg_state_reg != P_IDLE) || (el_state_reg != J_IDLE);
+  assign read_busy = ti_rd_valid_reg || rd_valid_reg || (ti_out_reg != 9'd0) || (pg_out_reg != 7'd0) ||
+      pg_fifo_valid || ti_fifo_valid || cov_fifo_valid || irc_fifo_valid;
+  assign busy = queue_busy || read_busy || (elem_count_reg != 10'd0) || (fac_ready_reg != 6'd0);
 
   /* verilator lint_off UNUSEDSIGNAL */  // input space is guaranteed by credits, the checker asserts it
   wire unused_ready;

@@ -1,9 +1,9 @@
 `include "fi_defs.vh"
 
 module fi_eq_ctx (
-    input  wire [         `FI_EQWI_W-1:0] wi,
-    input  wire [`FI_NPAGE*`FI_HDR_W-1:0] page_hdr,
-    output wire [                  137:0] ctx
+    input  wire [`FI_EQWI_W-1:0] wi,
+    input  wire [ `FI_HDR_W-1:0] header,
+    output wire [         137:0] ctx
 );
 
   // work item fields
@@ -30,20 +30,6 @@ module fi_eq_ctx (
   assign wi_nent    = wi[`FI_EQWI_NENT_LSB+:3];
   assign wi_entfail = wi[`FI_EQWI_ENTFAIL_LSB+:4];
   assign wi_isrs    = wi[`FI_EQWI_ISRS_LSB];
-
-  // page header of the work item's page
-  reg [`FI_HDR_W-1:0] header;
-
-
-  always @(*) begin : header_loop
-    integer p;
-    header = {`FI_HDR_W{1'b0}};
-    for (p = 0; p < `FI_NPAGE; p = p + 1) begin
-      if (wi_page == p[`FI_PAGE_W-1:0]) begin
-        header = page_hdr[p*`FI_HDR_W+:`FI_HDR_W];
-      end
-    end
-  end
 
   // antenna exponents and their alignment shifts
   reg signed [5:0] ant_exp[0:3];

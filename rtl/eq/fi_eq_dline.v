@@ -54,12 +54,12 @@ module fi_eq_dline #(
       // the word read with one cycle of latency was written N cycles earlier
       localparam ADDR_W = $clog2(N);
       localparam DEPTH = 1 << ADDR_W;
-      localparam [ADDR_W-1:0] LAG = N - 1;
+      localparam integer LAG = N - 1;
 
       reg  [ADDR_W-1:0] wr_addr_reg;
       wire [ADDR_W-1:0] rd_addr;
 
-      assign rd_addr = wr_addr_reg - LAG;
+      assign rd_addr = wr_addr_reg - LAG[ADDR_W-1:0];
 
       always @(posedge aclk) begin
         if (!aresetn) begin

@@ -24,6 +24,8 @@ module fi_eq_gram (
   localparam DOT_LAT = 4;
   localparam NORM_LAT = 2;
   localparam LDL_LAT = 46;
+  localparam LOAD_LAT = 5;
+  localparam SIDE_LAT = LDL_LAT + LOAD_LAT - 1;
   localparam FLOOR_SHIFT = 4;
   localparam [MANT_W-1:0] UNIT_DIAG = 16'h4000;
   localparam SIDE_W = 16 * CPLX_W + 2 * EXP_W + 6;
@@ -243,32 +245,39 @@ module fi_eq_gram (
   endgenerate
 
   reg signed [EXP_W-1:0] texp_8_reg;
-  reg signed [EXP_W-1:0] rexp_8_reg;
-  reg signed [EXP_W-1:0] hexp_8_reg;
   reg signed [EXP_W-1:0] gexp_8_reg;
   reg [5:0] meta_8_reg;
   reg [TPACK_W-1:0] tpack_8_reg;
-  reg signed [EXP_W-1:0] texp_9_reg;
-  reg signed [EXP_W-1:0] rexp_9_reg;
-  reg signed [EXP_W-1:0] hexp_9_reg;
-  reg signed [EXP_W-1:0] gexp_9_reg;
   reg [5:0] meta_9_reg;
   reg [TPACK_W-1:0] tpack_9_reg;
+
+  // exponents of B and Q, formed while the products run
+  reg signed [EXP_W-1:0] bpart_8_reg;
+  reg signed [EXP_W-1:0] qpart_8_reg;
+  reg signed [EXP_W-1:0] bexp_9_reg;
+  reg signed [EXP_W-1:0] qbase_9_reg;
+  reg signed [EXP_W-1:0] lam_top_10_reg;
+  reg signed [EXP_W-1:0] lam_base_10_reg;
+  reg signed [EXP_W-1:0] aexp_base_10_reg;
+
+  always @(posedge aclk) begin
+    bpart_8_reg      <= 12'sd2 * hexp_7 - rexp_7 + 12'sd16;
+    qpart_8_reg      <= hexp_7 - rexp_7 + 12'sd16;
+    bexp_9_reg       <= bpart_8_reg + 12'sd2 * gexp_8_reg;
+    qbase_9_reg      <= qpart_8_reg + gexp_8_reg + texp_8_reg;
+    lam_top_10_reg   <= 12'sd1 - bexp_9_reg;
+    lam_base_10_reg  <= 12'sd14 - bexp_9_reg;
+    aexp_base_10_reg <= bexp_9_reg - 12'sd14;
+  end
 
   always @(posedge aclk) begin
     g_8_reg      <= g_norm;
     g_9_reg      <= g_8_reg;
     parity_8_reg <= parity_7;
     texp_8_reg   <= texp_7;
-    rexp_8_reg   <= rexp_7;
-    hexp_8_reg   <= hexp_7;
     gexp_8_reg   <= gexp_7;
     meta_8_reg   <= meta_7;
     tpack_8_reg  <= tpack_7;
-    texp_9_reg   <= texp_8_reg;
-    rexp_9_reg   <= rexp_8_reg;
-    hexp_9_reg   <= hexp_8_reg;
-    gexp_9_reg   <= gexp_8_reg;
     meta_9_reg   <= meta_8_reg;
     tpack_9_reg  <= tpack_8_reg;
   end
@@ -338,36 +347,36 @@ module fi_eq_gram (
     end
   endgenerate
 
-  // side fields at stage 13
-  localparam SIDE13_W = 4 * EXP_W + 6;
-  wire [SIDE13_W-1:0] side_13;
+  // side fields at stages 13 and 14
+  wire [EXP_W+6-1:0] side_13;
+  wire [3*EXP_W-1:0] side_14;
 
   fi_eq_dline #(
-      .W(SIDE13_W),
+      .W(EXP_W + 6),
       .N(DOT_LAT)
   ) u_side13 (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data ({meta_9_reg, gexp_9_reg, hexp_9_reg, rexp_9_reg, texp_9_reg}),
+      .in_data ({meta_9_reg, qbase_9_reg}),
       .out_data(side_13)
   );
 
-  wire signed [EXP_W-1:0] texp_13;
-  wire signed [EXP_W-1:0] rexp_13;
-  wire signed [EXP_W-1:0] hexp_13;
-  wire signed [EXP_W-1:0] gexp_13;
-  wire [5:0] meta_13;
+  fi_eq_dline #(
+      .W(3 * EXP_W),
+      .N(DOT_LAT)
+  ) u_side14 (
+      .aclk    (aclk),
+      .aresetn (aresetn),
+      .in_data ({aexp_base_10_reg, lam_base_10_reg, lam_top_10_reg}),
+      .out_data(side_14)
+  );
+
   wire [2:0] rank_13;
   wire zf_13;
   wire [3:0] active_13;
 
-  assign texp_13 = side_13[0+:EXP_W];
-  assign rexp_13 = side_13[EXP_W+:EXP_W];
-  assign hexp_13 = side_13[2*EXP_W+:EXP_W];
-  assign gexp_13 = side_13[3*EXP_W+:EXP_W];
-  assign meta_13 = side_13[4*EXP_W+:6];
-  assign rank_13 = meta_13[2:0];
-  assign zf_13   = meta_13[3];
+  assign rank_13 = side_13[EXP_W+:3];
+  assign zf_13   = side_13[EXP_W+3];
 
   generate
     for (l = 0; l < 4; l = l + 1) begin : g_active
@@ -390,13 +399,8 @@ module fi_eq_gram (
       .out_delta(q_delta)
   );
 
-  // loading and normalization of A (stage 14)
+  // stage 14: bit length of the active entries of B
   reg [SUM_W-1:0] magnitude_or;
-  wire signed [EXP_W-1:0] bexp_13;
-  wire signed [EXP_W-1:0] lam_top;
-  wire signed [EXP_W-1:0] top;
-  wire [7:0] b_bits;
-
 
   always @(*) begin : magnitude_or_loop
     integer a;
@@ -414,20 +418,13 @@ module fi_eq_gram (
     end
   end
 
-  assign b_bits = bit_length(magnitude_or);
-  assign bexp_13 = 12'sd2 * hexp_13 - rexp_13 + 12'sd2 * gexp_13 + 12'sd16;
-  assign lam_top = 12'sd1 - bexp_13;
-  assign top = (!zf_13 && (lam_top > $signed({4'd0, b_bits}))) ? lam_top : $signed({4'd0, b_bits});
-
   reg [SUM_W-1:0] b_re_14_reg[0:3][0:3];
   reg [SUM_W-1:0] b_im_14_reg[0:3][0:3];
-  reg signed [EXP_W-1:0] shift_14_reg;
-  reg signed [EXP_W-1:0] lam_exp_14_reg;
-  reg signed [EXP_W-1:0] aexp_14_reg;
+  reg [7:0] b_bits_14_reg;
   reg [3:0] active_14_reg;
   reg zf_14_reg;
 
-  always @(posedge aclk) begin : b_re_loop
+  always @(posedge aclk) begin : b_14_loop
     integer a;
     integer c;
     for (a = 0; a < 4; a = a + 1) begin
@@ -436,18 +433,57 @@ module fi_eq_gram (
         b_im_14_reg[a][c] <= b_im[a][c];
       end
     end
-    shift_14_reg   <= 12'sd14 - top;
-    lam_exp_14_reg <= -bexp_13 - (top - 12'sd14);
-    aexp_14_reg    <= bexp_13 + (top - 12'sd14);
-    active_14_reg  <= active_13;
-    zf_14_reg      <= zf_13;
+    b_bits_14_reg <= bit_length(magnitude_or);
+    active_14_reg <= active_13;
+    zf_14_reg     <= zf_13;
   end
 
-  // A entries (stage 15)
-  reg [  MANT_W-1:0] a_diag_15_reg[0:3];
-  reg [2*MANT_W-1:0] a_off_15_reg [0:5];
+  // stage 15: scale of A, the larger of the entries and the loading
+  wire signed [EXP_W-1:0] lam_top_14;
+  wire signed [EXP_W-1:0] lam_base_14;
+  wire signed [EXP_W-1:0] aexp_base_14;
+  wire signed [EXP_W-1:0] top;
 
+  assign lam_top_14 = side_14[0+:EXP_W];
+  assign lam_base_14 = side_14[EXP_W+:EXP_W];
+  assign aexp_base_14 = side_14[2*EXP_W+:EXP_W];
+  assign top = (!zf_14_reg && (lam_top_14 > $signed(
+      {4'd0, b_bits_14_reg}
+  ))) ? lam_top_14 : $signed(
+      {4'd0, b_bits_14_reg}
+  );
+
+  reg [SUM_W-1:0] b_re_15_reg[0:3][0:3];
+  reg [SUM_W-1:0] b_im_15_reg[0:3][0:3];
+  reg signed [EXP_W-1:0] shift_15_reg;
+  reg signed [EXP_W-1:0] lam_exp_15_reg;
+  reg signed [EXP_W-1:0] aexp_15_reg;
+  reg [3:0] active_15_reg;
+  reg zf_15_reg;
+
+  always @(posedge aclk) begin : b_15_loop
+    integer a;
+    integer c;
+    for (a = 0; a < 4; a = a + 1) begin
+      for (c = 0; c < 4; c = c + 1) begin
+        b_re_15_reg[a][c] <= b_re_14_reg[a][c];
+        b_im_15_reg[a][c] <= b_im_14_reg[a][c];
+      end
+    end
+    shift_15_reg   <= 12'sd14 - top;
+    lam_exp_15_reg <= lam_base_14 - top;
+    aexp_15_reg    <= aexp_base_14 + top;
+    active_15_reg  <= active_14_reg;
+    zf_15_reg      <= zf_14_reg;
+  end
+
+  // stage 16: B rounded to the scale of A, loading decoded
   localparam AL_W = 20;
+
+  reg signed [AL_W-1:0] al_re_16_reg[0:3][0:3];
+  reg signed [AL_W-1:0] al_im_16_reg[0:3][0:3];
+  reg signed [AL_W:0] lam_16_reg;
+  reg [3:0] active_16_reg;
 
   generate
     for (l = 0; l < 4; l = l + 1) begin : g_arow
@@ -461,126 +497,139 @@ module fi_eq_gram (
             .OUT_W(AL_W),
             .SH_W (EXP_W)
         ) u_re (
-            .in_data (b_re_14_reg[l][j]),
-            .shift   (shift_14_reg),
+            .in_data (b_re_15_reg[l][j]),
+            .shift   (shift_15_reg),
             .out_data(al_re)
         );
 
-        fi_eq_shsat #(
-            .IN_W (SUM_W),
-            .OUT_W(AL_W),
-            .SH_W (EXP_W)
-        ) u_im (
-            .in_data (b_im_14_reg[l][j]),
-            .shift   (shift_14_reg),
-            .out_data(al_im)
-        );
+        always @(posedge aclk) begin
+          al_re_16_reg[l][j] <= al_re;
+        end
 
-        if (j == l) begin : g_diag
+        if (j != l) begin : g_im
 
-          reg signed [AL_W:0] loaded;
-
-          always @(*) begin
-            loaded = {al_re[AL_W-1], al_re};
-            if (!zf_14_reg && !lam_exp_14_reg[EXP_W-1]) begin
-              if (lam_exp_14_reg > 12'sd15) begin
-                loaded = loaded + 21'sd32768;
-              end else begin
-                loaded = loaded + (21'sd1 <<< lam_exp_14_reg[3:0]);
-              end
-            end
-          end
+          fi_eq_shsat #(
+              .IN_W (SUM_W),
+              .OUT_W(AL_W),
+              .SH_W (EXP_W)
+          ) u_im (
+              .in_data (b_im_15_reg[l][j]),
+              .shift   (shift_15_reg),
+              .out_data(al_im)
+          );
 
           always @(posedge aclk) begin
-            if (!active_14_reg[l]) begin
-              a_diag_15_reg[l] <= UNIT_DIAG;
-            end else if (loaded > 21'sd32767) begin
-              a_diag_15_reg[l] <= 16'h7fff;
-            end else if (loaded < -21'sd32768) begin
-              a_diag_15_reg[l] <= 16'h8000;
-            end else begin
-              a_diag_15_reg[l] <= loaded[MANT_W-1:0];
-            end
+            al_im_16_reg[l][j] <= al_im;
           end
+
+        end else begin : g_real
+
+          assign al_im = {AL_W{1'b0}};
 
           /* verilator lint_off UNUSEDSIGNAL */  // the diagonal is real
           wire unused_im;
           /* verilator lint_on UNUSEDSIGNAL */
-          assign unused_im = ^al_im;
-
-        end else begin : g_off
-
-          reg [MANT_W-1:0] re_sat;
-          reg [MANT_W-1:0] im_sat;
-
-          always @(*) begin
-            if (al_re > 20'sd32767) begin
-              re_sat = 16'h7fff;
-            end else if (al_re < -20'sd32768) begin
-              re_sat = 16'h8000;
-            end else begin
-              re_sat = al_re[MANT_W-1:0];
-            end
-            if (al_im > 20'sd32767) begin
-              im_sat = 16'h7fff;
-            end else if (al_im < -20'sd32768) begin
-              im_sat = 16'h8000;
-            end else begin
-              im_sat = al_im[MANT_W-1:0];
-            end
-          end
-
-          always @(posedge aclk) begin
-            if (active_14_reg[l] && active_14_reg[j]) begin
-              a_off_15_reg[off_index(l, j)] <= {im_sat, re_sat};
-            end else begin
-              a_off_15_reg[off_index(l, j)] <= {(2 * MANT_W) {1'b0}};
-            end
-          end
+          assign unused_im = ^b_im_15_reg[l][j] ^ ^al_im;
 
         end
       end
     end
   endgenerate
 
-  reg signed [EXP_W-1:0] aexp_15_reg;
-  reg [3:0] active_15_reg;
-
   always @(posedge aclk) begin
-    aexp_15_reg   <= aexp_14_reg;
-    active_15_reg <= active_14_reg;
+    if (zf_15_reg || lam_exp_15_reg[EXP_W-1]) begin
+      lam_16_reg <= {(AL_W + 1) {1'b0}};
+    end else if (lam_exp_15_reg > 12'sd15) begin
+      lam_16_reg <= 21'sd32768;
+    end else begin
+      lam_16_reg <= 21'sd1 <<< lam_exp_15_reg[3:0];
+    end
+    active_16_reg <= active_15_reg;
   end
 
-  // floor and LDL input (stage 16)
-  reg [4*MANT_W-1:0] a_diag_16_reg;
-  reg [6*CPLX_W-1:0] a_off_16_reg;
-  reg signed [33:0] floor_16_reg;
+  // stage 17: A entries, loaded and saturated
+  reg [  MANT_W-1:0] a_diag_17_reg [0:3];
+  reg [2*MANT_W-1:0] a_off_17_reg  [0:5];
+  reg [         3:0] active_17_reg;
 
-  reg [MANT_W+1:0] trace;
-
-  always @(*) begin : trace_loop
-    integer a;
-    trace = {(MANT_W + 2) {1'b0}};
-    for (a = 0; a < 4; a = a + 1) begin
-      if (active_15_reg[a]) begin
-        trace = trace + {{2{a_diag_15_reg[a][MANT_W-1]}}, a_diag_15_reg[a]};
+  function automatic [MANT_W-1:0] sat16;
+    input signed [AL_W:0] value;
+    begin
+      if (value > 21'sd32767) begin
+        sat16 = 16'h7fff;
+      end else if (value < -21'sd32768) begin
+        sat16 = 16'h8000;
+      end else begin
+        sat16 = value[MANT_W-1:0];
       end
     end
+  endfunction
+
+  always @(posedge aclk) begin : a_17_loop
+    integer a;
+    integer c;
+    for (a = 0; a < 4; a = a + 1) begin
+      if (!active_16_reg[a]) begin
+        a_diag_17_reg[a] <= UNIT_DIAG;
+      end else begin
+        a_diag_17_reg[a] <= sat16({al_re_16_reg[a][a][AL_W-1], al_re_16_reg[a][a]} + lam_16_reg);
+      end
+      for (c = 0; c < a; c = c + 1) begin
+        if (active_16_reg[a] && active_16_reg[c]) begin
+          a_off_17_reg[off_index(
+              a, c
+          )] <= {
+            sat16({al_im_16_reg[a][c][AL_W-1], al_im_16_reg[a][c]}),
+            sat16({al_re_16_reg[a][c][AL_W-1], al_re_16_reg[a][c]})
+          };
+        end else begin
+          a_off_17_reg[off_index(a, c)] <= {(2 * MANT_W) {1'b0}};
+        end
+      end
+    end
+    active_17_reg <= active_16_reg;
   end
 
-  always @(posedge aclk) begin : a_diag_loop
+  // stages 18 to 20: trace of the active diagonal and the floor
+  reg [4*MANT_W-1:0] a_diag_18_reg;
+  reg [6*CPLX_W-1:0] a_off_18_reg;
+  reg signed [MANT_W:0] pair_18_reg[0:1];
+  reg [4*MANT_W-1:0] a_diag_19_reg;
+  reg [6*CPLX_W-1:0] a_off_19_reg;
+  reg signed [MANT_W+1:0] trace_19_reg;
+  reg [4*MANT_W-1:0] a_diag_20_reg;
+  reg [6*CPLX_W-1:0] a_off_20_reg;
+  reg signed [33:0] floor_20_reg;
+
+  reg signed [MANT_W-1:0] trace_term[0:3];
+
+  always @(*) begin : trace_term_loop
     integer a;
     for (a = 0; a < 4; a = a + 1) begin
-      a_diag_16_reg[a*MANT_W+:MANT_W] <= a_diag_15_reg[a];
+      trace_term[a] = active_17_reg[a] ? a_diag_17_reg[a] : {MANT_W{1'b0}};
+    end
+  end
+
+  always @(posedge aclk) begin : a_18_loop
+    integer a;
+    for (a = 0; a < 4; a = a + 1) begin
+      a_diag_18_reg[a*MANT_W+:MANT_W] <= a_diag_17_reg[a];
     end
     for (a = 0; a < 6; a = a + 1) begin
-      a_off_16_reg[a*CPLX_W+:CPLX_W] <= a_off_15_reg[a];
+      a_off_18_reg[a*CPLX_W+:CPLX_W] <= a_off_17_reg[a];
     end
-    if ($signed(trace) <= 0) begin
-      floor_16_reg <= 34'sd1;
+    pair_18_reg[0] <= {trace_term[0][MANT_W-1], trace_term[0]} + {trace_term[1][MANT_W-1], trace_term[1]};
+    pair_18_reg[1] <= {trace_term[2][MANT_W-1], trace_term[2]} + {trace_term[3][MANT_W-1], trace_term[3]};
+    a_diag_19_reg <= a_diag_18_reg;
+    a_off_19_reg <= a_off_18_reg;
+    trace_19_reg   <= {pair_18_reg[0][MANT_W], pair_18_reg[0]} + {pair_18_reg[1][MANT_W], pair_18_reg[1]};
+    a_diag_20_reg <= a_diag_19_reg;
+    a_off_20_reg <= a_off_19_reg;
+    if (trace_19_reg <= 0) begin
+      floor_20_reg <= 34'sd1;
     end else begin
-      floor_16_reg <=
-          $signed({{(34 - MANT_W - 2 - FLOOR_SHIFT) {1'b0}}, trace, {FLOOR_SHIFT{1'b0}}});
+      floor_20_reg <=
+          $signed({{(34 - MANT_W - 2 - FLOOR_SHIFT) {1'b0}}, trace_19_reg, {FLOOR_SHIFT{1'b0}}});
     end
   end
 
@@ -599,7 +648,7 @@ module fi_eq_gram (
   ) u_side15 (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data ({meta_13, hexp_13 - rexp_13 + gexp_13 + 12'sd16 + texp_13}),
+      .in_data (side_13),
       .out_data(side_15)
   );
 
@@ -614,7 +663,7 @@ module fi_eq_gram (
   end
 
   // valid chain
-  wire valid_16;
+  wire valid_20;
 
   always @(posedge aclk) begin
     if (!aresetn) begin
@@ -625,21 +674,21 @@ module fi_eq_gram (
   end
 
   fi_eq_vpipe #(
-      .N(15)
-  ) u_valid16 (
+      .N(19)
+  ) u_valid20 (
       .aclk     (aclk),
       .aresetn  (aresetn),
       .in_valid (valid_1_reg),
-      .out_valid(valid_16)
+      .out_valid(valid_20)
   );
 
   fi_eq_ldl u_ldl (
       .aclk     (aclk),
       .aresetn  (aresetn),
-      .in_valid (valid_16),
-      .in_diag  (a_diag_16_reg),
-      .in_off   (a_off_16_reg),
-      .in_floor (floor_16_reg),
+      .in_valid (valid_20),
+      .in_diag  (a_diag_20_reg),
+      .in_off   (a_off_20_reg),
+      .in_floor (floor_20_reg),
       .out_valid(out_valid),
       .out_recip(out_recip),
       .out_exp  (out_exp),
@@ -649,7 +698,7 @@ module fi_eq_gram (
 
   fi_eq_dline #(
       .W(SIDE_W),
-      .N(LDL_LAT)
+      .N(SIDE_LAT)
   ) u_side_ldl (
       .aclk    (aclk),
       .aresetn (aresetn),

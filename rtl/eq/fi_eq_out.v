@@ -29,6 +29,7 @@ module fi_eq_out (
   localparam MANT_W = 16;
   localparam REC_W = 160;
   localparam REP_DEPTH_LOG2 = 2;
+  localparam [REP_DEPTH_LOG2:0] REP_DEPTH = 3'd4;
   localparam RECIP_LAT = 5;
   localparam [7:0] REC_TYPE = `FI_REC_EQ;
   localparam [3:0] REC_WORDS = 4'd5;
@@ -100,6 +101,8 @@ module fi_eq_out (
   wire               normal_load;
   wire               abort_load;
   wire               last_layer;
+  wire               head_job_last;
+  wire               rec_room;
   wire [LAYER_W-1:0] layer_bits;
   wire [        3:0] out_tag;
   reg  [   NTAG-1:0] open_after;
@@ -107,13 +110,14 @@ module fi_eq_out (
   reg                abort_any;
 
 
-  assign load_free   = !out_valid_reg || m_eq_tready;
-  assign take        = out_valid_reg && m_eq_tready;
-  assign normal_load = !flush && load_free && fifo_valid;
-  assign last_layer  = ({1'b0, layer_reg} == (head_rank - 3'd1));
-  assign fifo_pop    = normal_load && last_layer;
-  assign layer_bits  = head[layer_reg*LAYER_W+:LAYER_W];
-  assign out_tag     = out_user_reg[`FI_EQU_TAG_LSB+:4];
+  assign load_free     = !out_valid_reg || m_eq_tready;
+  assign take          = out_valid_reg && m_eq_tready;
+  assign last_layer    = ({1'b0, layer_reg} == (head_rank - 3'd1));
+  assign head_job_last = last_layer && head_sym_last && head_wi_last;
+  assign normal_load   = !flush && load_free && fifo_valid && (!head_job_last || rec_room);
+  assign fifo_pop      = normal_load && last_layer;
+  assign layer_bits    = head[layer_reg*LAYER_W+:LAYER_W];
+  assign out_tag       = out_user_reg[`FI_EQU_TAG_LSB+:4];
 
   always @(*) begin : open_after_loop
     integer t;
@@ -258,7 +262,6 @@ module fi_eq_out (
   reg [CNT_W-1:0] rec_1_beats_reg;
   reg [CNT_W-1:0] rec_1_fails_reg;
   reg [CNT_W-1:0] rec_1_ills_reg;
-  reg [CNT_W-1:0] rec_1_count_reg;
   reg [SUM_W-1:0] rec_1_sum_reg;
 
   always @(posedge aclk) begin
@@ -266,15 +269,31 @@ module fi_eq_out (
     rec_1_beats_reg <= beats_now;
     rec_1_fails_reg <= fails_now;
     rec_1_ills_reg  <= ills_now;
-    rec_1_count_reg <= beats_now - fails_now - ills_now;
     rec_1_sum_reg   <= sum_now;
   end
 
-  reg [MANT_W-1:0] rec_2_sum_reg;
-  reg [MANT_W-1:0] rec_2_count_reg;
-  reg signed [11:0] rec_2_shift_reg;
-  reg rec_2_zero_reg;
-  reg rec_2_valid_reg;
+  reg             rec_2_valid_reg;
+  reg [      3:0] rec_2_tag_reg;
+  reg [CNT_W-1:0] rec_2_beats_reg;
+  reg [CNT_W-1:0] rec_2_fails_reg;
+  reg [CNT_W-1:0] rec_2_ills_reg;
+  reg [CNT_W-1:0] rec_2_count_reg;
+  reg [SUM_W-1:0] rec_2_sum_reg;
+
+  always @(posedge aclk) begin
+    rec_2_tag_reg   <= rec_1_tag_reg;
+    rec_2_beats_reg <= rec_1_beats_reg;
+    rec_2_fails_reg <= rec_1_fails_reg;
+    rec_2_ills_reg  <= rec_1_ills_reg;
+    rec_2_count_reg <= rec_1_beats_reg - rec_1_fails_reg - rec_1_ills_reg;
+    rec_2_sum_reg   <= rec_1_sum_reg;
+  end
+
+  reg [MANT_W-1:0] rec_3_sum_reg;
+  reg [MANT_W-1:0] rec_3_count_reg;
+  reg signed [11:0] rec_3_shift_reg;
+  reg rec_3_zero_reg;
+  reg rec_3_valid_reg;
 
   wire [7:0] sum_bits;
   wire [7:0] count_bits;
@@ -285,57 +304,57 @@ module fi_eq_out (
   wire [SUM_W-1:0] count_down;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sum_bits    = bit_length(rec_1_sum_reg ^ {SUM_W{rec_1_sum_reg[SUM_W-1]}});
-  assign count_bits  = bit_length({{(SUM_W - CNT_W) {1'b0}}, rec_1_count_reg});
+  assign sum_bits    = bit_length(rec_2_sum_reg ^ {SUM_W{rec_2_sum_reg[SUM_W-1]}});
+  assign count_bits  = bit_length({{(SUM_W - CNT_W) {1'b0}}, rec_2_count_reg});
   assign sum_lrs     = 8'd39 - sum_bits;
-  assign sum_shifted = rec_1_sum_reg << sum_lrs;
-  assign count_up    = {{(SUM_W - CNT_W) {1'b0}}, rec_1_count_reg} << (8'd16 - count_bits);
-  assign count_down  = {{(SUM_W - CNT_W) {1'b0}}, rec_1_count_reg} >> (count_bits - 8'd16);
+  assign sum_shifted = rec_2_sum_reg << sum_lrs;
+  assign count_up    = {{(SUM_W - CNT_W) {1'b0}}, rec_2_count_reg} << (8'd16 - count_bits);
+  assign count_down  = {{(SUM_W - CNT_W) {1'b0}}, rec_2_count_reg} >> (count_bits - 8'd16);
 
   always @(posedge aclk) begin
-    rec_2_sum_reg <= sum_shifted[SUM_W-1-:MANT_W];
-    if (rec_1_count_reg == {CNT_W{1'b0}}) begin
-      rec_2_count_reg <= 16'h8000;
+    rec_3_sum_reg <= sum_shifted[SUM_W-1-:MANT_W];
+    if (rec_2_count_reg == {CNT_W{1'b0}}) begin
+      rec_3_count_reg <= 16'h8000;
     end else if (count_bits >= 8'd16) begin
-      rec_2_count_reg <= count_down[MANT_W-1:0];
+      rec_3_count_reg <= count_down[MANT_W-1:0];
     end else begin
-      rec_2_count_reg <= count_up[MANT_W-1:0];
+      rec_3_count_reg <= count_up[MANT_W-1:0];
     end
-    rec_2_shift_reg <= 12'sd10 - $signed({4'd0, sum_lrs}) - $signed({4'd0, count_bits});
-    rec_2_zero_reg  <= (rec_1_count_reg == {CNT_W{1'b0}});
+    rec_3_shift_reg <= 12'sd10 - $signed({4'd0, sum_lrs}) - $signed({4'd0, count_bits});
+    rec_3_zero_reg  <= (rec_2_count_reg == {CNT_W{1'b0}});
   end
 
-  reg [      3:0] rec_2_tag_reg;
-  reg [CNT_W-1:0] rec_2_beats_reg;
-  reg [CNT_W-1:0] rec_2_fails_reg;
-  reg [CNT_W-1:0] rec_2_ills_reg;
+  reg [      3:0] rec_3_tag_reg;
+  reg [CNT_W-1:0] rec_3_beats_reg;
+  reg [CNT_W-1:0] rec_3_fails_reg;
+  reg [CNT_W-1:0] rec_3_ills_reg;
 
   always @(posedge aclk) begin
-    rec_2_tag_reg   <= rec_1_tag_reg;
-    rec_2_beats_reg <= rec_1_beats_reg;
-    rec_2_fails_reg <= rec_1_fails_reg;
-    rec_2_ills_reg  <= rec_1_ills_reg;
+    rec_3_tag_reg   <= rec_2_tag_reg;
+    rec_3_beats_reg <= rec_2_beats_reg;
+    rec_3_fails_reg <= rec_2_fails_reg;
+    rec_3_ills_reg  <= rec_2_ills_reg;
   end
 
   wire [MANT_W-1:0] count_recip;
   /* verilator lint_off UNUSEDSIGNAL */  // the record pipe keeps its own valid
   wire recip_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire rec_2_valid;
+  wire rec_3_valid;
 
   fi_recip #(
       .W(MANT_W)
   ) u_recip (
       .aclk     (aclk),
       .aresetn  (work_resetn),
-      .in_valid (rec_2_valid),
-      .in_mant  (rec_2_count_reg),
+      .in_valid (rec_3_valid),
+      .in_mant  (rec_3_count_reg),
       .out_valid(recip_valid),
       .out_mant (count_recip)
   );
 
   localparam SIDE_W = 4 + 3 * CNT_W + MANT_W + 12 + 1;
-  wire [SIDE_W-1:0] side_7;
+  wire [SIDE_W-1:0] side_8;
 
   fi_eq_dline #(
       .W(SIDE_W),
@@ -344,23 +363,23 @@ module fi_eq_out (
       .aclk(aclk),
       .aresetn(aresetn),
       .in_data({
-        rec_2_zero_reg,
-        rec_2_shift_reg,
-        rec_2_sum_reg,
-        rec_2_ills_reg,
-        rec_2_fails_reg,
-        rec_2_beats_reg,
-        rec_2_tag_reg
+        rec_3_zero_reg,
+        rec_3_shift_reg,
+        rec_3_sum_reg,
+        rec_3_ills_reg,
+        rec_3_fails_reg,
+        rec_3_beats_reg,
+        rec_3_tag_reg
       }),
-      .out_data(side_7)
+      .out_data(side_8)
   );
 
-  reg signed [2*MANT_W:0] rec_8_prod_reg;
-  reg [SIDE_W-1:0] rec_8_side_reg;
+  reg signed [2*MANT_W:0] rec_9_prod_reg;
+  reg [SIDE_W-1:0] rec_9_side_reg;
 
   always @(posedge aclk) begin
-    rec_8_prod_reg <= $signed(side_7[4+3*CNT_W+:MANT_W]) * $signed({1'b0, count_recip});
-    rec_8_side_reg <= side_7;
+    rec_9_prod_reg <= $signed(side_8[4+3*CNT_W+:MANT_W]) * $signed({1'b0, count_recip});
+    rec_9_side_reg <= side_8;
   end
 
   wire signed [MANT_W-1:0] mean;
@@ -370,39 +389,41 @@ module fi_eq_out (
       .OUT_W(MANT_W),
       .SH_W (12)
   ) u_mean (
-      .in_data (rec_8_prod_reg),
-      .shift   (rec_8_side_reg[4+3*CNT_W+MANT_W+:12]),
+      .in_data (rec_9_prod_reg),
+      .shift   (rec_9_side_reg[4+3*CNT_W+MANT_W+:12]),
       .out_data(mean)
   );
 
-  reg [REC_W-1:0] rec_9_reg;
+  reg [REC_W-1:0] rec_10_reg;
 
   always @(posedge aclk) begin
-    rec_9_reg[0+:32]   <= {16'd0, rec_8_side_reg[0+:4], REC_WORDS, REC_TYPE};
-    rec_9_reg[32+:32]  <= {12'd0, rec_8_side_reg[4+:CNT_W]};
-    rec_9_reg[64+:32]  <= {12'd0, rec_8_side_reg[4+CNT_W+:CNT_W]};
-    rec_9_reg[96+:32]  <= {12'd0, rec_8_side_reg[4+2*CNT_W+:CNT_W]};
-    rec_9_reg[128+:32] <= {16'd0, rec_8_side_reg[SIDE_W-1] ? 16'h8000 : mean};
+    rec_10_reg[0+:32]   <= {16'd0, rec_9_side_reg[0+:4], REC_WORDS, REC_TYPE};
+    rec_10_reg[32+:32]  <= {12'd0, rec_9_side_reg[4+:CNT_W]};
+    rec_10_reg[64+:32]  <= {12'd0, rec_9_side_reg[4+CNT_W+:CNT_W]};
+    rec_10_reg[96+:32]  <= {12'd0, rec_9_side_reg[4+2*CNT_W+:CNT_W]};
+    rec_10_reg[128+:32] <= {16'd0, rec_9_side_reg[SIDE_W-1] ? 16'h8000 : mean};
   end
 
   // record valid chain
-  wire rec_7_valid;
-  reg  rec_8_valid_reg;
+  wire rec_8_valid;
   reg  rec_9_valid_reg;
+  reg  rec_10_valid_reg;
 
-  assign rec_2_valid = rec_2_valid_reg;
+  assign rec_3_valid = rec_3_valid_reg;
 
   always @(posedge aclk) begin
     if (!work_resetn) begin
-      rec_1_valid_reg <= 1'b0;
-      rec_2_valid_reg <= 1'b0;
-      rec_8_valid_reg <= 1'b0;
-      rec_9_valid_reg <= 1'b0;
+      rec_1_valid_reg  <= 1'b0;
+      rec_2_valid_reg  <= 1'b0;
+      rec_3_valid_reg  <= 1'b0;
+      rec_9_valid_reg  <= 1'b0;
+      rec_10_valid_reg <= 1'b0;
     end else begin
-      rec_1_valid_reg <= stat_take && out_job_last_reg;
-      rec_2_valid_reg <= rec_1_valid_reg;
-      rec_8_valid_reg <= rec_7_valid;
-      rec_9_valid_reg <= rec_8_valid_reg;
+      rec_1_valid_reg  <= stat_take && out_job_last_reg;
+      rec_2_valid_reg  <= rec_1_valid_reg;
+      rec_3_valid_reg  <= rec_2_valid_reg;
+      rec_9_valid_reg  <= rec_8_valid;
+      rec_10_valid_reg <= rec_9_valid_reg;
     end
   end
 
@@ -411,16 +432,36 @@ module fi_eq_out (
   ) u_rec_valid (
       .aclk     (aclk),
       .aresetn  (work_resetn),
-      .in_valid (rec_2_valid_reg),
-      .out_valid(rec_7_valid)
+      .in_valid (rec_3_valid_reg),
+      .out_valid(rec_8_valid)
   );
 
-  // record queue, a record that finds it full is dropped
+  // The last beat of a job waits until its record has a place in the queue,
+  // so no record is lost. Places are counted from that beat's load to the
+  // record's transfer on rep.
+  reg  [REP_DEPTH_LOG2:0] rec_held_reg;
+  wire                    rec_reserve;
+  wire                    rec_leave;
+
+  assign rec_room    = (rec_held_reg < REP_DEPTH);
+  assign rec_reserve = normal_load && head_job_last;
+  assign rec_leave   = rep_valid && rep_ready;
+
+  always @(posedge aclk) begin
+    if (!work_resetn) begin
+      rec_held_reg <= {(REP_DEPTH_LOG2 + 1) {1'b0}};
+    end else begin
+      rec_held_reg <= rec_held_reg + {{REP_DEPTH_LOG2{1'b0}}, rec_reserve} -
+          {{REP_DEPTH_LOG2{1'b0}}, rec_leave};
+    end
+  end
+
+  // record queue
+  /* verilator lint_off UNUSEDSIGNAL */  // space is guaranteed by the places held, the checker asserts it
   wire                    rep_in_ready;
-  wire [       REC_W-1:0] rep_record;
-  /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed
   wire [REP_DEPTH_LOG2:0] rep_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [       REC_W-1:0] rep_record;
 
   fi_fifo #(
       .WIDTH     (REC_W),
@@ -428,9 +469,9 @@ module fi_eq_out (
   ) u_rep (
       .aclk   (aclk),
       .aresetn(work_resetn),
-      .s_valid(rec_9_valid_reg && rep_in_ready),
+      .s_valid(rec_10_valid_reg),
       .s_ready(rep_in_ready),
-      .s_data (rec_9_reg),
+      .s_data (rec_10_reg),
       .m_valid(rep_valid),
       .m_ready(rep_ready),
       .m_data (rep_record),

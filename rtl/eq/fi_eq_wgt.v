@@ -449,16 +449,8 @@ module fi_eq_wgt (
       .out_data(side_17)
   );
 
-  localparam META_W = 4 + 6 + 2 * EXP_W + EXP_W;
-  wire [ META_W-1:0] meta_17;
-  wire [EXP_W*4-1:0] emax_17;
-  wire [EXP_W*4-1:0] emax_11;
-
-  generate
-    for (i = 0; i < 4; i = i + 1) begin : g_epack
-      assign emax_11[i*EXP_W+:EXP_W] = emax_11_reg[i];
-    end
-  endgenerate
+  localparam META_W = 4 + 6 + EXP_W;
+  wire [META_W-1:0] meta_17;
 
   fi_eq_dline #(
       .W(META_W),
@@ -467,31 +459,64 @@ module fi_eq_wgt (
       .aclk(aclk),
       .aresetn(aresetn),
       .in_data({
-        nexp_2,
-        side_2[SIDE2_W-6-2*EXP_W+:2*EXP_W],
-        side_2[SIDE2_W-6-2*EXP_W-4+:4],
-        side_2[SIDE2_W-6+:6]
+        side_2[SIDE2_W-6-EXP_W+:EXP_W], side_2[SIDE2_W-6-2*EXP_W-4+:4], side_2[SIDE2_W-6+:6]
       }),
       .out_data(meta_17)
   );
 
+
+
+  wire signed [EXP_W-1:0] aexp_17;
+
+  assign aexp_17 = meta_17[10+:EXP_W];
+
+  // weight exponents without the row normalization, formed while the products run
+  reg signed [EXP_W-1:0] wpart_3_reg;
+  reg signed [7:0] ndelta_3_reg;
+  reg signed [EXP_W-1:0] wbase_4_reg;
+  reg signed [EXP_W-1:0] wrow_12_reg[0:3];
+  wire signed [EXP_W-1:0] wbase_11;
+  wire [4*EXP_W-1:0] wrow_12;
+  wire [4*EXP_W-1:0] wrow_17;
+
+  always @(posedge aclk) begin
+    wpart_3_reg <= $signed(
+        side_2[SIDE2_W-6-2*EXP_W+:EXP_W]
+    ) - $signed(
+        side_2[SIDE2_W-6-EXP_W+:EXP_W]
+    ) - 12'sd44;
+    ndelta_3_reg <= n_delta;
+    wbase_4_reg <= wpart_3_reg + 12'sd2 * {{(EXP_W - 8) {ndelta_3_reg[7]}}, ndelta_3_reg};
+  end
+
   fi_eq_dline #(
-      .W(4 * EXP_W),
-      .N(LAT - 11)
-  ) u_emax17 (
+      .W(EXP_W),
+      .N(7)
+  ) u_wbase11 (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data (emax_11),
-      .out_data(emax_17)
+      .in_data (wbase_4_reg),
+      .out_data(wbase_11)
   );
 
-  wire signed [EXP_W-1:0] qexp_17;
-  wire signed [EXP_W-1:0] aexp_17;
-  wire signed [EXP_W-1:0] nexp_17;
+  generate
+    for (i = 0; i < 4; i = i + 1) begin : g_wrow_exp
+      always @(posedge aclk) begin
+        wrow_12_reg[i] <= wbase_11 + emax_11_reg[i];
+      end
+      assign wrow_12[i*EXP_W+:EXP_W] = wrow_12_reg[i];
+    end
+  endgenerate
 
-  assign qexp_17 = meta_17[10+:EXP_W];
-  assign aexp_17 = meta_17[10+EXP_W+:EXP_W];
-  assign nexp_17 = meta_17[10+2*EXP_W+:EXP_W];
+  fi_eq_dline #(
+      .W(4 * EXP_W),
+      .N(LAT - 12)
+  ) u_wrow17 (
+      .aclk    (aclk),
+      .aresetn (aresetn),
+      .in_data (wrow_12),
+      .out_data(wrow_17)
+  );
 
   // stage 18: weight record
   reg [16*CPLX_W-1:0] w_18_reg;
@@ -505,9 +530,9 @@ module fi_eq_wgt (
     integer a;
     w_18_reg <= w_norm;
     for (a = 0; a < 4; a = a + 1) begin
-      wexp_18_reg[a*EXP_W+:EXP_W] <= 12'sd2 * nexp_17 + $signed(
-          emax_17[a*EXP_W+:EXP_W]
-      ) + {{(EXP_W - 8) {w_delta[a*8+7]}}, w_delta[a*8+:8]} + qexp_17 - aexp_17;
+      wexp_18_reg[a*EXP_W+:EXP_W] <= $signed(
+          wrow_17[a*EXP_W+:EXP_W]
+      ) + {{(EXP_W - 8) {w_delta[a*8+7]}}, w_delta[a*8+:8]};
       mexp_18_reg[a*EXP_W+:EXP_W] <= $signed(side_17[4*SUM_W+a*EXP_W+:EXP_W]) - aexp_17;
     end
     mse_18_reg   <= side_17[0+:4*SUM_W];

@@ -34,7 +34,7 @@ def read_ref(path):
             refs.append(None)
         else:
             refs.append({"x": complex(float(f[0]), float(f[1])), "sinr": float(f[2]), "mode": int(f[3]),
-                         "tag": int(f[4]), "tx": complex(float(f[5]), float(f[6]))})
+                         "tag": int(f[4]), "tx": complex(float(f[5]), float(f[6])), "rank": int(f[7])})
     return refs
 
 
@@ -90,6 +90,24 @@ def main():
         print(f"IRC {case.name}: EVM with IRC {irc:.2f} dB, without {plain:.2f} dB")
         if plain - irc < 3.0:
             errors.append("IRC gain under 3 dB")
+
+    if float(cfg.get("evm_max", "0")) < 0:
+        # every job against the transmitted symbols
+        evm = {}
+        for g, r in zip(got, ref):
+            if r is None:
+                continue
+            key = (r["tag"], r["mode"], r["rank"])
+            num, den = evm.get(key, (0.0, 0.0))
+            evm[key] = (num + abs(g["x"] - r["tx"]) ** 2, den + abs(r["tx"]) ** 2)
+        limit = float(cfg["evm_max"])
+        for (tag, mode, rank), (num, den) in sorted(evm.items()):
+            value = 10 * math.log10(max(num, 1e-300) / den)
+            print(f"EVM {case.name}: tag {tag} mode {mode} rank {rank} {value:.1f} dB")
+            if value > limit:
+                errors.append(f"EVM of tag {tag} {value:.1f} dB above {limit:.0f} dB")
+        if not evm:
+            errors.append("no EVM measured")
 
     if case.name == "ill":
         # ZF with a repeated column flags a layer, MMSE does not, a vanishing column is flagged in both

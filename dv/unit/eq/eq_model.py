@@ -4,6 +4,9 @@ import math
 
 FLOOR_R_SHIFT = 14
 FLOOR_A_SHIFT = 12
+QFLOOR_EXP = -2
+QFLOOR_TOP = 30
+QFLOOR_SHIFT_MAX = 16
 GAIN_FLOOR_EXP = -10
 R_ZERO_EXP = -64
 SINR_MIN = -32768
@@ -202,7 +205,7 @@ def unpack_cov(rec):
     return diag, off, e, nv
 
 
-def bundle_factors(rec, irc):
+def bundle_factors(rec, irc, ey):
     diag, off, e, nv = unpack_cov(rec)
     if irc:
         d = [max(v, 0) for v in diag]
@@ -222,8 +225,16 @@ def bundle_factors(rec, irc):
         for n, key in enumerate(OFF_ORDER):
             ro[key] = (m[4 + 2 * n], m[5 + 2 * n])
         er = e + delta
-    floor = sum(rd) << (16 - FLOOR_R_SHIFT)
-    floor = max(floor, 1)
+    # quantization floor 2^(2 ey - 2) in core units, an R under it is shifted to a floor of 2^30
+    fe = 2 * ey + QFLOOR_EXP + 16 - er
+    if fe > QFLOOR_TOP:
+        sh = min(fe - QFLOOR_TOP, QFLOOR_SHIFT_MAX)
+        rd = [rshr(v, sh) for v in rd]
+        ro = {key: (rshr(v[0], sh), rshr(v[1], sh)) for key, v in ro.items()}
+        er = 2 * ey + QFLOOR_EXP + 16 - QFLOOR_TOP
+        fe = QFLOOR_TOP
+    qfloor = 1 << fe if fe >= 0 else 1
+    floor = max(sum(rd) << (16 - FLOOR_R_SHIFT), qfloor)
     rmant, rexp, _, x = ldl_core(rd, ro, floor)
     # scaled inverse factor T = 2^s X and weights m = r 2^c
     srow = [r >> 1 for r in rexp]
@@ -578,7 +589,7 @@ def run_items(items):
                 if pairing and i + 1 < n and not elems[i + 1]["bstart"]:
                     group.append(elems[i + 1])
                 if e["bstart"]:
-                    fac = bundle_factors(e["cov"], irc)
+                    fac = bundle_factors(e["cov"], irc, e["ey"])
                 if len(group) == 2:
                     hs, ehs = pair_mean(group[0]["h"], group[0]["eh"], group[1]["h"], group[1]["eh"])
                 else:

@@ -87,6 +87,8 @@ class Item:
         self.ant_spread = kw.get("ant_spread", 1)
         self.layer_spread = kw.get("layer_spread", 1)
         self.zero_cov = kw.get("zero_cov", 0)
+        self.lsb_cov = kw.get("lsb_cov", 0)
+        self.rms_dbfs = kw.get("rms_dbfs", None)
         self.qam = kw.get("qam", 16)
         self.level = kw.get("level", 0)
         self.seed_data = kw.get("data", None)
@@ -107,7 +109,7 @@ class Item:
         rank = self.rank
         d = self.model_dict_partial()
         self.scs = m.data_subcarriers(d)
-        nv = 10 ** (-self.snr_db / 10)
+        nv = 0.0 if self.snr_db is None else 10 ** (-self.snr_db / 10)
         # channel and noise per bundle
         self.true = {}
         bundle_h = None
@@ -126,30 +128,48 @@ class Item:
             x = (rng.choice(levels, rank) + 1j * rng.choice(levels, rank)) / math.sqrt(2 * (self.qam - 1) / 3)
             lr = np.linalg.cholesky(bundle_r + 1e-12 * np.eye(4))
             n = lr @ ((rng.standard_normal(4) + 1j * rng.standard_normal(4)) / math.sqrt(2))
+            if self.snr_db is None:
+                n = np.zeros(4, dtype=complex)
             scale = 2.0 ** self.level
             self.true[sc] = (hsc * scale, x, (hsc @ x + n) * scale, bundle_r * scale * scale, nv * scale * scale)
         # page exponents and words
         peak = max(max(abs(v[2].real).max(), abs(v[2].imag).max()) for v in self.true.values())
         base = exp_for(peak, self.yscale)
+        if self.rms_dbfs is not None:
+            # complex rms at or below the given level under the 16-bit full scale
+            rms = math.sqrt(np.mean([abs(v[2]) ** 2 for v in self.true.values()]))
+            base = int(math.ceil(math.log2(rms / (2.0 ** 15 * 10 ** (self.rms_dbfs / 20)))))
+            if peak / 2.0 ** base >= 32767:
+                raise ValueError("page word would clip")
         self.ea = [max(-32, min(31, base + int(rng.integers(0, self.ant_spread + 1)))) for _ in range(4)]
         self.y = {}
         for sc, (hsc, x, yv, r, nvv) in self.true.items():
             self.y[sc] = [(q16(yv[a].real / 2.0 ** self.ea[a]), q16(yv[a].imag / 2.0 ** self.ea[a]))
                           for a in range(4)]
+        # residuals of a noiseless estimate: one LSB step on one antenna in one of 24 pilots
+        if self.lsb_cov:
+            step = int(rng.integers(0, 4))
+            self.lsb_r = np.zeros((4, 4), dtype=complex)
+            self.lsb_r[step, step] = 2.0 ** (2 * max(self.ea)) / 24
         # rows
         hpeak = max(max(abs(v[0].real).max(), abs(v[0].imag).max()) for v in self.true.values())
         hbase = exp_for(hpeak, self.hscale)
         self.rows = {}
-        for sc, (hsc, x, yv, r, nvv) in self.true.items():
+        cov = 0
+        for sc, bstart in self.scs:
+            hsc, x, yv, r, nvv = self.true[sc]
             eh = [max(-32, min(31, hbase + int(rng.integers(0, self.layer_spread + 1)))) for _ in range(4)]
             hq = [[(0, 0)] * 4 for _ in range(4)]
             for a in range(4):
                 for l in range(4):
                     if l < rank:
                         hq[a][l] = (q16(hsc[a, l].real / 2.0 ** eh[l]), q16(hsc[a, l].imag / 2.0 ** eh[l]))
-            if self.zero_cov:
+            # one covariance per bundle
+            if bstart and self.zero_cov:
                 cov = 0
-            else:
+            elif bstart and self.lsb_cov:
+                cov = pack_cov(self.lsb_r, np.trace(self.lsb_r).real / 4)
+            elif bstart:
                 cov = pack_cov(r, nvv)
             self.rows[sc] = {"h": hq, "eh": eh, "cov": cov}
         self.bstarts = dict(self.scs)
@@ -170,6 +190,10 @@ class Item:
         elif self.channel == "ident":
             q, _ = np.linalg.qr(rng.standard_normal((4, 4)) + 1j * rng.standard_normal((4, 4)))
             h = q[:, :rank]
+        elif self.channel == "flat":
+            # well conditioned, the same over the bundle
+            while np.linalg.cond(h) > 4:
+                h = (rng.standard_normal((4, rank)) + 1j * rng.standard_normal((4, rank))) / math.sqrt(2)
         return h
 
     def wi_word(self):
@@ -232,7 +256,8 @@ class Item:
                 results.update({s: None for s in group})
                 i += len(group)
                 continue
-            ri = np.linalg.inv(rt)
+            # the page quantization bounds the noise from below, as in the design
+            ri = np.linalg.inv(rt + 2.0 ** (2 * max(self.ea) - 2) * np.eye(4))
             b = hs.conj().T @ ri @ hs
             a = b if zf else b + np.eye(rank)
             try:
@@ -265,7 +290,7 @@ class Case:
         self.name = name
         self.rng = np.random.default_rng(seed)
         self.cfg = {"bp": 100, "rdbp": 100, "tibp": 100, "tilat": 6, "flush_at": 0, "reset_at": 0,
-                    "thru": 0, "setbp": 100, "repbp": 100, "check_acc": 1, "irc_gain": 0}
+                    "thru": 0, "setbp": 100, "repbp": 100, "check_acc": 1, "irc_gain": 0, "evm_max": 0}
         self.cfg.update(cfg)
         self.pre = []
         self.post = []
@@ -333,7 +358,7 @@ class Case:
                             fp.write("-\n")
                         else:
                             fp.write(f"{ref[0].real:.10e} {ref[0].imag:.10e} {ref[1]:.6f} {it.eqmode} {it.tag} "
-                                     f"{ref[2].real:.10e} {ref[2].imag:.10e}\n")
+                                     f"{ref[2].real:.10e} {ref[2].imag:.10e} {it.rank}\n")
         with open(d / "cfg.txt", "w") as fp:
             fp.write(" ".join(f"+{k}={v}" for k, v in self.cfg.items()) + "\n")
 
@@ -379,6 +404,18 @@ def build_cases():
     b.y, b.rows, b.ea, b.true = a.y, a.rows, a.ea, a.true
     cases.append(c)
 
+    # no noise, 256QAM at -12 dBFS, a flat well-conditioned channel, and residuals that are zero but
+    # for one LSB step on one antenna: R holds a single diagonal term far under the page quantization
+    c = Case("quiet", 33, evm_max=-40, bp=90, check_acc=0)
+    for rank in (4, 1, 2, 3):
+        c.add(10 + rank, 2, rank=rank, eqmode=0, perre=0, prb_start=0, prb_count=20 if rank == 4 else 6,
+              bundle=1, snr_db=None, channel="flat", qam=256, rms_dbfs=-12, lsb_cov=1, hscale=14)
+    c.add(1, 2, rank=4, eqmode=1, perre=0, prb_count=4, bundle=1, snr_db=None, channel="flat", qam=256,
+          rms_dbfs=-12, lsb_cov=1, hscale=14)
+    c.add(2, 2, rank=4, eqmode=2, perre=1, prb_count=4, bundle=1, snr_db=None, channel="flat", qam=256,
+          rms_dbfs=-12, lsb_cov=1, hscale=14)
+    cases.append(c)
+
     # block exponents from full scale to small, spread per antenna and layer, zero covariance
     c = Case("exps", 26, bp=80)
     c.add(13, 0, rank=2, yscale=14, hscale=14, ant_spread=0, layer_spread=0, prb_count=2, last=0)
@@ -398,6 +435,12 @@ def build_cases():
     c.add(14, 3, rank=2, prb_start=5, prb_count=5, bundle=2)
     c.add(15, 3, rank=3, isrs=1, pattern=TYPE2, nodata=1, prb_start=2, prb_count=3, bundle=0, perre=0)
     c.add(0, 1, rank=1, isrs=1, pattern=PDCCH, nodata=1, prb_start=7, prb_count=3, bundle=0, clip=5)
+    cases.append(c)
+
+    # many short jobs with the record port mostly held off: the last beats wait for record places
+    c = Case("records", 34, repbp=3, bp=95)
+    for tag in range(10):
+        c.add(tag, 1 + tag % 4, rank=1 + tag % 2, prb_start=tag, prb_count=1, bundle=0)
     cases.append(c)
 
     # dropped symbol and failed entry
