@@ -6,10 +6,14 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(shell python3 $(REPO)/syn/flist.py $(REPO) $(UNIT))
-export VERILOG_INCLUDE_DIRS = $(REPO)/rtl/include
+export VERILOG_INCLUDE_DIRS = $(shell python3 $(REPO)/syn/flist.py $(REPO) $(UNIT) --incdirs)
 export SDC_FILE = $(REPO)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Constant tables are inferred as ROMs and end up as gates. The RAM wrappers
+# put every writable array over 4096 bits into macros, and make synth fails
+# on any that is left, so the flow's array limit only has to pass the tables.
+export SYNTH_MEMORY_MAX_BITS = 65536
 export ADDER_MAP_FILE :=
 
 export CORNER = WC

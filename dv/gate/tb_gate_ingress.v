@@ -1,0 +1,190 @@
+`timescale 1ns / 10ps
+
+module tb_gate_ingress;
+
+  localparam RESET_CYCLES = 16;
+  localparam CHECK_CYCLES = 64;
+  localparam WATCHDOG_CYCLES = 1000;
+
+  reg          aclk;
+  reg          aresetn;
+  reg          flush;
+  reg          s_rx0_tvalid;
+  reg          s_rx1_tvalid;
+  reg          s_rx2_tvalid;
+  reg          s_rx3_tvalid;
+  reg  [ 31:0] s_rx0_tdata;
+  reg  [ 31:0] s_rx1_tdata;
+  reg  [ 31:0] s_rx2_tdata;
+  reg  [ 31:0] s_rx3_tdata;
+  reg          nco_valid;
+  reg  [ 31:0] nco_word;
+  reg          nco_immediate;
+  reg  [ 31:0] nco_index;
+  reg          slip_valid;
+  reg          slip_insert;
+  reg  [ 31:0] slip_index;
+  reg          tl_valid;
+  reg  [119:0] tl_event;
+  reg  [ 11:0] cfg_clip_thr;
+  reg  [  4:0] cfg_pwr_log2win;
+
+  wire         s_rx0_tready;
+  wire         s_rx1_tready;
+  wire         s_rx2_tready;
+  wire         s_rx3_tready;
+  wire         sv_valid;
+  wire [127:0] sv_data;
+  wire [ 31:0] sv_index;
+  wire         clip_valid;
+  wire [  3:0] clip_flags;
+  wire [  3:0] clip_sym;
+  wire [ 15:0] clip_slot;
+  wire         lane_err;
+  wire [ 15:0] slip_count;
+  wire [ 15:0] insert_count;
+  wire [ 31:0] nco_phase;
+  wire         pwr_valid;
+  wire [127:0] pwr;
+  wire [ 63:0] clip_count;
+
+  fi_ingress dut (
+      .aclk           (aclk),
+      .aresetn        (aresetn),
+      .flush          (flush),
+      .s_rx0_tvalid   (s_rx0_tvalid),
+      .s_rx0_tready   (s_rx0_tready),
+      .s_rx0_tdata    (s_rx0_tdata),
+      .s_rx1_tvalid   (s_rx1_tvalid),
+      .s_rx1_tready   (s_rx1_tready),
+      .s_rx1_tdata    (s_rx1_tdata),
+      .s_rx2_tvalid   (s_rx2_tvalid),
+      .s_rx2_tready   (s_rx2_tready),
+      .s_rx2_tdata    (s_rx2_tdata),
+      .s_rx3_tvalid   (s_rx3_tvalid),
+      .s_rx3_tready   (s_rx3_tready),
+      .s_rx3_tdata    (s_rx3_tdata),
+      .nco_valid      (nco_valid),
+      .nco_word       (nco_word),
+      .nco_immediate  (nco_immediate),
+      .nco_index      (nco_index),
+      .slip_valid     (slip_valid),
+      .slip_insert    (slip_insert),
+      .slip_index     (slip_index),
+      .tl_valid       (tl_valid),
+      .tl_event       (tl_event),
+      .cfg_clip_thr   (cfg_clip_thr),
+      .cfg_pwr_log2win(cfg_pwr_log2win),
+      .sv_valid       (sv_valid),
+      .sv_data        (sv_data),
+      .sv_index       (sv_index),
+      .clip_valid     (clip_valid),
+      .clip_flags     (clip_flags),
+      .clip_sym       (clip_sym),
+      .clip_slot      (clip_slot),
+      .lane_err       (lane_err),
+      .slip_count     (slip_count),
+      .insert_count   (insert_count),
+      .nco_phase      (nco_phase),
+      .pwr_valid      (pwr_valid),
+      .pwr            (pwr),
+      .clip_count     (clip_count)
+  );
+
+  // outputs that must be known once reset has been applied, sv_index is
+  // qualified by sv_valid and left out
+  wire [4:0] handshakes = {s_rx0_tready, s_rx1_tready, s_rx2_tready, s_rx3_tready, sv_valid};
+  wire [2:0] flags = {clip_valid, lane_err, pwr_valid};
+  wire [127:0] counters = {slip_count, insert_count, nco_phase, clip_count};
+
+  integer cycle;
+  integer errors;
+  integer checked;
+
+  always #1.389 aclk = ~aclk;
+
+  // watchdog
+  always @(posedge aclk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("gate_check fi_ingress: watchdog expired");
+      $display("gate_check fi_ingress: FAILED");
+      $finish;
+    end
+  end
+
+  task check_known;
+    input in_reset;
+    begin
+      checked = checked + 1;
+      if (^handshakes === 1'bx || ^flags === 1'bx || ^counters === 1'bx) begin
+        errors = errors + 1;
+        if (errors <= 10) begin
+          $display("cycle %0d: unknown control output handshakes=%b flags=%b", cycle, handshakes,
+                   flags);
+          $display("  slip_count=%h insert_count=%h nco_phase=%h clip_count=%h", slip_count,
+                   insert_count, nco_phase, clip_count);
+        end
+      end
+      if (in_reset && handshakes[4:1] !== 4'b0000) begin
+        errors = errors + 1;
+        if (errors <= 10) begin
+          $display("cycle %0d: tready high in reset", cycle);
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    aclk = 1'b0;
+    cycle = 0;
+    errors = 0;
+    checked = 0;
+
+    // every flop starts unknown and the data inputs stay unknown throughout
+    aresetn = 1'b0;
+    flush = 1'b0;
+    s_rx0_tvalid = 1'b0;
+    s_rx1_tvalid = 1'b0;
+    s_rx2_tvalid = 1'b0;
+    s_rx3_tvalid = 1'b0;
+    s_rx0_tdata = 32'bx;
+    s_rx1_tdata = 32'bx;
+    s_rx2_tdata = 32'bx;
+    s_rx3_tdata = 32'bx;
+    nco_valid = 1'b0;
+    nco_word = 32'bx;
+    nco_immediate = 1'bx;
+    nco_index = 32'bx;
+    slip_valid = 1'b0;
+    slip_insert = 1'bx;
+    slip_index = 32'bx;
+    tl_valid = 1'b0;
+    tl_event = 120'bx;
+    cfg_clip_thr = 12'd2048;
+    cfg_pwr_log2win = 5'd4;
+
+    // reset
+    repeat (RESET_CYCLES) begin
+      @(posedge aclk);
+      cycle = cycle + 1;
+    end
+    #0.5 check_known(1);
+    @(negedge aclk) aresetn = 1'b1;
+
+    // idle after reset
+    repeat (CHECK_CYCLES) begin
+      @(posedge aclk);
+      cycle = cycle + 1;
+      #0.5 check_known(0);
+    end
+
+    $display("gate_check fi_ingress: %0d cycles checked, %0d errors", checked, errors);
+    if (errors == 0) begin
+      $display("gate_check fi_ingress: passed");
+    end else begin
+      $display("gate_check fi_ingress: FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+# sign-off figures of one finished layout, run through the flow's run target
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set parasitics extracted
+} else {
+  estimate_parasitics -placement
+  set parasitics estimated
+}
+
+set summary [open $::env(WORK_HOME)/summary.txt w]
+puts $summary "unit $::env(DESIGN_NAME)"
+puts $summary "parasitics $parasitics"
+set pass 1
+
+# timing at both corners
+foreach corner $::env(CORNERS) {
+  set setup [sta::worst_slack -corner $corner -max]
+  set hold [sta::worst_slack -corner $corner -min]
+  puts $summary [format "corner %s setup_wns %.1f hold_wns %.1f" $corner $setup $hold]
+  if { $setup < 0 || $hold < 0 } {
+    set pass 0
+  }
+}
+
+# routing completeness
+set block [ord::get_db_block]
+set unrouted 0
+set signal 0
+foreach net [$block getNets] {
+  if { [$net getSigType] eq "POWER" || [$net getSigType] eq "GROUND" } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins < 2 } {
+    continue
+  }
+  incr signal
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts $summary "nets $signal unrouted $unrouted"
+if { $unrouted > 0 } {
+  set pass 0
+}
+
+# router violations left after the last iteration
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+set drc 0
+if { [file exists $drc_file] } {
+  set handle [open $drc_file r]
+  foreach line [split [read $handle] "\n"] {
+    if { [string match "violation type:*" [string trim $line]] } {
+      incr drc
+    }
+  }
+  close $handle
+} else {
+  puts $summary "drc report missing"
+  set pass 0
+}
+puts $summary "drc_violations $drc"
+if { $drc > 0 } {
+  set pass 0
+}
+
+puts $summary [format "instances %d area_um2 %.1f" [llength [$block getInsts]] [rsz::design_area]]
+puts $summary [format "core_utilization %.1f" [expr { 100.0 * [rsz::utilization] }]]
+puts $summary [expr { $pass ? "PNR_PASS" : "PNR_FAIL" }]
+close $summary

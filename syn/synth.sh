@@ -1,0 +1,96 @@
+#!/usr/bin/env bash
+# synthesize and time one unit, the leaf modules (lib) or the whole design (fi_irx)
+set -uo pipefail
+cd "$(dirname "$0")/.."
+export TMPDIR=/tmp
+target=${1:-fi_irx}
+jobs=${SYNTH_JOBS:-3}
+units="fi_ingress fi_search fi_cpml fi_loops fi_fft fi_ssb fi_pilot fi_ls fi_finterp fi_tinterp fi_eq fi_ctrl"
+
+# leaf modules at the parameters the units use most: tag module parameters
+leaves=(
+  "fi_fifo_64x16 fi_fifo WIDTH=64 DEPTH_LOG2=4"
+  "fi_fifo_128x64 fi_fifo WIDTH=128 DEPTH_LOG2=6"
+  "fi_reg_slice_128 fi_reg_slice WIDTH=128"
+  "fi_ram_sp_128x3276 fi_ram_sp WIDTH=128 DEPTH=3276 ADDR_W=12"
+  "fi_ram_1r1w_64x128 fi_ram_1r1w WIDTH=64 DEPTH=128 ADDR_W=7"
+  "fi_cmul_16 fi_cmul A_W=16 B_W=16 OUT_W=16 SHIFT=15"
+  "fi_cordic_rot fi_cordic W=18 ITER=16 ANGLE_W=16 VECTORING=0"
+  "fi_cordic_vec fi_cordic W=18 ITER=16 ANGLE_W=16 VECTORING=1"
+  "fi_recip_16 fi_recip W=16"
+  "fi_norm_32 fi_norm W=32 SHIFT_W=5"
+  "fi_gold fi_gold"
+)
+
+mkdir -p build/synth
+
+# one run: tag module parameters...
+run_one() {
+  local tag=$1 module=$2
+  shift 2
+  local out=build/synth/$tag
+  mkdir -p "$out"
+  rm -f "$out/timing.txt" "$out/netlist.v" "$out/netlist_timed.v"
+  # a memory cap per run keeps a runaway unit from starving the machine
+  if (ulimit -v $((${SYNTH_MEM_GB:-8} * 1024 * 1024)) &&
+    UNIT=$module TAG=$tag PARAMS="$*" timeout "${SYNTH_TIMEOUT:-3600}" \
+      yosys -q -l "$out/synth.log" -c syn/synth.tcl) >"$out/run.out" 2>&1 &&
+    grep -q "^SYNTH_DONE $tag" "$out/run.out" && [ -s "$out/timing.txt" ]; then
+    echo "synth $tag: done"
+  else
+    echo "synth $tag: FAILED, see $out/synth.log"
+    return 1
+  fi
+}
+
+# the work list, one run per line
+runs=build/synth/runs_$target.txt
+case $target in
+  fi_irx)
+    for unit in $units; do
+      echo "$unit $unit"
+    done >$runs
+    ;;
+  lib)
+    printf '%s\n' "${leaves[@]}" >$runs
+    ;;
+  *)
+    printf '%s\n' "${leaves[@]}" | awk -v tag="$target" '$1 == tag' >$runs
+    [ -s $runs ] || echo "$target $target" >$runs
+    ;;
+esac
+
+status=0
+export -f run_one
+if ! xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <$runs; then
+  status=1
+fi
+
+# the whole design links what exists, a failed unit as an empty box
+if [ "$target" = fi_irx ]; then
+  run_one fi_irx fi_irx || status=1
+fi
+
+# summary: cells, area, worst setup slack and its path for every run
+{
+  printf '%-20s %9s %11s %10s %6s  %s\n' run cells area_um2 slack_ps viol "worst path"
+  while read -r tag _; do
+    stat=build/synth/$tag/stat.txt
+    timing=build/synth/$tag/timing.txt
+    if [ ! -s "$timing" ]; then
+      printf '%-20s %9s %11s %10s %6s  %s\n' "$tag" - - - - "not timed"
+      continue
+    fi
+    cells=$(awk '/ cells$/ { value = $1 } END { print value }' "$stat")
+    area=$(awk '/Chip area/ { value = $NF } END { printf "%.0f", value }' "$stat")
+    slack=$(awk '$1 == "setup" && $2 == "worst_slack" { print $3 }' "$timing")
+    viol=$(awk '/^setup violating_endpoints/ { print $3 }' "$timing")
+    path=$(awk '/^worst paths/ { getline; $1 = ""; print; exit }' "$timing")
+    printf '%-20s %9s %11s %10s %6s %s\n' "$tag" "$cells" "$area" "$slack" "$viol" "$path"
+  done < <(cat $runs; [ "$target" = fi_irx ] && echo fi_irx)
+} >build/synth/summary_$target.txt
+cat build/synth/summary_$target.txt
+if [ -s build/synth/fi_irx/timing.txt ] && [ "$target" = fi_irx ]; then
+  sed -n '/^worst path per unit/,$p' build/synth/fi_irx/timing.txt
+fi
+exit $status

@@ -1,0 +1,150 @@
+yosys -import
+
+# UNIT selects the block, PARAMS overrides its top-level parameters as
+# NAME=VALUE words and TAG names the result folder. UNIT=fi_irx maps only the
+# top-level wiring and links the unit netlists already in build/synth.
+set repo [pwd]
+set unit fi_irx
+if { [info exists ::env(UNIT)] && $::env(UNIT) ne "" } {
+  set unit $::env(UNIT)
+}
+set params {}
+if { [info exists ::env(PARAMS)] } {
+  set params $::env(PARAMS)
+}
+set tag $unit
+if { [info exists ::env(TAG)] && $::env(TAG) ne "" } {
+  set tag $::env(TAG)
+}
+set out $repo/build/synth/$tag
+file mkdir $out
+
+source $repo/syn/libs.tcl
+
+# library cells and macros as blackboxes
+read_liberty -overwrite -setattr liberty_cell -lib {*}$wc_libs
+
+# sources
+set netlists {}
+set slang_args [list -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top $unit]
+if { $unit eq "fi_irx" } {
+  set units {fi_ingress fi_search fi_cpml fi_loops fi_fft fi_ssb fi_pilot fi_ls fi_finterp fi_tinterp fi_eq fi_ctrl}
+  # every unit is a box with the ports of its own RTL, filled at timing
+  # by its buffered netlist, and a unit without one stays empty
+  set files {}
+  foreach name $units {
+    set netlist $repo/build/synth/$name/netlist_timed.v
+    if { [file exists $netlist] } {
+      lappend netlists $netlist
+    } else {
+      puts "SYNTH_MISSING $name"
+    }
+    lappend files $repo/rtl/[string range $name 3 end]/$name.v
+    lappend slang_args --blackboxed-module $name
+  }
+  lappend files $repo/rtl/top/fi_irx.v
+  set incdirs [list $repo/rtl/include]
+} else {
+  set list_unit $unit
+  if { ![file exists $repo/rtl/[string range $unit 3 end]] } {
+    set list_unit lib
+  }
+  set files [exec python3 $repo/syn/flist.py $repo $list_unit]
+  set incdirs [exec python3 $repo/syn/flist.py $repo $list_unit --incdirs]
+}
+foreach dir $incdirs {
+  lappend slang_args -I $dir
+}
+foreach param $params {
+  lappend slang_args -G $param
+}
+read_slang {*}$slang_args {*}$files
+setattr -unset init
+hierarchy -check -top $unit
+
+# EFFORT=full adds resource sharing and the stock five-round mapping script
+set full [expr { [info exists ::env(EFFORT)] && $::env(EFFORT) eq "full" }]
+set coarse_args [list -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v]
+if { !$full } {
+  lappend coarse_args -noshare
+}
+
+# coarse
+synth -flatten -top $unit -run :fine {*}$coarse_args
+
+# Writable arrays over 4096 bits belong in macros. Constant tables become
+# gates and are only listed.
+set big 0
+set listing [open $out/memories.txt w]
+foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
+  if { $path eq "" } {
+    continue
+  }
+  set index [string first "/" $path]
+  set module [string range $path 0 [expr { $index - 1 }]]
+  set cell [string range $path [expr { $index + 1 }] end]
+  set width [rtlil::get_param -uint $module $cell WIDTH]
+  set size [rtlil::get_param -uint $module $cell SIZE]
+  set writers [rtlil::get_param -uint $module $cell WR_PORTS]
+  set bits [expr { $width * $size }]
+  puts $listing "$path $size x $width writers $writers"
+  if { $bits > 4096 && $writers > 0 } {
+    puts "SYNTH_BIG_MEMORY $path $bits bits"
+    incr big
+  }
+}
+close $listing
+
+# fine and mapping
+synth -top $unit -run fine: {*}$coarse_args
+chformal -remove
+delete t:\$print
+opt -purge
+techmap -map $repo/syn/reset_map.v
+techmap
+opt -fast
+yosys rename -wire
+techmap -map $platform/yoSys/cells_latch_R.v
+dfflibmap -liberty $wc_seq_lib {*}$dont_use_args
+opt
+setundef -zero
+
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+set abc_libs {}
+foreach lib $wc_libs {
+  lappend abc_libs -liberty $lib
+}
+
+set abc_script $repo/syn/abc_quick.script
+if { $full } {
+  set abc_script $flow/scripts/abc_speed.script
+}
+abc -script $abc_script {*}$abc_libs {*}$dont_use_args -constr $out/abc.constr -D $clock_period
+
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+insbuf -buf BUFx2_ASAP7_75t_R A Y
+
+# reports and netlist
+tee -q -o $out/check.txt check -mapped
+tee -q -o $out/stat.txt stat {*}$abc_libs -top $unit
+write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
+
+set ::env(STA_TOP) $unit
+set ::env(STA_OUT) $out
+set ::env(STA_NETLISTS) [concat $netlists [list $out/netlist.v]]
+set ::env(STA_REPAIR) [expr { $unit ne "fi_irx" }]
+set status [catch {
+  exec openroad -no_init -no_splash -threads 1 -exit $repo/syn/sta.tcl >@ stdout 2>@ stderr
+} message]
+if { $status } {
+  error "SYNTH_FAILED timing run: $message"
+}
+if { $big > 0 } {
+  puts "SYNTH_WARNING $big writable arrays over 4096 bits are left as flops"
+}
+puts "SYNTH_DONE $tag"

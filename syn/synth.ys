@@ -1,0 +1,1 @@
+tcl syn/synth.tcl
