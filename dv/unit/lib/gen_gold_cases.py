@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write dv/cases/lib/gold_py3gpp.txt, Gold sequence cases taken from py3gpp.
+"""Write dv/tests/cases/lib/gold_py3gpp.txt, Gold sequence cases taken from py3gpp.
 
 Each line holds c_init (hex), the pilot offset m0, the number of pilots, and
 the bits c(2*m0) c(2*m0 + 1) ... as a string of 0 and 1.

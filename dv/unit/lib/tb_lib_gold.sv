@@ -128,7 +128,7 @@ module tb_lib_gold;
     // cases from py3gpp, also checked against the bit-serial model
     errors_before = errors;
     checks_before = checks;
-    if (!$value$plusargs("gold_cases=%s", path)) path = "dv/cases/lib/gold_py3gpp.txt";
+    if (!$value$plusargs("gold_cases=%s", path)) path = "dv/tests/cases/lib/gold_py3gpp.txt";
     handle = $fopen(path, "r");
     ncase  = 0;
     if (handle == 0) fail($sformatf("cannot open %s", path));

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the fi_search unit-test cases into dv/cases/ssb from search_model."""
+"""Writes the fi_search unit-test cases into dv/tests/cases/ssb from search_model."""
 
 import os
 import sys

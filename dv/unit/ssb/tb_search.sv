@@ -293,7 +293,7 @@ module tb_search;
     string names[$];
     string name;
     int fd;
-    if (!$value$plusargs("cases=%s", list_path)) list_path = "dv/cases/ssb";
+    if (!$value$plusargs("cases=%s", list_path)) list_path = "dv/tests/cases/ssb";
     fd = $fopen({list_path, "/search_list.txt"}, "r");
     if (fd == 0) begin
       $display("FAIL search: case list missing");

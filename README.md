@@ -37,7 +37,7 @@ Flatiron-IRX is the inner receiver of one 5G NR downlink carrier: four receive a
 | folder | contents |
 | --- | --- |
 | rtl/ | RTL, one folder per unit, file lists `rtl/fi_irx.f` and `rtl/<unit>/<unit>.f` |
-| dv/ | testbenches, assertion checkers (`dv/sva`), bit-true model (`dv/model`), test inputs (`dv/cases`, `dv/fixtures`) |
+| dv/ | testbenches, assertion checkers (`dv/sva`), bit-true model (`dv/model`), test inputs (`dv/tests/cases`; no outside test data is used, so there is no `dv/tests/fixtures`) |
 | doc/ | interface specification, registers, numerics, design review, verification plan |
 | syn/ | Yosys elaboration and synthesis scripts, OpenROAD flow config and SDC |
 | sw/ | C register header |
@@ -56,4 +56,40 @@ The test command is `make lint elab test`, which is also what `.ci/run` calls af
 
 ## Measured results
 
+Each figure names the make target that measured it. Unit-level figures come from the unit testbenches, which compare the RTL bit for bit with a model of the numerics document. The block-level targets of the specification are listed under known issues where they have not yet been measured on the bit-true model of the whole block.
+
+| figure | result | specification | measured by |
+| --- | --- | --- | --- |
+| fi_cpml fractional-CFO variance against its Cramer-Rao bound, AWGN 0 to 20 dB, N = 256 and 4096, ungated at the known timing | at most 0.34 dB above the bound | within 3 dB | `make crb_front` on the bit-true model that `make test_front` matches |
+| fi_fft SQNR, random OFDM at -12 dBFS | 63.2 dB (N = 256), 53.5 dB (N = 4096) | | `make test_fft` |
+| fi_fft latency from the last window sample to the page written, N = 4096 | 4,154 cycles | about 4,100 plus pipeline | `make test_fft` |
+| fi_eq rate at rank 4 with per-pair weights, 273 PRBs, m_eq always ready | 1.000 beat a cycle | sustained without backpressure | `make test_eq` |
+| fi_eq loss against a double-precision solver on the same quantized inputs | at most 0.006 dB | | `make test_eq` |
+| cross-port leakage in a CDM group at 300 ns, type 1, with and without mean-delay de-rotation | -24.8 dB and -21.7 dB | | `make test_chest` |
+| double-precision model: pairing loss at ranks 3 and 4 | at most 0.2 dB up to 20 dB SNR | measured and reported | `make accuracy` |
+| double-precision model: EVM floor, 256QAM, -12 dBFS, no noise or fading | -83 to -88 dB | at most -40 dB | `make accuracy` |
+| last m_eq beat after the slot's last sample, 4096 points, rank 4, DMRS in symbol 2 | 43,323 cycles (120.4 us), in a test that is a known failure | 120 us | `make test_top` (`throughput_4096`) |
+| fi_search and fi_ssb cells after synthesis at the slow corner | 501,338 and 118,607 | | `bash syn/synth.sh fi_search`, `bash syn/synth.sh fi_ssb` |
+
+`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run.
+
 ## Known issues
+
+Features, targets and tests that are not finished, each with its reason.
+
+- Top-level tests that fail (`dv/tb/KNOWN_FAILING`, details in `dv/tb/FAILURES.md`): `reg_reset`, `commit_dataroom`, `flush_front`, `flush_holdoff`, `pdsch_r2_irc`, `pdsch_double`, `pdsch_time`, `deadlock_two`, `throughput_4096`, `latency_dmrs3`, `ssb_lmax4`, `ssb_lmax8_hf1`, `ssb_known`, `acq_ssb`. They cover a fi_ingress and fi_cpml assertion under a flush in traffic, a checker that fires before the first reset with two seeds, m_eq values of the second of two jobs in one slot, m_eq values at N = 4096, m_pbch values (the cell identity, SSB index and half-frame agree), and two specification points still open between the test and the register section.
+- Implementation loss against the double model (0.25 dB) is not yet measured: the double model and its comparison hook exist (`make accuracy`), but the bit-true sweep of the whole chain has not been run.
+- The EVM floor (-40 dB) and the residual CFO of the loops at 0 dB in fading (2% of the spacing) are not yet measured at the block level. fi_eq reaches the floor on its own (`make test_eq`), and the loops converge on synthetic inputs (`make test_front`).
+- The 120 us latency is missed by 123 cycles (43,323 against 43,200) in `throughput_4096`, whose m_eq values also disagree with the model. With the first DMRS in symbol 3 the bound cannot be met at one layer per m_eq beat (design review DR2), and `latency_dmrs3` records it.
+- Timing at 360 MHz is not closed for the whole block. Units were synthesized one at a time with `syn/synth.sh`; `make synth` of the full design and `make pnr` to sign-off have not been run, and the gate-level check from X (`syn/gate_check.sh`) has been run on fi_ingress only.
+- Coverage and formal proofs are not yet in CI. SymbiYosys set-ups for fi_ctrl job retirement, the fi_fft read arbitration, the FIFO and the register slice are in `dv/formal`, and coverage scripts in `dv/coverage`, with no recorded result.
+- Mutants: the 30 rows of `dv/mutants/mutants.tsv` were drawn and committed, and `make mutants` runs them, but it is not yet in CI. Rows M01 to M08 were run once: all were killed except M06 (the reset value of the fi_loops multiplier busy flag), which survived `test_front` and has no new test yet. The other rows have not been run.
+- fi_search has 501,338 cells, mostly 192 rotation multipliers and flop delay lines, which is too large for four copies on a die. It also accepts one decimated sample every 32 cycles, so below 4096 points a compressed sample pace overruns it (flagged in its record).
+- fi_eq runs one 4x4 solve every cycle, twice what ranks 3 and 4 need, and holds its factorization pipelines in flops.
+- fi_ls processes one work item at a time, with a measurement tail of about 480 cycles per RS symbol.
+- fi_ctrl never drops job status records, so a long m_meas stall ends in a full job queue. fi_ctrl_jobs.v holds about 980 lines.
+- fi_loops converts its loop state only between consecutive events, keeps one waiting register per input, and applies pilot residuals against the current frequency rather than the one in force when they were measured.
+- fi_ssb averages the PBCH channel over the DMRS of symbols 1 and 3 only and assumes the residual CFO was removed before the job. One replica-energy constant serves all N_ID2 in fi_search.
+- fi_fft needs up to 3,813 cycles to drain after a change from 4096 to 256 points. At 4096 points OFDM words use about 9 bits rms.
+- The unit models in `dv/unit` are written by the unit's designer from its numerics document, so the independent check is the top-level C++ model.
+- Comb spacing 4 with frequency cover codes is refused at commit, and double-symbol DMRS is limited to two estimates, because the descriptor holds four RS symbols of c_init.
