@@ -2,7 +2,7 @@ class fi_log;
   static vif_t vif;
   static int errors = 0;
   static int checks = 0;
-  static int max_print = 40;
+  static int max_print = 60;
 
   static function longint unsigned now();
     return vif == null ? 0 : vif.cycle;

@@ -107,8 +107,10 @@ class fi_test_lane_error extends fi_reg_test;
     fi_log::check(status[ERR_LANE], "ERR_STATUS.LANE not set");
     fi_log::check(vif.irq_error, "irq_error low with the LANE enable");
     records(`FI_REC_ERROR, recs);
-    fi_log::check(recs.size() == int'(v), $sformatf("%0d LANE records for %0d errors", recs.size(), v));
-    foreach (recs[i]) fi_log::check(fi_rec_check::is_error(recs[i], ERRREC_LANE), "not a LANE record");
+    fi_log::check(recs.size() == int'(v), $sformatf(
+                  "%0d LANE records for %0d errors", recs.size(), v));
+    foreach (recs[i])
+      fi_log::check(fi_rec_check::is_error(recs[i], ERRREC_LANE), "not a LANE record");
     // paired again: no further error while the lanes stay together
     env.rx.stall_lane = -1;
     env.rx.run_to(len);

@@ -17,7 +17,7 @@ class fi_eq_sb;
     int expected[int][$];
     int taken[int];
     fi_beat pkt[$];
-    for (int k = 0; k < n; k++) expected[fm_top_packet(k) & 15].push_back(k);
+    for (int k = 0; k < n; k++) expected[fm_top_packet(k)&15].push_back(k);
     foreach (mon.beats[i]) begin
       pkt.push_back(mon.beats[i]);
       if (mon.beats[i].last) begin
@@ -27,8 +27,8 @@ class fi_eq_sb;
           int tag = int'(pkt[0].user[21:18]);
           if (!taken.exists(tag)) taken[tag] = 0;
           if (!expected.exists(tag) || taken[tag] >= expected[tag].size())
-            fi_log::error($sformatf("m_eq packet of tag %0d symbol %0d not expected", tag,
-                                    pkt[0].user[3:0]));
+            fi_log::error($sformatf(
+                          "m_eq packet of tag %0d symbol %0d not expected", tag, pkt[0].user[3:0]));
           else check_packet(pkt, expected[tag][taken[tag]]);
           taken[tag]++;
         end
@@ -64,9 +64,14 @@ class fi_eq_sb;
     int nbeats;
     int bad = 0;
     fi_log::check(((fm_top_packet(k) >> 4) & 15) == sym, $sformatf(
-                  "tag %0d: symbol %0d left where the model expects symbol %0d", tag, sym,
-                  (fm_top_packet(k) >> 4) & 15));
-    info = fm_top_packet(k);
+                  "tag %0d: symbol %0d left where the model expects symbol %0d",
+                  tag,
+                  sym,
+                  (fm_top_packet(
+                      k
+                  ) >> 4) & 15
+                  ));
+    info   = fm_top_packet(k);
     nbeats = info >> 8;
     fi_log::check(pkt.size() == nbeats, $sformatf(
                   "tag %0d symbol %0d: %0d beats, model %0d", tag, sym, pkt.size(), nbeats));
@@ -425,7 +430,7 @@ class fi_test_pdsch extends fi_reg_test;
         d = new;
         d.make_trs(14'h0110, 0, 17);
         d.offset = 3'd1;
-        d.slot = 1;
+        d.slot   = 1;
         jobs.push_back(d);
         qm.push_back(2);
         d = new;
@@ -670,8 +675,14 @@ class fi_test_pdsch extends fi_reg_test;
     repeat (20000) begin
       fw.rd(R_CNT_LANE_ERR, lane);
       if (lane != last_lane) begin
-        fi_log::info($sformatf("lane errors now %0d, lane beats %0d %0d %0d %0d", lane,
-                               env.rx.beat[0], env.rx.beat[1], env.rx.beat[2], env.rx.beat[3]));
+        fi_log::info($sformatf(
+                     "lane errors now %0d, lane beats %0d %0d %0d %0d",
+                     lane,
+                     env.rx.beat[0],
+                     env.rx.beat[1],
+                     env.rx.beat[2],
+                     env.rx.beat[3]
+                     ));
         last_lane = lane;
       end
       fw.rd(R_EST_POS, pos);
@@ -681,7 +692,14 @@ class fi_test_pdsch extends fi_reg_test;
         last_tm = {t, m};
         fi_log::info($sformatf(
                      "block estimate: slot %0d sym %0d time %0d cfo %04h metric %04h gate %0d drift %0d",
-                     pos[31:16], pos[3:0], t[7:0], t[31:16], m[15:0], m[16], m[18:17]));
+                     pos[31:16],
+                     pos[3:0],
+                     t[7:0],
+                     t[31:16],
+                     m[15:0],
+                     m[16],
+                     m[18:17]
+                     ));
         last_pos = pos;
       end
       if (actions_done && env.rx.beat[0] >= env.rx.wave_len) break;
@@ -690,12 +708,36 @@ class fi_test_pdsch extends fi_reg_test;
 
   // front-end registers once the samples have stopped
   task automatic compare_front();
-    bit [15:0] addr[8] = '{R_AFC_WORD, R_NCO_PHASE, R_SLIP_COUNT, R_TIM_ERR, R_EST_POS,
-                           R_EST_TIMING, R_EST_METRIC, R_CPML_SCO};
-    bit [31:0] mask[8] = '{32'hffffffff, 32'hffffffff, 32'hffffffff, 32'h0000ffff, 32'hffff000f,
-                           32'hffff00ff, 32'h0007ffff, 32'h0000ffff};
-    string label[8] = '{"AFC_WORD", "NCO_PHASE", "SLIP_COUNT", "TIM_ERR", "EST_POS", "EST_TIMING",
-                        "EST_METRIC", "CPML_SCO"};
+    bit [15:0] addr[8] = '{
+        R_AFC_WORD,
+        R_NCO_PHASE,
+        R_SLIP_COUNT,
+        R_TIM_ERR,
+        R_EST_POS,
+        R_EST_TIMING,
+        R_EST_METRIC,
+        R_CPML_SCO
+    };
+    bit [31:0] mask[8] = '{
+        32'hffffffff,
+        32'hffffffff,
+        32'hffffffff,
+        32'h0000ffff,
+        32'hffff000f,
+        32'hffff00ff,
+        32'h0007ffff,
+        32'h0000ffff
+    };
+    string label[8] = '{
+        "AFC_WORD",
+        "NCO_PHASE",
+        "SLIP_COUNT",
+        "TIM_ERR",
+        "EST_POS",
+        "EST_TIMING",
+        "EST_METRIC",
+        "CPML_SCO"
+    };
     real afc_hz;
     real scs_hz = scs ? 30000.0 : 15000.0;
     int word;
@@ -713,22 +755,46 @@ class fi_test_pdsch extends fi_reg_test;
     foreach (recs[i]) begin
       if (i >= fm_top_nloops() || recs[i].word.size() != 7) continue;
       for (int w = 1; w < 7; w++)
-        fi_log::check(recs[i].word[w] == 32'(fm_top_loops_word(i, w)), $sformatf(
-                      "LOOPS record %0d word %0d: %08h, model %08h", i, w, recs[i].word[w],
-                      fm_top_loops_word(i, w)));
+      fi_log::check(recs[i].word[w] == 32'(fm_top_loops_word(i, w)), $sformatf(
+                    "LOOPS record %0d word %0d: %08h, model %08h",
+                    i,
+                    w,
+                    recs[i].word[w],
+                    fm_top_loops_word(
+                        i, w
+                    )
+                    ));
     end
     if ($test$plusargs("debug_front"))
       for (int k = 0; k < fm_top_nest(); k++)
         fi_log::info($sformatf(
-                     "model estimate %0d: slot %0d sym %0d time %0d cfo %04h metric %04h gate %0d", k,
-                     fm_top_est(k, 1), fm_top_est(k, 0), fm_top_est(k, 2), fm_top_est(k, 3),
-                     fm_top_est(k, 4), fm_top_est(k, 5)));
+                     "model estimate %0d: slot %0d sym %0d time %0d cfo %04h metric %04h gate %0d",
+                     k,
+                     fm_top_est(
+                         k, 1
+                     ),
+                     fm_top_est(
+                         k, 0
+                     ),
+                     fm_top_est(
+                         k, 2
+                     ),
+                     fm_top_est(
+                         k, 3
+                     ),
+                     fm_top_est(
+                         k, 4
+                     ),
+                     fm_top_est(
+                         k, 5
+                     )
+                     ));
     // the model itself must have settled on the offset of the waveform
     if (loop_en & 1) begin
-      word = fm_top_reg(0);
+      word   = fm_top_reg(0);
       afc_hz = $itor(word) / 4294967296.0 * $itor(1 << log2) * scs_hz;
-      fi_log::check(afc_hz - cfo_hz < 0.02 * 30000.0 && cfo_hz - afc_hz < 0.02 * 30000.0,
-                    $sformatf("model AFC at %.0f Hz for an offset of %.0f Hz", afc_hz, cfo_hz));
+      fi_log::check(afc_hz - cfo_hz < 0.02 * 30000.0 && cfo_hz - afc_hz < 0.02 * 30000.0, $sformatf(
+                    "model AFC at %.0f Hz for an offset of %.0f Hz", afc_hz, cfo_hz));
     end
   endtask
 
@@ -745,6 +811,30 @@ class fi_test_pdsch extends fi_reg_test;
     fi_record recs[$];
     int used[int];
     fi_rec_check::take(env.meas, `FI_REC_RS, recs);
+    if ($test$plusargs("debug_rs"))
+      foreach (acc_jobs[j])
+        for (int i = 0; i < fm_top_nest_of(model_index(j)); i++)
+          fi_log::info($sformatf(
+                       "model RS record %08h %08h %08h %08h %08h %08h",
+                       fm_top_rs_record(
+                           model_index(j), i, 0
+                       ),
+                       fm_top_rs_record(
+                           model_index(j), i, 1
+                       ),
+                       fm_top_rs_record(
+                           model_index(j), i, 2
+                       ),
+                       fm_top_rs_record(
+                           model_index(j), i, 3
+                       ),
+                       fm_top_rs_record(
+                           model_index(j), i, 4
+                       ),
+                       fm_top_rs_record(
+                           model_index(j), i, 5
+                       )
+                       ));
     foreach (acc_jobs[j]) begin
       int k = model_index(j);
       if (acc_jobs[j].jtype > `FI_JOB_TRS || acc_outcome[j] != OUT_DONE) continue;
@@ -763,15 +853,28 @@ class fi_test_pdsch extends fi_reg_test;
         end
         used[found] = 1;
         if ($test$plusargs("debug_rs"))
-          fi_log::info($sformatf("RS record %08h %08h %08h %08h %08h %08h", recs[found].word[0],
-                                 recs[found].word[1], recs[found].word[2], recs[found].word[3],
-                                 recs[found].word[4], recs[found].word[5]));
+          fi_log::info($sformatf(
+                       "RS record %08h %08h %08h %08h %08h %08h",
+                       recs[found].word[0],
+                       recs[found].word[1],
+                       recs[found].word[2],
+                       recs[found].word[3],
+                       recs[found].word[4],
+                       recs[found].word[5]
+                       ));
         for (int w = 1; w < 6; w++) begin
           bit [31:0] mask = w == 1 ? 32'h0000ffff : 32'hffffffff;
           fi_log::check((recs[found].word[w] & mask) == (32'(fm_top_rs_record(k, i, w)) & mask),
-                        $sformatf("RS record of tag %0d symbol %0d word %0d: %08h, model %08h",
-                                  acc_tags[j], w0[19:16], w, recs[found].word[w],
-                                  fm_top_rs_record(k, i, w)));
+                        $sformatf(
+                        "RS record of tag %0d symbol %0d word %0d: %08h, model %08h",
+                        acc_tags[j],
+                        w0[19:16],
+                        w,
+                        recs[found].word[w],
+                        fm_top_rs_record(
+                            k, i, w
+                        )
+                        ));
         end
       end
     end
@@ -805,21 +908,43 @@ class fi_test_pdsch extends fi_reg_test;
         fi_log::error($sformatf("no job record for tag %0d (type %0d)", t, acc_jobs[j].jtype));
         continue;
       end
-      fi_log::check(int'(r.word[0][18:16]) == int'(acc_jobs[j].jtype) &&
-                    (acc_outcome[j] < 0 || int'(r.word[0][23:20]) == acc_outcome[j]), $sformatf(
-                    "job record of tag %0d: %08h, expected type %0d outcome %0d", t, r.word[0],
-                    acc_jobs[j].jtype, acc_outcome[j]));
+      fi_log::check(
+          int'(r.word[0][18:16]) == int'(acc_jobs[j].jtype) &&
+                    (acc_outcome[j] < 0 || int'(r.word[0][23:20]) == acc_outcome[j]),
+          $sformatf(
+          "job record of tag %0d: %08h, expected type %0d outcome %0d",
+          t,
+          r.word[0],
+          acc_jobs[j].jtype,
+          acc_outcome[j]
+          ));
       if (modeled && acc_outcome[j] == OUT_DONE && acc_jobs[j].jtype != `FI_JOB_SSB)
-        fi_log::check(int'(r.word[1][19:16]) == fm_top_job_summary(k, 0) &&
-                      int'(r.word[1][23:20]) == fm_top_job_summary(k, 1) &&
-                      int'(r.word[2][13:0]) == fm_top_job_summary(k, 2) &&
-                      int'(r.word[2][29:16]) == fm_top_job_summary(k, 3), $sformatf(
+        fi_log::check(int'(r.word[1][19:16]) == fm_top_job_summary(k, 0
+                      ) && int'(r.word[1][23:20]) == fm_top_job_summary(k, 1
+                      ) && int'(r.word[2][13:0]) == fm_top_job_summary(k, 2
+                      ) && int'(r.word[2][29:16]) == fm_top_job_summary(k, 3), $sformatf(
                       "JOB record of tag %0d: %08h %08h, model failed %0d/%0d mask %04h dropped %04h",
-                      t, r.word[1], r.word[2], fm_top_job_summary(k, 0), fm_top_job_summary(k, 1),
-                      fm_top_job_summary(k, 2), fm_top_job_summary(k, 3)));
+                      t,
+                      r.word[1],
+                      r.word[2],
+                      fm_top_job_summary(
+                          k, 0
+                      ),
+                      fm_top_job_summary(
+                          k, 1
+                      ),
+                      fm_top_job_summary(
+                          k, 2
+                      ),
+                      fm_top_job_summary(
+                          k, 3
+                      )
+                      ));
       // the EQ record of a data job
       if (modeled && acc_outcome[j] == OUT_DONE && acc_jobs[j].jtype <= `FI_JOB_PDCCH &&
-          fm_top_eq_summary(k, 0) > 0) begin
+          fm_top_eq_summary(
+              k, 0
+          ) > 0) begin
         fi_record e = null;
         n = 0;
         if (!next_eq.exists(t)) next_eq[t] = 0;
@@ -833,10 +958,16 @@ class fi_test_pdsch extends fi_reg_test;
                       "no EQ record of five words for tag %0d", t));
         if (e != null && e.word.size() == 5)
           for (int w = 1; w < 5; w++)
-            fi_log::check((w < 4 ? e.word[w] : {16'd0, e.word[w][15:0]}) ==
-                          32'(fm_top_eq_summary(k, w - 1)), $sformatf(
-                          "EQ record of tag %0d word %0d: %08h, model %08h", t, w, e.word[w],
-                          fm_top_eq_summary(k, w - 1)));
+          fi_log::check((w < 4 ? e.word[w] : {16'd0, e.word[w][15:0]}) == 32'(fm_top_eq_summary(
+                        k, w - 1)), $sformatf(
+                        "EQ record of tag %0d word %0d: %08h, model %08h",
+                        t,
+                        w,
+                        e.word[w],
+                        fm_top_eq_summary(
+                            k, w - 1
+                        )
+                        ));
       end
     end
     fi_log::check(recs.size() == acc_tags.size(), $sformatf(
@@ -877,14 +1008,14 @@ class fi_test_pdsch extends fi_reg_test;
                  drop_count
                  ));
     foreach (acc_jobs[j])
-      if (acc_jobs[j].jtype inside {`FI_JOB_PDSCH, `FI_JOB_PDCCH, `FI_JOB_SSB})
-        expect_output = 1;
+      if (acc_jobs[j].jtype inside {`FI_JOB_PDSCH, `FI_JOB_PDCCH, `FI_JOB_SSB}) expect_output = 1;
     fi_log::check(sb.total_expected() > 0 || fm_top_nssb() > 0 || !expect_output,
                   "the model expects no output");
-    sb.compare(env.eq);
-    compare_pbch(env.pbch, env.meas);
+    // upstream results first, so that their errors are printed before the m_eq flood
     if (check_front) compare_front();
     check_rs_records();
+    compare_pbch(env.pbch, env.meas);
+    sb.compare(env.eq);
     check_job_records();
     if (name == "throughput_4096" || name == "latency_dmrs3") measure_latency();
   endtask
@@ -1014,7 +1145,8 @@ class fi_test_acq extends fi_test_pdsch;
       expect_reg(16'(R_PEAK0_LO + 8 * k + 4), 32'(fm_top_peak(k, 1)), 32'hffffffff, $sformatf(
                  "PEAK%0d_HI", k));
     end
-    fi_log::check((int'(fm_top_peak(0, 1)) & 3) == bursts[0].nid2, "model peak has the wrong N_ID2");
+    fi_log::check((int'(fm_top_peak(0, 1)) & 3) == bursts[0].nid2,
+                  "model peak has the wrong N_ID2");
 
     env.rx.pace = 2.9;
     env.rx.run_to(len, 20 * len);

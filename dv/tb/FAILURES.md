@@ -76,29 +76,28 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
     3276" on a page bank of the ring), so the test stops before reset. The same tests pass
     with other seeds.
 
-11. numerics_chest and numerics_eq, two jobs in one slot
-    Stimulus: pdsch_time (seed 37): job 0 DMRS type 1 rank 2 on PRBs 0 to 16 with RS in
-    symbols 2 and 11, job 1 DMRS type 2 rank 1 on PRBs 3 to 11 with RS in symbols 2 and 9,
-    cubic kernel, causal linear weights. deadlock_two (seed 90) is the same pattern with four
-    RS symbols each and six entries for eight estimates.
-    Expected: the model's m_eq for job 1.
-    Seen: every RS record and every beat of job 0 agree, but job 1 differs from its first
-    element (symbol 0, subcarrier 36: 0xfff21272d554d43a against 0xfff2126dd509d458), by a few
-    LSB in deadlock_two. Each job alone agrees (pdsch_custom with the same fields). The
-    interplay between the jobs is the mean-delay slope that fi_ls carries from one RS symbol
-    to the next and the order in which reserved jobs are served; the model follows the
-    reservation rules of the register section.
+11. registers, Job life (reservation order of jobs triggered by one page)
+    Stimulus: pdsch_time (seed 37): job 0 (tag 0) DMRS type 1 rank 2 with RS in symbols 2
+    and 11, job 1 (tag 1) DMRS type 2 rank 1 with RS in symbols 2 and 9, committed in that
+    order. deadlock_two (seed 90): two jobs of four estimates each, first RS in symbol 2.
+    Expected: both jobs are triggered by the page of symbol 2 and are reserved "in commit
+    order", so fi_ls serves job 0 first and job 1 takes the mean-delay slope measured on job 0.
+    Seen: the RS record of job 0 symbol 2 differs (noise variance 0x1238e2 against 0x123972,
+    RSRP, mean delay and spread in the last digits), and so does every beat of job 1. With
+    the model changed to serve the later commit first, both tests agree on every beat and
+    every record, so the block reserves or serves jobs of one page in reverse commit order.
 
-12. numerics_fft and numerics_eq, N = 4096
-    Stimulus: pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 (seed 5), or
-    throughput_4096.
-    Expected: the model's m_eq.
-    Seen: every data element differs from the first (0xfff3fd1029cb3fa1 against
-    0xfff3244921f3f25c), while the RS record agrees word for word. The same job at N = 512,
-    1024 and 2048 agrees. The RS record shows a saturated mean delay (0x7fff) on a flat
-    channel, in the model as well, which points at the page contents at N = 4096 for both.
-    throughput_4096 measures 43,323 cycles (120.4 us) from the slot's last sample to the last
-    beat, against 43,200.
+12. numerics_fft, N = 4096
+    Stimulus: pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 +lead=2000 (seed 5),
+    or throughput_4096.
+    Expected: the model's RS record of the DMRS symbol, 0x00020605 0x00000000 0x0010715d
+    0x0019e54c 0x0b020004 0, with a mean delay of 4/256 sample on the flat channel, and an EVM
+    of -35 dB at 30 dB SNR in the model.
+    Seen: 0x00020605 0x00000000 0x001c3556 0x00184481 0x0b027fff 0: the mean delay saturates,
+    the noise variance is higher, and every data element differs. The same job at N = 512,
+    1024 and 2048 agrees word for word, so the page of fi_fft at N = 4096 (window, rotation
+    or scaling) is the first suspect. throughput_4096 measures 43,323 cycles (120.4 us) from
+    the slot's last sample to the last beat, against 43,200.
 
 13. numerics_ssb, Equalization
     Stimulus: ssb_lmax4 (seed 51), ssb_lmax8_hf1 (seed 52), acq_ssb (seed 71).
