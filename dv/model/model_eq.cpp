@@ -159,7 +159,7 @@ struct BundleFactor {
   int er = 0;
 };
 
-BundleFactor bundle_factor(const CovRec& rec, bool irc) {
+BundleFactor bundle_factor(const CovRec& rec, bool irc, int ey) {
   BundleFactor bf;
   int64_t d[4];
   C64 low[4][4];
@@ -187,7 +187,19 @@ BundleFactor bundle_factor(const CovRec& rec, bool irc) {
     }
     bf.er = rec.exp + norm_round(set, 17);
   }
-  int64_t f = std::max<int64_t>((d[0] + d[1] + d[2] + d[3]) * 4, 1);
+  // absolute floor: the power of half an lsb of the aligned page word
+  int fe = 2 * ey + 14 - bf.er;
+  if (fe > 30) {
+    int sh = std::min(fe - 30, 16);
+    for (int i = 0; i < 4; i++) {
+      d[i] = rnd(d[i], sh);
+      for (int j = 0; j < i; j++) low[i][j] = {rnd(low[i][j].re, sh), rnd(low[i][j].im, sh)};
+    }
+    bf.er = 2 * ey - 16;
+    fe = 30;
+  }
+  int64_t fabs_term = fe >= 0 ? (int64_t(1) << fe) : 1;
+  int64_t f = std::max<int64_t>((d[0] + d[1] + d[2] + d[3]) * 4, fabs_term);
   Core core = ldl(d, low, f);
   int s[4];
   int smax = -100000;
@@ -465,7 +477,7 @@ std::vector<EqBeat> equalize(const Job& job, int sym, bool last, const Page* pag
     if (pairs && e + 1 < elems.size() && ti->bundle[elems[e + 1]] == ti->bundle[i0]) n = 2;
     int bidx = ti->bundle[i0];
     if (!have[bidx]) {
-      factors[bidx] = bundle_factor(ti->cov[bidx], irc);
+      factors[bidx] = bundle_factor(ti->cov[bidx], irc, ey);
       have[bidx] = true;
     }
     C64 h1[4][4], h2[4][4], hs[4][4];

@@ -19,32 +19,15 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Seen: the model takes it as signed (-1/2 to 1/2 turn), and the RTL agrees on the RS
    records of trs_meas. The residual CFO of the Measurements section has the same question.
 
-3. numerics_eq with numerics_chest, IRC at rank 4 without noise
-   Stimulus: rank 4, DMRS type 1, MMSE-IRC, a flat well-conditioned 4x4 channel, no noise,
-   256QAM at -12 dBFS (model_self case list, N = 256).
-   Expected: the requirement sets an EVM floor of -40 dB without noise or fading.
-   Seen in the model: the leave-one-out residuals are all zero except a one-LSB step on one
-   antenna, so the bundle covariance has a single non-zero diagonal term. Three R pivots are
-   clamped at the floor, the fourth pivot of A then falls under its floor, and the EVM is
-   -4.8 dB. ZF and MMSE without IRC reach -61 and -50 dB on the same waveform. The target
-   holds for IRC only when the covariance estimate has noise in every antenna.
-
-4. registers, Shadow configuration
+3. registers, Shadow configuration
    Expected: reset values of the ACT_* registers are not listed. The testbench expects the
    reset values of the shadow registers (reg_reset).
 
-5. registers, Descriptor layout
+4. registers, Descriptor layout
    Expected: unstated whether reserved descriptor bits read back. The testbench writes them
    as zero and compares only named bits (reg_rw).
 
-6. interface, Clock and reset (registers, SV_INDEX)
-   Stimulus: reset from random initial state, read SV_INDEX before any sample (reg_reset).
-   Expected: reset clears every register. SV_INDEX is the index of the latest vector
-   produced, which leaves its value before the first vector to the general rule, so 0.
-   Seen: SV_INDEX reads the random power-up value (0xb18320b2 with seed 11) until the first
-   vector is produced.
-
-7. registers, Refusal causes
+5. registers, Refusal causes
    Stimulus: PDSCH, DMRS type 2, NODATA 0b111, RS symbols 2 and 8 also in the data mask
    (commit_dataroom).
    Expected: the data-room rule is stated under the mask rules (cause 3, SYMBOLS) and again
@@ -53,7 +36,7 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Seen: SLVERR with cause 4. commit_fuzz accepts either cause for this case until the
    section names one.
 
-8. interface, Flush (fi_ingress)
+6. interface, Flush (fi_ingress)
    Stimulus: timeline placed, both loops on, samples at 2.9 cycles, CTRL.FLUSH written in
    slot 1 (flush_front, seeds 25 to 27).
    Expected: the flush holds s_rx off and clears the datapath without losing the sample
@@ -61,48 +44,49 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Seen: fi_ingress_sva a_sequence ("sample index out of sequence") fails within a few
    cycles of the flush.
 
-9. interface, Flush (fi_cpml)
+7. interface, Flush (fi_cpml)
    Stimulus: PDSCH jobs in slots 0 to 3 at N = 256, m_eq held off, CTRL.FLUSH written at
    slot 1 symbol 8 (flush_holdoff, seed 83).
    Expected: the flush completes once m_eq drains.
    Seen: fi_cpml_sva a_side_match ("cordic result without its side data") fails during the
    flush.
 
-10. numerics_lib, fi_ram_sp, with the reset rules of the interface
-    Stimulus: power-up from random initial state (+verilator+rand+reset+2) with seed 32
-    (pdsch_r2_irc) or 36 (pdsch_double), before the first reset edge.
-    Expected: checkers hold from reset on.
-    Seen: fi_ram_sp_sva a_addr_range fails at the first clock edge ("address 3804 beyond depth
-    3276" on a page bank of the ring), so the test stops before reset. The same tests pass
-    with other seeds.
+8. registers, Job life (reservation order of jobs triggered by one page)
+   Stimulus: pdsch_time (seed 37): job 0 (tag 0) DMRS type 1 rank 2 with RS in symbols 2
+   and 11, job 1 (tag 1) DMRS type 2 rank 1 with RS in symbols 2 and 9, committed in that
+   order. deadlock_two (seed 90): two jobs of four estimates each, first RS in symbol 2.
+   Expected: both jobs are triggered by the page of symbol 2 and are reserved "in commit
+   order", so fi_ls serves job 0 first and job 1 takes the mean-delay slope measured on job 0.
+   Seen: the RS record of job 0 symbol 2 differs (noise variance 0x1238e2 against 0x123972,
+   RSRP, mean delay and spread in the last digits), and so does every beat of job 1. With
+   the model changed to serve the later commit first, both tests agree on every beat and
+   every record, so the block reserves or serves jobs of one page in reverse commit order.
 
-11. registers, Job life (reservation order of jobs triggered by one page)
-    Stimulus: pdsch_time (seed 37): job 0 (tag 0) DMRS type 1 rank 2 with RS in symbols 2
-    and 11, job 1 (tag 1) DMRS type 2 rank 1 with RS in symbols 2 and 9, committed in that
-    order. deadlock_two (seed 90): two jobs of four estimates each, first RS in symbol 2.
-    Expected: both jobs are triggered by the page of symbol 2 and are reserved "in commit
-    order", so fi_ls serves job 0 first and job 1 takes the mean-delay slope measured on job 0.
-    Seen: the RS record of job 0 symbol 2 differs (noise variance 0x1238e2 against 0x123972,
-    RSRP, mean delay and spread in the last digits), and so does every beat of job 1. With
-    the model changed to serve the later commit first, both tests agree on every beat and
-    every record, so the block reserves or serves jobs of one page in reverse commit order.
+9. numerics_fft, N = 4096
+   Stimulus: pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 +lead=2000 (seed 5),
+   or throughput_4096.
+   Expected: the model's RS record of the DMRS symbol, 0x00020605 0x00000000 0x0010715d
+   0x0019e54c 0x0b020004 0, with a mean delay of 4/256 sample on the flat channel, and an EVM
+   of -35 dB at 30 dB SNR in the model.
+   Seen: 0x00020605 0x00000000 0x001c3556 0x00184481 0x0b027fff 0: the mean delay saturates,
+   the noise variance is higher, and every data element differs. The same job at N = 512,
+   1024 and 2048 agrees word for word, so the page of fi_fft at N = 4096 (window, rotation
+   or scaling) is the first suspect. throughput_4096 measures 43,323 cycles (120.4 us) from
+   the slot's last sample to the last beat, against 43,200.
 
-12. numerics_fft, N = 4096
-    Stimulus: pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 +lead=2000 (seed 5),
-    or throughput_4096.
-    Expected: the model's RS record of the DMRS symbol, 0x00020605 0x00000000 0x0010715d
-    0x0019e54c 0x0b020004 0, with a mean delay of 4/256 sample on the flat channel, and an EVM
-    of -35 dB at 30 dB SNR in the model.
-    Seen: 0x00020605 0x00000000 0x001c3556 0x00184481 0x0b027fff 0: the mean delay saturates,
-    the noise variance is higher, and every data element differs. The same job at N = 512,
-    1024 and 2048 agrees word for word, so the page of fi_fft at N = 4096 (window, rotation
-    or scaling) is the first suspect. throughput_4096 measures 43,323 cycles (120.4 us) from
-    the slot's last sample to the last beat, against 43,200.
-
-13. numerics_ssb, Equalization
+10. numerics_ssb, Equalization
     Stimulus: ssb_lmax4 (seed 51), ssb_lmax8_hf1 (seed 52), acq_ssb (seed 71).
     Expected: the model's m_pbch beats.
     Seen: the SSB record and N_ID, SSB index and half-frame agree, and so do the search peaks
     of acq_ssb, but m_pbch differs in X_re only (seed 51, element 0: 0x0b9d against 0x0e7f,
     X_im 0x0bdb in both) or in the SINR field only (seed 52, element 0: 0x11a8 against
     0x3a49).
+
+11. registers, CP estimator and loop readback (PWR0 to PWR3)
+    Stimulus: reset from random initial state, then reads of every register before any
+    sample (reg_reset, seed 11).
+    Expected: the readback registers "hold the latest value received from each unit and
+    reset to zero", so PWR0 to PWR3 read 0.
+    Seen: PWR0 to PWR3 read their power-up values (0x6c18b98e, 0xbb6defc1, 0x3313c0d8,
+    0x700dce37) until the first power window ends. Every other register reads its reset
+    value.
