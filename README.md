@@ -83,7 +83,7 @@ Features, targets and tests that are not finished, each with its reason.
 - The 120 us latency is missed by 123 cycles (43,323 against 43,200) in `throughput_4096`, whose m_eq values also disagree with the model. With the first DMRS in symbol 3 the bound cannot be met at one layer per m_eq beat (design review DR2), and `latency_dmrs3` records it.
 - Timing at 360 MHz is not closed for the whole block. Units were synthesized one at a time with `syn/synth.sh`; `make synth` of the full design and `make pnr` to sign-off have not been run, and the gate-level check from X (`syn/gate_check.sh`) has been run on fi_ingress only.
 - Coverage (90% of lines and branches) and formal proofs are not yet in the repository or in CI, and no figure for either has been recorded.
-- Mutants: the 30 rows of `dv/mutants/mutants.tsv` were drawn and committed, and `make mutants` runs them, but it is not yet in CI. Rows M01 to M06, M08 and M09 were run once: all were killed except M06 (the reset value of the fi_loops multiplier busy flag), which survived `test_front` and has no new test yet. The other rows have not been run.
+- Mutants: the 30 rows of `dv/mutants/mutants.tsv` were drawn and committed, and `make mutants` runs them, but it is not yet in CI. Rows M01 to M06, M08 and M09 were run once: all were killed except M06 (the reset value of the fi_loops multiplier busy flag), which survived `test_front` and has no new test yet. The fi_eq rows were also run against `test_eq`: all were killed except M19 (the reset value of the fi_eq_dline write pointer), which is believed equivalent because the read address trails the write address by a constant, but no eqy or mcy proof has been run. The other rows have not been run.
 - fi_search has 501,338 cells, mostly 192 rotation multipliers and flop delay lines, which is too large for four copies on a die. It also accepts one decimated sample every 32 cycles, so below 4096 points a compressed sample pace overruns it (flagged in its record).
 - fi_eq runs one 4x4 solve every cycle, twice what ranks 3 and 4 need, and holds its factorization pipelines in flops.
 - fi_ls processes one work item at a time, with a measurement tail of about 480 cycles per RS symbol.
