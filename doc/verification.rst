@@ -272,6 +272,11 @@ Targets
 
 The CFO estimator's bound, the loop accuracy in fading and the implementation loss are measured by the unit tests and the double-precision model and are not repeated here.
 
+Results
+-------
+
+With every unit in place, 50 of the 58 top-level tests pass. They include the register tests, the front end and both loops bit for bit on their registers and records, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types up to N = 2048, the SSB jobs and the whole acquisition flow (search peaks, coarse NCO, placement, m_pbch and the SSB record), and the design-review cases DR1 (its first trace), DR3 to DR5, DR7 to DR9, DR13 and DR14. The other eight are listed in ``dv/tb/KNOWN_FAILING`` with their cases: the page at N = 4096 (so the throughput test does not yet compare, and its latency is measured at 43,323 cycles, 120.4 us, against 120 us), the order in which two jobs triggered by one page are served, two flush tests stopped by assertions of the front end, the refusal cause of one descriptor rule and the reset of the power readback.
+
 Disagreements
 -------------
 

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 
 #include "fi_model.h"
 #include "fi_wave.h"
@@ -22,6 +23,22 @@ int bitlen(uint64_t v) {
 }
 
 int64_t shr(int64_t v, int s) { return s >= 0 ? v >> s : v * (int64_t(1) << -s); }
+
+// log2 of a mantissa in [2^15, 2^16) over 2^15, Q0.12
+int64_t lg(int64_t m) {
+  static int64_t lt[33];
+  static bool ready = false;
+  if (!ready) {
+    for (int i = 0; i <= 32; i++) lt[i] = (int64_t)std::floor(4096.0 * std::log2(1.0 + i / 32.0) + 0.5);
+    ready = true;
+  }
+  int i = (int)((m >> 10) & 31);
+  int64_t f = m & 1023;
+  return lt[i] + (((lt[i + 1] - lt[i]) * f + 512) >> 10);
+}
+
+// a level in log2 Q.12 as dB in signed Q8.8
+int64_t db(int64_t l) { return sat((l * 49321 + (1 << 17)) >> 18, 16); }
 
 struct C64 {
   int64_t re = 0, im = 0;
@@ -168,7 +185,6 @@ SsbResult ssb_job(const Job& job, const Page* pg[4]) {
   int b_s = bitlen(s_noise);
   int ts = b_s - 16;
   int64_t sm = s_noise ? shr((int64_t)s_noise, ts) : 0;
-  int64_t rs = sm ? (int64_t(1) << 31) / sm : 0;
 
   // equalization in the order of the pbch mapping
   int idx = 0;
@@ -197,7 +213,7 @@ SsbResult ssb_job(const Job& job, const Page* pg[4]) {
         ni += h[a].re * y.im - h[a].im * y.re;
         g += (uint64_t)(h[a].re * h[a].re + h[a].im * h[a].im);
       }
-      int64_t xr = 0, xi = 0, sinr = 0;
+      int64_t xr = 0, xi = 0, sinr = -32768;
       if (g != 0) {
         int t = bitlen(g) - 16;
         int64_t gm = shr((int64_t)g, t);
@@ -205,9 +221,8 @@ SsbResult ssb_job(const Job& job, const Page* pg[4]) {
         int64_t nsr = sat(shr(nr, t + 3), 20), nsi = sat(shr(ni, t + 3), 20);
         xr = sat((nsr * r + (1 << 15)) >> 16, 16);
         xi = sat((nsi * r + (1 << 15)) >> 16, 16);
-        int shift = 20 + ts - t;
-        if (s_noise == 0 || shift <= 0) sinr = 65535;
-        else sinr = std::min<int64_t>(65535, (15 * gm * rs) >> shift);
+        if (s_noise == 0) sinr = 32767;
+        else sinr = db(28291 + 4096 * (int64_t)(t - ts) + lg(gm) - lg(sm));
       }
       EqBeat b;
       b.data = (uint64_t)(xr & 0xffff) | ((uint64_t)(xi & 0xffff) << 16) |
@@ -233,8 +248,15 @@ SsbResult ssb_job(const Job& job, const Page* pg[4]) {
   res.record[3] = cap(best_score >> 7);
   res.record[4] = cap(energy >> 9);
   uint32_t ssb_sinr;
-  if (s_noise == 0) ssb_sinr = g_sum ? 65535 : 0;
-  else ssb_sinr = (uint32_t)std::min<uint64_t>(65535, (128 * g_sum) / s_noise);
+  if (g_sum == 0) {
+    ssb_sinr = 0x8000;
+  } else if (s_noise == 0) {
+    ssb_sinr = 0x7fff;
+  } else {
+    int tg = bitlen(g_sum) - 16;
+    int64_t gm = shr((int64_t)g_sum, tg);
+    ssb_sinr = (uint32_t)(db(4096 * (int64_t)(tg - ts - 1) + lg(gm) - lg(sm)) & 0xffff);
+  }
   res.record[5] = ssb_sinr;
   res.record[6] = cap(s_noise >> 7);
   res.record[7] = cap(g_sum >> 7);

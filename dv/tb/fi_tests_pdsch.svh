@@ -1067,7 +1067,7 @@ class fi_test_acq extends fi_test_pdsch;
     int len;
     int r = 1 << (log2 - 8);
     int start_at = 300;
-    int slot_len = (1 << log2) * 15 + (1 << log2) / 128 * (9 * 14 + 2);
+    int slot_len = (1 << log2) * 14 + (1 << log2) / 128 * (9 * 14 + 2);
     int window = (slot_len + 3000) / r;
     int fw_at;
     real fs = $itor(1 << log2) * 30000.0;

@@ -77,7 +77,7 @@ Each figure names the make target that measured it. Unit-level figures come from
 
 Features, targets and tests that are not finished, each with its reason.
 
-- Top-level tests that fail (`dv/tb/KNOWN_FAILING`, details in `dv/tb/FAILURES.md`): `reg_reset`, `commit_dataroom`, `flush_front`, `flush_holdoff`, `pdsch_time`, `deadlock_two`, `throughput_4096`, `latency_dmrs3`, `ssb_lmax4`, `ssb_lmax8_hf1`, `ssb_known`, `acq_ssb`. They cover power registers that keep their power-up values through reset, a fi_ingress and fi_cpml assertion under a flush in traffic, m_eq values of the second of two jobs in one slot, m_eq values at N = 4096, m_pbch values (the cell identity, SSB index and half-frame agree), and two specification points still open between the test and the register section.
+- Top-level tests that fail (`dv/tb/KNOWN_FAILING`, details in `dv/tb/FAILURES.md`): `reg_reset`, `commit_dataroom`, `flush_front`, `flush_holdoff`, `pdsch_time`, `deadlock_two`, `throughput_4096`, `latency_dmrs3`. They cover power registers that keep their power-up values through reset, a fi_ingress and fi_cpml assertion under a flush in traffic, two jobs triggered by one page served in reverse commit order, m_eq values at N = 4096, and the data-room refusal cause named twice by the register section.
 - Implementation loss against the double model (0.25 dB) is not yet measured: the double model and its comparison hook exist (`make accuracy`), but the bit-true sweep of the whole chain has not been run.
 - The EVM floor (-40 dB) and the residual CFO of the loops at 0 dB in fading (2% of the spacing) are not yet measured at the block level. fi_eq reaches the floor on its own (`make test_eq`), and the loops converge on synthetic inputs (`make test_front`).
 - The 120 us latency is missed by 123 cycles (43,323 against 43,200) in `throughput_4096`, whose m_eq values also disagree with the model. With the first DMRS in symbol 3 the bound cannot be met at one layer per m_eq beat (design review DR2), and `latency_dmrs3` records it.

@@ -74,15 +74,7 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    or scaling) is the first suspect. throughput_4096 measures 43,323 cycles (120.4 us) from
    the slot's last sample to the last beat, against 43,200.
 
-10. numerics_ssb, Equalization
-    Stimulus: ssb_lmax4 (seed 51), ssb_lmax8_hf1 (seed 52), acq_ssb (seed 71).
-    Expected: the model's m_pbch beats.
-    Seen: the SSB record and N_ID, SSB index and half-frame agree, and so do the search peaks
-    of acq_ssb, but m_pbch differs in X_re only (seed 51, element 0: 0x0b9d against 0x0e7f,
-    X_im 0x0bdb in both) or in the SINR field only (seed 52, element 0: 0x11a8 against
-    0x3a49).
-
-11. registers, CP estimator and loop readback (PWR0 to PWR3)
+10. registers, CP estimator and loop readback (PWR0 to PWR3)
     Stimulus: reset from random initial state, then reads of every register before any
     sample (reg_reset, seed 11).
     Expected: the readback registers "hold the latest value received from each unit and
