@@ -87,6 +87,10 @@ Features, targets and tests that are not finished, each with its reason.
 - fi_search has 501,338 cells, mostly 192 rotation multipliers and flop delay lines, which is too large for four copies on a die. It also accepts one decimated sample every 32 cycles, so below 4096 points a compressed sample pace overruns it (flagged in its record).
 - fi_eq runs one 4x4 solve every cycle, twice what ranks 3 and 4 need, and holds its factorization pipelines in flops.
 - fi_ls processes one work item at a time, with a measurement tail of about 480 cycles per RS symbol.
+- fi_ctrl serves waiting jobs youngest first: fi_ctrl_jobs keeps the younger jobs in each row of its age matrices and fi_ctrl_dispatch reads them as the older ones. This reverses reservation and dispatch order and is the cause of the `pdsch_time` and `deadlock_two` failures. Reading the matrices transposed in fi_ctrl_dispatch is the fix; it was checked on a copy by a bounded proof and is not yet applied.
+- fi_ctrl can accept a job under a HOLD that retires as late in the same cycle. The job is then dispatched with the wrong page and releases readers that were never counted (data corruption). Excluding retiring HOLDs from the open-HOLD test in fi_ctrl_jobs is the fix; it was checked on a copy by a bounded proof and is not yet applied.
+- With RAM storage, fi_fifo can drop m_valid for one cycle while it holds words, which doc/lib.rst does not allow for.
+- Line coverage of the unit tests is 83.6% (branch 98.1%), under the 90% target, with fi_ls, fi_finterp and fi_tinterp lowest. This was measured by a coverage set-up that is not yet committed, like the SymbiYosys proofs that found the two fi_ctrl faults above.
 - fi_ctrl never drops job status records, so a long m_meas stall ends in a full job queue. fi_ctrl_jobs.v holds about 980 lines.
 - fi_loops converts its loop state only between consecutive events, keeps one waiting register per input, and applies pilot residuals against the current frequency rather than the one in force when they were measured.
 - fi_ssb averages the PBCH channel over the DMRS of symbols 1 and 3 only and assumes the residual CFO was removed before the job. One replica-energy constant serves all N_ID2 in fi_search.
