@@ -36,8 +36,7 @@ test:
 	bash scripts/run_tests.sh $(JOBS) $(TEST_TARGETS)
 
 synth:
-	mkdir -p $(BUILD)/synth
-	yosys -l $(BUILD)/synth/synth.log -s syn/synth.ys
+	bash syn/synth.sh $(if $(UNIT),$(UNIT),fi_irx)
 
 pnr:
 	bash syn/pnr.sh

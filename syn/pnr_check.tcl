@@ -67,7 +67,14 @@ if { $drc > 0 } {
   set pass 0
 }
 
-puts $summary [format "instances %d area_um2 %.1f" [llength [$block getInsts]] [rsz::design_area]]
+set cells 0
+foreach inst [$block getInsts] {
+  set type [[$inst getMaster] getType]
+  if { $type ne "CORE_SPACER" && $type ne "CORE_WELLTAP" } {
+    incr cells
+  }
+}
+puts $summary [format "cells %d area_um2 %.1f" $cells [expr { [rsz::design_area] * 1e12 }]]
 puts $summary [format "core_utilization %.1f" [expr { 100.0 * [rsz::utilization] }]]
 puts $summary [expr { $pass ? "PNR_PASS" : "PNR_FAIL" }]
 close $summary

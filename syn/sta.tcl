@@ -1,22 +1,17 @@
 set top $::env(STA_TOP)
 set out $::env(STA_OUT)
-set corner WC
-if { [info exists ::env(STA_CORNER)] } {
-  set corner $::env(STA_CORNER)
+set repair 1
+if { [info exists ::env(STA_REPAIR)] } {
+  set repair $::env(STA_REPAIR)
 }
 source [file dirname [info script]]/libs.tcl
 
-if { $corner eq "BC" } {
-  set libs $bc_libs
-} else {
-  set libs $wc_libs
-}
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach macro $macros {
   read_lef $platform/lef/$macro.lef
 }
-foreach lib $libs {
+foreach lib $wc_libs {
   read_liberty $lib
 }
 foreach netlist $::env(STA_NETLISTS) {
@@ -26,8 +21,8 @@ link_design $top
 read_sdc [file dirname [info script]]/constraint.sdc
 source $platform/setRC.tcl
 
-# The reset net has no buffer tree before layout, so its one port drives
-# every flop. Only the layout run times it.
+# The reset net reaches every flop and gets its buffer tree with placement,
+# so only the layout run times it.
 if { [llength [get_ports -quiet aresetn]] > 0 } {
   set_false_path -from [get_ports aresetn]
 }
@@ -36,7 +31,7 @@ if { [llength [get_ports -quiet aresetn]] > 0 } {
 # so high-fanout nets are buffered and gates sized first, without placement.
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set unrepaired [sta::worst_slack -max]
-if { $::env(STA_REPAIR) } {
+if { $repair } {
   repair_design -pre_placement
   write_verilog $out/netlist_timed.v
 }
@@ -56,7 +51,7 @@ proc path_line { path_end } {
 }
 
 set summary [open $out/timing.txt w]
-puts $summary "top $top corner $corner period $clock_period"
+puts $summary "top $top corner WC period $clock_period"
 puts $summary [format "setup worst_slack_before_repair %.1f" $unrepaired]
 
 # Path objects are freed by the next search, so each list is printed

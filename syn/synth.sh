@@ -33,7 +33,7 @@ run_one() {
   rm -f "$out/timing.txt" "$out/netlist.v" "$out/netlist_timed.v"
   # a memory cap per run keeps a runaway unit from starving the machine
   if (ulimit -v $((${SYNTH_MEM_GB:-8} * 1024 * 1024)) &&
-    UNIT=$module TAG=$tag PARAMS="$*" timeout "${SYNTH_TIMEOUT:-3600}" \
+    UNIT=$module TAG=$tag PARAMS="$*" timeout "${SYNTH_TIMEOUT:-10800}" \
       yosys -q -l "$out/synth.log" -c syn/synth.tcl) >"$out/run.out" 2>&1 &&
     grep -q "^SYNTH_DONE $tag" "$out/run.out" && [ -s "$out/timing.txt" ]; then
     echo "synth $tag: done"

@@ -29,9 +29,10 @@ set netlists {}
 set slang_args [list -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top $unit]
 if { $unit eq "fi_irx" } {
   set units {fi_ingress fi_search fi_cpml fi_loops fi_fft fi_ssb fi_pilot fi_ls fi_finterp fi_tinterp fi_eq fi_ctrl}
-  # every unit is a box with the ports of its own RTL, filled at timing
-  # by its buffered netlist, and a unit without one stays empty
-  set files {}
+  # Every unit is a box with the port list of its own RTL, cut at the
+  # first line that closes it, and is filled at timing by its buffered
+  # netlist. A unit without a netlist stays empty.
+  set stubs [open $out/boxes.v w]
   foreach name $units {
     set netlist $repo/build/synth/$name/netlist_timed.v
     if { [file exists $netlist] } {
@@ -39,11 +40,22 @@ if { $unit eq "fi_irx" } {
     } else {
       puts "SYNTH_MISSING $name"
     }
-    lappend files $repo/rtl/[string range $name 3 end]/$name.v
-    lappend slang_args --blackboxed-module $name
+    set source [open $repo/rtl/[string range $name 3 end]/$name.v r]
+    foreach line [split [read $source] "\n"] {
+      if { [regexp "^module $name\\M" $line] } {
+        puts $stubs "(* blackbox *)"
+      }
+      puts $stubs $line
+      if { [string trim $line] eq ");" } {
+        break
+      }
+    }
+    puts $stubs "endmodule\n"
+    close $source
   }
-  lappend files $repo/rtl/top/fi_irx.v
-  set incdirs [list $repo/rtl/include]
+  close $stubs
+  set files [list $out/boxes.v $repo/rtl/top/fi_irx.v]
+  set incdirs [exec python3 $repo/syn/flist.py $repo fi_irx --incdirs]
 } else {
   set list_unit $unit
   if { ![file exists $repo/rtl/[string range $unit 3 end]] } {
@@ -145,6 +157,6 @@ if { $status } {
   error "SYNTH_FAILED timing run: $message"
 }
 if { $big > 0 } {
-  puts "SYNTH_WARNING $big writable arrays over 4096 bits are left as flops"
+  error "SYNTH_FAILED $big writable arrays over 4096 bits are left as flops"
 }
 puts "SYNTH_DONE $tag"

@@ -1,1 +1,0 @@
-tcl syn/synth.tcl
