@@ -60,6 +60,10 @@ module fi_fifo_sva #(
   assert property (@(posedge aclk) disable iff (!aresetn) m_valid |-> count != 0)
   else $error("fi_fifo: output valid while empty");
 
+  a_valid_held :
+  assert property (@(posedge aclk) disable iff (!aresetn || !live) count != 0 |-> m_valid)
+  else $error("fi_fifo: output valid low while words are held");
+
   a_count_step :
   assert property (@(posedge aclk) disable iff (!aresetn || !live) 1'b1 |=> count == $past(
       count

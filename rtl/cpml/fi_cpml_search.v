@@ -248,7 +248,7 @@ module fi_cpml_search #(
       .VECTORING(1)
   ) u_cordic (
       .aclk     (aclk),
-      .aresetn  (aresetn),
+      .aresetn  (aresetn && !flush),
       .in_valid (k2_valid_reg),
       .x        (k2_x_reg),
       .y        (k2_y_reg),

@@ -103,9 +103,9 @@ module fi_ingress (
   assign to_nco    = target_reg - nco_pend_index_reg;
   assign to_slip   = target_reg - slip_pend_index_reg;
   assign take      = lanes_valid && !take_reg && (hold_reg == 2'd0);
-  assign nco_apply = take && nco_due_reg && !(slip_due_reg && slip_insert_reg);
-  assign slip_drop = take && slip_due_reg && !slip_insert_reg;
-  assign slip_copy = take && slip_due_reg && slip_insert_reg;
+  assign nco_apply = take && !flush && nco_due_reg && !(slip_due_reg && slip_insert_reg);
+  assign slip_drop = take && !flush && slip_due_reg && !slip_insert_reg;
+  assign slip_copy = take && !flush && slip_due_reg && slip_insert_reg;
   assign word_used = nco_apply ? nco_pend_word_reg : word_reg;
 
   always @(posedge aclk) begin
@@ -136,6 +136,15 @@ module fi_ingress (
     end
   end
 
+  // accepted samples drain through a flush, so the index keeps counting the input samples
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      take_reg <= 1'b0;
+    end else begin
+      take_reg <= take;
+    end
+  end
+
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
       nco_pend_reg  <= 1'b0;
@@ -143,10 +152,8 @@ module fi_ingress (
       slip_pend_reg <= 1'b0;
       slip_due_reg  <= 1'b0;
       hold_reg      <= 2'd0;
-      take_reg      <= 1'b0;
     end else begin
-      take_reg    <= take;
-      nco_due_reg <= nco_pend_reg && !to_nco[IDX_W-1];
+      nco_due_reg  <= nco_pend_reg && !to_nco[IDX_W-1];
       slip_due_reg <= slip_pend_reg && !to_slip[IDX_W-1];
       if (nco_valid || slip_valid) begin
         hold_reg <= 2'd2;
@@ -202,7 +209,7 @@ module fi_ingress (
   wire [   SIDE_W-1:0] nco_out_side;
 
   always @(posedge aclk) begin
-    if (!aresetn || flush) begin
+    if (!aresetn) begin
       rot_valid_reg <= 1'b0;
     end else begin
       rot_valid_reg <= take && !slip_drop;
@@ -220,7 +227,6 @@ module fi_ingress (
   ) u_nco (
       .aclk     (aclk),
       .aresetn  (aresetn),
-      .flush    (flush),
       .in_valid (rot_valid_reg),
       .in_phase (rot_phase_reg),
       .in_data  (rot_data_reg),
@@ -232,6 +238,7 @@ module fi_ingress (
 
   // output vectors, an insert repeats the previous one
   reg                  out_valid_reg;
+  reg                  out_seen_reg;
   reg  [`FI_VEC_W-1:0] out_data_reg;
   reg  [     NANT-1:0] out_clip_reg;
   reg  [    IDX_W-1:0] out_index_reg;
@@ -243,7 +250,7 @@ module fi_ingress (
   assign {side_copy, side_clip, side_index} = nco_out_side;
 
   always @(posedge aclk) begin
-    if (!aresetn || flush) begin
+    if (!aresetn) begin
       out_valid_reg <= 1'b0;
     end else begin
       out_valid_reg <= nco_out_valid;
@@ -253,11 +260,22 @@ module fi_ingress (
   // an insert before the first output after reset or flush repeats a zero vector
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
+      out_seen_reg <= 1'b0;
+    end else if (nco_out_valid && !side_copy) begin
+      out_seen_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
       out_data_reg <= {`FI_VEC_W{1'b0}};
       out_clip_reg <= {NANT{1'b0}};
     end else if (nco_out_valid && !side_copy) begin
       out_data_reg <= nco_out_data;
       out_clip_reg <= side_clip;
+    end else if (nco_out_valid && !out_seen_reg) begin
+      out_data_reg <= {`FI_VEC_W{1'b0}};
+      out_clip_reg <= {NANT{1'b0}};
     end
   end
 

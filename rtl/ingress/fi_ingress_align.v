@@ -59,7 +59,7 @@ module fi_ingress_align (
   integer l;
 
   always @(posedge aclk) begin
-    if (!aresetn || flush) begin
+    if (!aresetn) begin
       rd_ptr_reg   <= {PTR_W{1'b0}};
       lane_err_reg <= 1'b0;
       for (l = 0; l < NANT; l = l + 1) begin

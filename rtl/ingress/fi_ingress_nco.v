@@ -5,7 +5,6 @@ module fi_ingress_nco #(
 ) (
     input  wire                   aclk,
     input  wire                   aresetn,
-    input  wire                   flush,
     input  wire                   in_valid,
     input  wire [`FI_PHASE_W-1:0] in_phase,
     input  wire [  `FI_VEC_W-1:0] in_data,
@@ -37,7 +36,7 @@ module fi_ingress_nco #(
   integer s;
 
   always @(posedge aclk) begin
-    if (!aresetn || flush) begin
+    if (!aresetn) begin
       valid_reg <= {STAGES{1'b0}};
     end else begin
       valid_reg <= {valid_reg[STAGES-2:0], in_valid};
@@ -174,7 +173,7 @@ module fi_ingress_nco #(
           .SHIFT(IQ_W - 1)
       ) u_rotate (
           .aclk     (aclk),
-          .aresetn  (aresetn && !flush),
+          .aresetn  (aresetn),
           .in_valid (valid_reg[STAGES-1]),
           .a_re     (data_reg[STAGES-1][a*CPLX_W+:IQ_W]),
           .a_im     (data_reg[STAGES-1][a*CPLX_W+IQ_W+:IQ_W]),

@@ -97,27 +97,23 @@ module fi_fifo #(
 
       wire                  pop;
       wire [           1:0] out_after_pop;
+      wire [           1:0] out_free_at;
       wire                  bypass;
       wire                  ram_write;
       wire                  ram_read;
-      wire                  fill;
-      wire [     WIDTH-1:0] fill_data;
       wire [     WIDTH-1:0] ram_rd_data;
 
       assign pop = (out_count_reg != 2'd0) && m_ready;
       assign out_after_pop = out_count_reg - {1'b0, pop};
+      assign out_free_at = out_after_pop + {1'b0, read_pending_reg};
 
-      // bypass the ram while it and the read path are empty
-      assign bypass = push && (ram_count_reg == {COUNT_W{1'b0}}) && !read_pending_reg &&
-          (out_after_pop != OUT_DEPTH[1:0]);
+      // a push into an empty ram goes to the queue behind the word being read, so the queue
+      // never runs dry while the ram holds words
+      assign bypass = push && (ram_count_reg == {COUNT_W{1'b0}}) && (out_free_at < OUT_DEPTH[1:0]);
       assign ram_write = push && !bypass;
 
       // issue a read only if its word is sure to find room
-      assign ram_read = (ram_count_reg != {COUNT_W{1'b0}}) &&
-          ((out_after_pop + {1'b0, read_pending_reg}) < OUT_DEPTH[1:0]);
-
-      assign fill = read_pending_reg || bypass;
-      assign fill_data = read_pending_reg ? ram_rd_data : s_data;
+      assign ram_read = (ram_count_reg != {COUNT_W{1'b0}}) && (out_free_at < OUT_DEPTH[1:0]);
 
       assign m_valid = (out_count_reg != 2'd0);
       assign m_data = out_head_reg;
@@ -151,18 +147,23 @@ module fi_fifo #(
           count_next = count_reg - 1'b1;
         end
 
-        out_count_next = out_after_pop + {1'b0, fill};
+        out_count_next = out_free_at + {1'b0, bypass};
 
-        out_head_next  = out_head_reg;
+        // read word first, then the bypassed one
+        out_head_next  = pop ? out_tail_reg : out_head_reg;
         out_tail_next  = out_tail_reg;
-        if (pop) begin
-          out_head_next = out_tail_reg;
-        end
-        if (fill) begin
+        if (read_pending_reg) begin
           if (out_after_pop == 2'd0) begin
-            out_head_next = fill_data;
+            out_head_next = ram_rd_data;
           end else begin
-            out_tail_next = fill_data;
+            out_tail_next = ram_rd_data;
+          end
+        end
+        if (bypass) begin
+          if (out_free_at == 2'd0) begin
+            out_head_next = s_data;
+          end else begin
+            out_tail_next = s_data;
           end
         end
       end

@@ -37,6 +37,10 @@ rm -f "$build"/build_*.rc
 (build_tb loops -f rtl/loops/loops.f dv/sva/fi_loops_sva.sv; echo $? >"$build/build_loops.rc") &
 (build_tb loops_case -f rtl/loops/loops.f dv/sva/fi_loops_sva.sv; echo $? >"$build/build_loops_case.rc") &
 wait
+(build_tb front_flush -f rtl/ingress/ingress.f -f rtl/cpml/cpml.f -f rtl/loops/loops.f \
+  dv/sva/fi_ingress_sva.sv dv/sva/fi_cpml_sva.sv dv/sva/fi_loops_sva.sv
+echo $? >"$build/build_front_flush.rc") &
+wait
 
 run_sim() {
   local log=$1
@@ -110,6 +114,17 @@ else
     grep "checked" "$build/loops_$name.log"
     record $status "loops $name"
   done
+fi
+
+# flush of the whole front end at a page start, a slot boundary and a slip
+if ! built front_flush; then
+  tail -n 20 "$build/build_front_flush.log"
+  record 1 "front flush build"
+else
+  run_sim "$build/front_flush.log" "$build/obj_front_flush/tb_front_flush"
+  status=$?
+  grep "front flush:" "$build/front_flush.log"
+  record $status "front flush"
 fi
 
 # the cramer-rao sweep of the cp estimator numerics

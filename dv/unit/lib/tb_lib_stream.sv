@@ -67,6 +67,7 @@ module lib_stream_case #(
   int stream_stalls;
   int reset_edges;
   bit full_seen;
+  bit empty_after_full;
   bit expect_valid;
 
   task automatic fail(string what);
@@ -82,6 +83,7 @@ module lib_stream_case #(
     stream_stalls = 0;
     reset_edges = 0;
     full_seen = 1'b0;
+    empty_after_full = 1'b0;
     expect_valid = 1'b0;
     aresetn = 1'b0;
     s_valid = 1'b0;
@@ -122,7 +124,12 @@ module lib_stream_case #(
           if (!m_valid) fail("first word did not fall through");
         end
         expect_valid = 1'b0;
+        if (!SLICE && queue.size() != 0) begin
+          checks++;
+          if (!m_valid) fail($sformatf("output valid low with %0d words held", queue.size()));
+        end
         if (!s_ready) full_seen = 1'b1;
+        if (full_seen && queue.size() == 0) empty_after_full = 1'b1;
         if (m_valid && m_ready) begin
           checks++;
           if (queue.size() == 0) fail("output while empty");
@@ -169,6 +176,7 @@ module lib_stream_case #(
     end
 
     if (!full_seen) fail("never filled");
+    if (!SLICE && !empty_after_full) fail("never emptied after filling");
     if (stream_stalls != 0) fail($sformatf("%0d stalls while streaming", stream_stalls));
     report(NAME, errors, checks);
     done = 1'b1;
