@@ -30,7 +30,7 @@ FIFO
 
 fi_fifo #(WIDTH = 32, DEPTH_LOG2 = 4) is a first-word-fall-through FIFO of exactly ``2^DEPTH_LOG2`` words, with DEPTH_LOG2 of at least 1. A word pushed into an empty FIFO is offered on m_data in the next cycle. One push and one pop can happen in every cycle. s_ready is registered and is low exactly when count equals the depth, so it does not depend on m_ready in the same cycle, and a full FIFO takes a new word in the cycle after a pop. count rises by one for a push, falls by one for a pop, and is unchanged when both or neither happen.
 
-Storage is in flops when ``WIDTH * 2^DEPTH_LOG2`` is at most 4,096 bits. Larger FIFOs keep their words in fi_ram_1r1w and prefetch into a two-entry output queue of flops. A read is issued only when its word is sure to find room in that queue one cycle later, and a word pushed while the memory and the read path are empty goes straight to the queue. The behavior at the ports is the same for both kinds of storage.
+Storage is in flops when ``WIDTH * 2^DEPTH_LOG2`` is at most 4,096 bits. Larger FIFOs keep their words in fi_ram_1r1w and prefetch into a two-entry output queue of flops. A read is issued only when its word is sure to find room in that queue one cycle later. A word pushed while the memory is empty goes straight to the queue, behind a word still being read, so the queue never runs dry while the memory holds words. The behavior at the ports is the same for both kinds of storage, and m_valid is high in every cycle in which count is not zero.
 
 Register slice
 ~~~~~~~~~~~~~~
