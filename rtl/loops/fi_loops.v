@@ -12,6 +12,8 @@ module fi_loops (
     input  wire [              15:0] pil_cfo,
     input  wire                      fpt_valid,
     input  wire [              15:0] fpt_timing,
+    input  wire [     `FI_SYM_W-1:0] pil_sym,
+    input  wire [    `FI_SLOT_W-1:0] pil_slot,
     input  wire                      cfg_scs,
     input  wire [`FI_FFT_LOG2_W-1:0] cfg_fft_log2,
     input  wire [     `FI_PRB_W-1:0] cfg_n_prb,
@@ -59,170 +61,119 @@ module fi_loops (
   localparam W = 32;
   localparam K_W = 12;
   localparam P_W = W + K_W;
-  localparam NTAG = 4;
   localparam [SYM_W-1:0] LAST_SYM = 4'd13;
-  localparam [3:0] LOOP_WORDS = 4'd7;
+  localparam [3:0] LOOP_WORDS = 4'd8;
   localparam [4:0] SHIFT_OFF = 5'd31;
 
-  localparam S_IDLE = 5'd0;
-  localparam S_NEXT = 5'd1;
-  localparam S_SLIP = 5'd2;
-  localparam S_REF = 5'd3;
-  localparam S_REF_WAIT = 5'd4;
-  localparam S_WIN = 5'd5;
-  localparam S_WIN_WAIT = 5'd6;
-  localparam S_CAR = 5'd7;
-  localparam S_CAR_WAIT = 5'd8;
-  localparam S_EMIT = 5'd9;
-  localparam S_EST = 5'd10;
-  localparam S_EST_APPLY = 5'd11;
-  localparam S_PIL = 5'd12;
-  localparam S_FPT = 5'd13;
-  localparam S_EST_ERR = 5'd14;
-  localparam S_CONV = 5'd15;
-  localparam S_CONV_WORD = 5'd16;
-  localparam S_FPT_APPLY = 5'd17;
+  localparam S_IDLE = 4'd0;
+  localparam S_NEXT = 4'd1;
+  localparam S_SLIP = 4'd2;
+  localparam S_REF = 4'd3;
+  localparam S_REF_WAIT = 4'd4;
+  localparam S_WIN = 4'd5;
+  localparam S_WIN_WAIT = 4'd6;
+  localparam S_CAR = 4'd7;
+  localparam S_CAR_WAIT = 4'd8;
+  localparam S_EMIT = 4'd9;
+  localparam S_INPUT = 4'd10;
+  localparam S_CONV = 4'd11;
+  localparam S_CONV_WORD = 4'd12;
 
-  reg        [          4:0] state_reg;
+  reg         [          3:0] state_reg;
 
   // timeline
-  reg                        running_reg;
-  reg                        first_reg;
-  reg                        armed_reg;
-  reg                        due_reg;
-  reg        [    IDX_W-1:0] ann_start_reg;
-  reg        [    IDX_W-1:0] ann_len_reg;
-  reg        [    SYM_W-1:0] ann_sym_reg;
-  reg        [   SLOT_W-1:0] ann_slot_reg;
-  reg        [          3:0] ann_class_reg;
-  reg                        ann_scs_reg;
-  reg        [   LOG2_W-1:0] ann_log2_reg;
-  reg                        renum_pend_reg;
-  reg        [   SLOT_W-1:0] renum_slot_reg;
-  reg                        place_pend_reg;
-  reg        [    IDX_W-1:0] new_start_reg;
-  reg        [    SYM_W-1:0] new_sym_reg;
-  reg        [   SLOT_W-1:0] new_slot_reg;
-  reg        [          3:0] new_class_reg;
-  reg        [     CP_W-1:0] new_cp_reg;
-  reg                        new_scs_reg;
-  reg        [   LOG2_W-1:0] new_log2_reg;
-  reg        [          2:0] shift_h_reg;
-  reg                        new_first_reg;
+  reg                         running_reg;
+  reg                         first_reg;
+  reg                         armed_reg;
+  reg                         due_reg;
+  reg         [    IDX_W-1:0] ann_start_reg;
+  reg         [    IDX_W-1:0] ann_len_reg;
+  reg         [    SYM_W-1:0] ann_sym_reg;
+  reg         [   SLOT_W-1:0] ann_slot_reg;
+  reg         [          3:0] ann_class_reg;
+  reg                         ann_scs_reg;
+  reg         [   LOG2_W-1:0] ann_log2_reg;
+  reg                         renum_pend_reg;
+  reg         [   SLOT_W-1:0] renum_slot_reg;
+  reg                         place_pend_reg;
+  reg         [    IDX_W-1:0] new_start_reg;
+  reg         [    SYM_W-1:0] new_sym_reg;
+  reg         [   SLOT_W-1:0] new_slot_reg;
+  reg         [          3:0] new_class_reg;
+  reg         [     CP_W-1:0] new_cp_reg;
+  reg                         new_scs_reg;
+  reg         [   LOG2_W-1:0] new_log2_reg;
+  reg         [          2:0] shift_h_reg;
+  reg                         new_first_reg;
 
-  reg        [    IDX_W-1:0] place_index_reg;
-  reg        [    SYM_W-1:0] place_sym_reg;
-  reg        [   SLOT_W-1:0] place_slot_reg;
+  reg         [    IDX_W-1:0] place_index_reg;
+  reg         [    SYM_W-1:0] place_sym_reg;
+  reg         [   SLOT_W-1:0] place_slot_reg;
 
   // loop state
-  reg signed [        W-1:0] freq_reg;
-  reg signed [        W-1:0] freq_int_reg;
-  reg signed [        W-1:0] time_reg;
-  reg signed [        W-1:0] time_int_reg;
-  reg        [         15:0] net_slip_reg;
-  reg        [         15:0] slips_reg;
-  reg        [         15:0] inserts_reg;
-  reg        [        W-1:0] base_reg;
-  reg                        base_pend_reg;
-  reg                        base_fresh_reg;
-  reg                        conv_reg;
-  reg        [        W-1:0] base_new_reg;
-  reg signed [        W-1:0] fn_cur_reg;
-  reg signed [        W-1:0] fn_next_reg;
-  reg                        fn_switch_reg;
-  reg                        acq_done_reg;
-  reg signed [        W-1:0] time_ref_reg;
-  reg        [        W-1:0] phase_res_reg;
-  reg        [        W-1:0] phase_win_reg;
-  reg signed [        W-1:0] delta_prev_reg;
-  reg signed [        W-1:0] delta_reg;
-  reg        [        W-1:0] carrier_reg;
-  reg        [        W-1:0] carrier_end_reg;
-  reg signed [        W-1:0] since_ref_reg;
-  reg        [          1:0] slip_adj_reg;
-
-  // estimates by symbol
-  reg        [    SYM_W-1:0] tag_sym_reg        [0:NTAG-1];
-  reg        [   SLOT_W-1:0] tag_slot_reg       [0:NTAG-1];
-  reg        [         15:0] tag_slip_reg       [0:NTAG-1];
-  reg signed [        W-1:0] tag_fn_reg         [0:NTAG-1];
-  reg        [     NTAG-1:0] tag_valid_reg;
-  reg        [          1:0] tag_ptr_reg;
-
-  // pending inputs
-  reg                        est_pend_reg;
-  reg        [`FI_EST_W-1:0] est_reg;
-  /* verilator lint_off UNUSEDSIGNAL */  // metric and drift are for the record only
-  reg        [`FI_EST_W-1:0] est_use_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg                        pil_pend_reg;
-  reg        [         15:0] pil_reg;
-  reg        [         15:0] pil_use_reg;
-  reg                        fpt_pend_reg;
-  reg        [         15:0] fpt_reg;
-  reg        [         15:0] fpt_use_reg;
-  reg signed [        W-1:0] fpt_err_reg;
-  reg                        est_hit_reg;
-  reg        [         15:0] est_slip_reg;
-  reg signed [        W-1:0] est_fn_reg;
-  reg signed [        W-1:0] freq_err_reg;
-  reg signed [        W-1:0] time_err_reg;
+  reg signed  [        W-1:0] freq_reg;
+  reg signed  [        W-1:0] freq_int_reg;
+  reg signed  [        W-1:0] time_reg;
+  reg signed  [        W-1:0] time_int_reg;
+  reg         [         15:0] net_slip_reg;
+  reg         [         15:0] slips_reg;
+  reg         [         15:0] inserts_reg;
+  reg         [        W-1:0] base_reg;
+  reg                         base_pend_reg;
+  reg                         base_fresh_reg;
+  reg                         conv_reg;
+  reg         [        W-1:0] base_new_reg;
+  reg signed  [        W-1:0] fn_cur_reg;
+  reg signed  [        W-1:0] fn_next_reg;
+  reg                         fn_switch_reg;
+  reg                         acq_done_reg;
+  reg signed  [        W-1:0] time_ref_reg;
+  reg         [        W-1:0] phase_res_reg;
+  reg         [        W-1:0] phase_win_reg;
+  reg signed  [        W-1:0] delta_prev_reg;
+  reg signed  [        W-1:0] delta_reg;
+  reg         [        W-1:0] carrier_reg;
+  reg         [        W-1:0] carrier_end_reg;
+  reg         [          1:0] slip_adj_reg;
 
   // outputs
-  reg                        tl_valid_reg;
-  reg        [ `FI_TL_W-1:0] tl_event_reg;
-  reg                        tl_boundary_reg;
-  reg                        nco_valid_reg;
-  reg        [        W-1:0] nco_word_reg;
-  reg                        nco_immediate_reg;
-  reg        [    IDX_W-1:0] nco_index_reg;
-  reg                        slip_valid_reg;
-  reg                        slip_insert_reg;
-  reg        [    IDX_W-1:0] slip_index_reg;
-  reg        [        W-1:0] afc_word_reg;
-  reg        [         15:0] tim_err_reg;
-  reg                        loop_rec_valid_reg;
-  reg        [`FI_REP_W-1:0] loop_rec_reg;
+  reg                         tl_valid_reg;
+  reg         [ `FI_TL_W-1:0] tl_event_reg;
+  reg                         tl_boundary_reg;
+  reg                         nco_valid_reg;
+  reg         [        W-1:0] nco_word_reg;
+  reg                         nco_immediate_reg;
+  reg         [    IDX_W-1:0] nco_index_reg;
+  reg                         slip_valid_reg;
+  reg                         slip_insert_reg;
+  reg         [    IDX_W-1:0] slip_index_reg;
+  reg         [        W-1:0] afc_word_reg;
+  reg         [         15:0] tim_err_reg;
+  reg                         loop_rec_valid_reg;
+  reg         [`FI_REP_W-1:0] loop_rec_reg;
 
-  // shift-and-add multiplier, one bit of k per cycle
-  reg                        mul_busy_reg;
-  reg        [          3:0] mul_count_reg;
-  reg signed [      P_W-1:0] mul_acc_reg;
-  reg signed [      P_W-1:0] mul_a_reg;
-  reg        [      K_W-1:0] mul_k_reg;
-  reg                        mul_start;
-  reg signed [        W-1:0] mul_a;
-  reg signed [      K_W-1:0] mul_k;
+  // shift-and-add multiplier
+  reg                         mul_start;
+  reg signed  [        W-1:0] mul_a;
+  reg signed  [      K_W-1:0] mul_k;
+  wire                        mul_busy;
+  wire signed [      P_W-1:0] mul_product;
+  wire                        mul_done;
 
-  always @(posedge aclk) begin
-    if (!aresetn || flush) begin
-      mul_busy_reg <= 1'b0;
-    end else if (mul_start) begin
-      mul_busy_reg <= 1'b1;
-    end else if (mul_busy_reg && mul_count_reg == K_W - 1) begin
-      mul_busy_reg <= 1'b0;
-    end
-  end
+  fi_loops_mul #(
+      .A_W(W),
+      .K_W(K_W)
+  ) u_mul (
+      .aclk   (aclk),
+      .aresetn(aresetn && !flush),
+      .start  (mul_start),
+      .a      (mul_a),
+      .k      (mul_k),
+      .busy   (mul_busy),
+      .product(mul_product)
+  );
 
-  always @(posedge aclk) begin
-    if (mul_start) begin
-      mul_acc_reg   <= {P_W{1'b0}};
-      mul_a_reg     <= {{K_W{mul_a[W-1]}}, mul_a};
-      mul_k_reg     <= mul_k;
-      mul_count_reg <= 4'd0;
-    end else if (mul_busy_reg) begin
-      if (mul_k_reg[0]) begin
-        mul_acc_reg <= (mul_count_reg == K_W - 1) ? mul_acc_reg - mul_a_reg : mul_acc_reg + mul_a_reg;
-      end
-      mul_a_reg     <= mul_a_reg <<< 1;
-      mul_k_reg     <= {1'b0, mul_k_reg[K_W-1:1]};
-      mul_count_reg <= mul_count_reg + 1'b1;
-    end
-  end
-
-  wire mul_done;
-
-  assign mul_done = !mul_start && !mul_busy_reg;
+  assign mul_done = !mul_start && !mul_busy;
 
   // symbol classes, cp = c * N / 128
   function [3:0] cp_class;
@@ -271,13 +222,6 @@ module fi_loops (
   wire        [     W-1:0] half_h;
   wire                     freq_en;
   wire                     time_en;
-  wire        [       1:0] tag_hit_index;
-  wire                     tag_hit;
-  wire        [ SYM_W-1:0] est_sym;
-  wire        [SLOT_W-1:0] est_slot;
-  wire signed [       7:0] est_time;
-  wire signed [      15:0] est_cfo;
-  wire                     est_gate;
 
   assign from_ann = sv_index - ann_start_reg;
   assign wraps = (ann_sym_reg == LAST_SYM);
@@ -291,30 +235,7 @@ module fi_loops (
   assign time_dev = time_reg - slip_scaled;
   assign freq_en = cfg_loop_en[0];
   assign time_en = cfg_loop_en[1];
-  assign est_sym = est_use_reg[`FI_EST_SYM_LSB+:SYM_W];
-  assign est_slot = est_use_reg[`FI_EST_SLOT_LSB+:SLOT_W];
-  assign est_time = est_use_reg[`FI_EST_TIME_LSB+:8];
-  assign est_cfo = est_use_reg[`FI_EST_CFO_LSB+:16];
-  assign est_gate = est_use_reg[`FI_EST_GATE_LSB];
 
-
-  integer       t;
-  reg     [1:0] hit_index;
-  reg           hit;
-
-  always @(*) begin
-    hit_index = 2'd0;
-    hit = 1'b0;
-    for (t = 0; t < NTAG; t = t + 1) begin
-      if (tag_valid_reg[t] && tag_sym_reg[t] == est_sym && tag_slot_reg[t] == est_slot) begin
-        hit_index = t[1:0];
-        hit = 1'b1;
-      end
-    end
-  end
-
-  assign tag_hit_index = hit_index;
-  assign tag_hit = hit;
 
   // the log2 N - 8 conversion shift
   /* verilator lint_off UNUSEDSIGNAL */  // log2 N is 8 to 12
@@ -323,10 +244,64 @@ module fi_loops (
 
   assign log2_less = cfg_fft_log2 - 4'd8;
 
+  // loop inputs against the state of their symbols
+  wire                input_pending;
+  wire                input_take;
+  wire                err_valid;
+  wire                err_cp;
+  wire                err_freq_use;
+  wire                err_time_use;
+  wire signed [W-1:0] err_freq;
+  wire signed [W-1:0] err_time;
+  wire signed [W-1:0] err_acq;
+  wire        [ 23:0] drops;
+  wire                table_clear;
+  wire                count_clear;
+  wire                rec_valid;
+  wire                abort;
+
+  assign input_take  = (state_reg == S_IDLE) && !place_pend_reg && !(due_reg && running_reg) &&
+      input_pending;
+  assign count_clear = (state_reg == S_IDLE) && place_pend_reg;
+  assign table_clear = count_clear || (state_reg == S_CONV);
+  assign rec_valid = (state_reg == S_EMIT) && !abort;
+
+  fi_loops_fuse u_fuse (
+      .aclk         (aclk),
+      .aresetn      (aresetn),
+      .flush        (flush),
+      .est_valid    (est_valid),
+      .est          (est),
+      .pil_cfo_valid(pil_cfo_valid),
+      .pil_cfo      (pil_cfo),
+      .fpt_valid    (fpt_valid),
+      .fpt_timing   (fpt_timing),
+      .pil_sym      (pil_sym),
+      .pil_slot     (pil_slot),
+      .table_clear  (table_clear),
+      .count_clear  (count_clear),
+      .rec_valid    (rec_valid),
+      .rec_sym      (new_sym_reg),
+      .rec_slot     (new_slot_reg),
+      .rec_slip     (net_slip_reg),
+      .rec_freq     (freq_reg),
+      .rec_fn       (fn_cur_reg),
+      .rec_tref     (time_ref_reg),
+      .freq         (freq_reg),
+      .time_now     (time_reg),
+      .pending      (input_pending),
+      .take         (input_take),
+      .err_valid    (err_valid),
+      .err_cp       (err_cp),
+      .err_freq_use (err_freq_use),
+      .err_time_use (err_time_use),
+      .err_freq     (err_freq),
+      .err_time     (err_time),
+      .err_acq      (err_acq),
+      .drops        (drops)
+  );
+
   // sequencer
-  wire signed [  W-1:0] cfo_scaled;
-  wire signed [  W-1:0] acq_sum;
-  wire signed [  W-1:0] acq_fold;
   wire signed [  W-1:0] mul_low;
   /* verilator lint_off UNUSEDSIGNAL */  // the phase wraps at one turn
   wire signed [P_W-1:0] mul_shifted;
@@ -342,23 +317,19 @@ module fi_loops (
   wire signed [    4:0] rate_shift;
   wire signed [    4:0] size_shift;
   wire                  numerology_changed;
-  wire                  abort;
   wire                  in_event;
   wire        [   15:0] cpe_value;
   wire        [  W-1:0] ramp_sum;
   wire signed [  W-1:0] nco_offset;
 
-  assign cfo_scaled = {{8{est_cfo[15]}}, est_cfo, 8'd0};
-  assign acq_sum = est_fn_reg + cfo_scaled;
-  assign acq_fold = acq_sum - (((acq_sum + 32'sd8388608) >>> 24) <<< 24);
-  assign mul_low = mul_acc_reg[W-1:0];
-  assign mul_shifted = mul_acc_reg >>> shift_h_reg;
+  assign mul_low = mul_product[W-1:0];
+  assign mul_shifted = mul_product >>> shift_h_reg;
   assign step_shifted = cfg_carrier_step << (shift_h_reg + 1'b1);
   assign step_body = cfg_carrier_step << new_log2_reg;
   assign cpe_sum = carrier_reg - phase_win_reg + 32'd32768;
   assign cpe_value = cpe_sum[31:16];
   assign ramp_sum     = {8'd0, cfg_backoff, 16'd0} + time_ref_reg - slip_scaled + (32'd1 << (shift_h_reg + 2'd3));
-  assign ramp_value = ramp_sum >> (shift_h_reg + 3'd4);
+  assign ramp_value = ramp_sum >> ({1'b0, shift_h_reg} + 4'd4);
   assign nco_offset = freq_rounded <<< shift_h_reg;
 
   // numerology change between consecutive events
@@ -421,11 +392,6 @@ module fi_loops (
       fn_next_reg        <= {W{1'b0}};
       fn_switch_reg      <= 1'b0;
       acq_done_reg       <= 1'b0;
-      tag_valid_reg      <= {NTAG{1'b0}};
-      tag_ptr_reg        <= 2'd0;
-      est_pend_reg       <= 1'b0;
-      pil_pend_reg       <= 1'b0;
-      fpt_pend_reg       <= 1'b0;
       tl_valid_reg       <= 1'b0;
       tl_boundary_reg    <= 1'b0;
       nco_valid_reg      <= 1'b0;
@@ -443,16 +409,6 @@ module fi_loops (
       slip_valid_reg     <= 1'b0;
       loop_rec_valid_reg <= 1'b0;
 
-      // inputs wait for the sequencer
-      if (est_valid) begin
-        est_pend_reg <= 1'b1;
-      end
-      if (pil_cfo_valid) begin
-        pil_pend_reg <= 1'b1;
-      end
-      if (fpt_valid) begin
-        fpt_pend_reg <= 1'b1;
-      end
       if (renum_valid) begin
         renum_pend_reg <= 1'b1;
       end
@@ -495,25 +451,14 @@ module fi_loops (
             slips_reg      <= 16'd0;
             inserts_reg    <= 16'd0;
             acq_done_reg   <= 1'b0;
-            tag_valid_reg  <= {NTAG{1'b0}};
             renum_pend_reg <= 1'b0;
             base_fresh_reg <= 1'b0;
             conv_reg       <= 1'b0;
           end else if (due_reg && running_reg) begin
             state_reg <= S_NEXT;
             due_reg   <= 1'b0;
-          end else if (est_pend_reg) begin
-            state_reg    <= S_EST;
-            est_pend_reg <= est_valid;
-            est_use_reg  <= est_reg;
-          end else if (pil_pend_reg) begin
-            state_reg    <= S_PIL;
-            pil_pend_reg <= pil_cfo_valid;
-            pil_use_reg  <= pil_reg;
-          end else if (fpt_pend_reg) begin
-            state_reg    <= S_FPT;
-            fpt_pend_reg <= fpt_valid;
-            fpt_use_reg  <= fpt_reg;
+          end else if (input_pending) begin
+            state_reg <= S_INPUT;
           end
         end
 
@@ -554,11 +499,10 @@ module fi_loops (
             freq_reg     <= freq_reg >>> 1;
             freq_int_reg <= freq_int_reg >>> 2;
           end
-          time_reg      <= rescaled(time_dev, rate_shift);
-          time_int_reg  <= rescaled(time_int_reg, size_shift);
-          net_slip_reg  <= 16'd0;
-          tag_valid_reg <= {NTAG{1'b0}};
-          conv_reg      <= 1'b1;
+          time_reg     <= rescaled(time_dev, rate_shift);
+          time_int_reg <= rescaled(time_int_reg, size_shift);
+          net_slip_reg <= 16'd0;
+          conv_reg     <= 1'b1;
           if (!base_fresh_reg) begin
             base_reg <= rescaled(base_reg, -rate_shift);
           end
@@ -660,12 +604,6 @@ module fi_loops (
             ann_log2_reg <= new_log2_reg;
             delta_prev_reg <= delta_reg;
             armed_reg <= 1'b1;
-            tag_sym_reg[tag_ptr_reg] <= new_sym_reg;
-            tag_slot_reg[tag_ptr_reg] <= new_slot_reg;
-            tag_slip_reg[tag_ptr_reg] <= net_slip_reg;
-            tag_fn_reg[tag_ptr_reg] <= fn_cur_reg;
-            tag_valid_reg[tag_ptr_reg] <= 1'b1;
-            tag_ptr_reg <= tag_ptr_reg + 1'b1;
             base_fresh_reg <= 1'b0;
             if (conv_reg) begin
               nco_valid_reg <= 1'b1;
@@ -694,56 +632,24 @@ module fi_loops (
           end
         end
 
-        // estimate against the symbol it belongs to
-        S_EST: begin
-          est_hit_reg  <= tag_hit;
-          est_slip_reg <= tag_slip_reg[tag_hit_index];
-          est_fn_reg   <= tag_fn_reg[tag_hit_index];
-          state_reg    <= S_EST_ERR;
-        end
-        S_EST_ERR: begin
-          state_reg <= S_EST_APPLY;
-        end
-        S_EST_APPLY: begin
-          state_reg <= S_IDLE;
-          if (est_hit_reg && est_gate && freq_en) begin
-            if (!acq_done_reg) begin
-              freq_reg     <= acq_fold;
-              freq_int_reg <= {W{1'b0}};
-              acq_done_reg <= 1'b1;
-            end else begin
-              freq_reg     <= freq_reg + scaled(freq_err_reg, cfg_afc_gain[4:0]);
-              freq_int_reg <= freq_int_reg + scaled(freq_err_reg, cfg_afc_gain[12:8]);
+        // one input, its errors come from the fusion pipeline
+        S_INPUT: begin
+          if (err_valid) begin
+            state_reg <= S_IDLE;
+            if (err_freq_use && freq_en) begin
+              if (err_cp && !acq_done_reg) begin
+                freq_reg     <= err_acq;
+                freq_int_reg <= {W{1'b0}};
+                acq_done_reg <= 1'b1;
+              end else begin
+                freq_reg     <= freq_reg + scaled(err_freq, cfg_afc_gain[4:0]);
+                freq_int_reg <= freq_int_reg + scaled(err_freq, cfg_afc_gain[12:8]);
+              end
             end
-          end
-          if (est_hit_reg && est_gate && time_en) begin
-            time_reg     <= time_reg + scaled(time_err_reg, cfg_tim_gain[4:0]);
-            time_int_reg <= time_int_reg + scaled(time_err_reg, cfg_tim_gain[12:8]);
-          end
-        end
-
-        // pilot residual frequency, already against F
-        S_PIL: begin
-          state_reg <= S_IDLE;
-          if (freq_en) begin
-            freq_reg <= freq_reg + scaled(
-                {{8{pil_use_reg[15]}}, pil_use_reg, 8'd0}, cfg_afc_gain[4:0]
-            );
-            freq_int_reg <= freq_int_reg + scaled(
-                {{8{pil_use_reg[15]}}, pil_use_reg, 8'd0}, cfg_afc_gain[12:8]
-            );
-          end
-        end
-
-        // first-path timing is against the slot reference, so the error waits a cycle
-        S_FPT: begin
-          state_reg <= S_FPT_APPLY;
-        end
-        S_FPT_APPLY: begin
-          state_reg <= S_IDLE;
-          if (time_en) begin
-            time_reg     <= time_reg + scaled(fpt_err_reg, cfg_tim_gain[4:0]);
-            time_int_reg <= time_int_reg + scaled(fpt_err_reg, cfg_tim_gain[12:8]);
+            if (err_time_use && time_en) begin
+              time_reg     <= time_reg + scaled(err_time, cfg_tim_gain[4:0]);
+              time_int_reg <= time_int_reg + scaled(err_time, cfg_tim_gain[12:8]);
+            end
           end
         end
 
@@ -776,20 +682,7 @@ module fi_loops (
     if (fw_nco_valid) begin
       base_new_reg <= fw_nco_word;
     end
-    if (est_valid) begin
-      est_reg <= est;
-    end
-    if (pil_cfo_valid) begin
-      pil_reg <= pil_cfo;
-    end
-    if (fpt_valid) begin
-      fpt_reg <= fpt_timing;
-    end
-    freq_err_reg  <= cfo_scaled - (freq_reg - est_fn_reg);
-    since_ref_reg <= time_reg - time_ref_reg;
-    fpt_err_reg   <= {{8{fpt_use_reg[15]}}, fpt_use_reg, 8'd0} - since_ref_reg;
-    time_err_reg  <= {{8{est_time[7]}}, est_time, 16'd0} - (time_reg - {est_slip_reg, 16'd0});
-    afc_word_reg  <= base_reg + freq_rounded;
+    afc_word_reg <= base_reg + freq_rounded;
     if (time_dev[W-1] && time_dev[W-2:23] != {(W - 24) {1'b1}}) begin
       tim_err_reg <= 16'h8000;
     end else if (!time_dev[W-1] && time_dev[W-2:23] != {(W - 24) {1'b0}}) begin
@@ -799,7 +692,8 @@ module fi_loops (
     end
     if (state_reg == S_EMIT && new_sym_reg == LAST_SYM) begin
       loop_rec_reg <= {
-        32'd0,
+        8'd0,
+        drops,
         time_int_reg,
         freq_int_reg,
         inserts_reg,

@@ -47,6 +47,8 @@ module fi_ls (
     output wire [                    15:0] pil_cfo,
     output wire                            fpt_valid,
     output wire [                    15:0] fpt_timing,
+    output wire [           `FI_SYM_W-1:0] pil_sym,
+    output wire [          `FI_SLOT_W-1:0] pil_slot,
     output wire                            rep_valid,
     input  wire                            rep_ready,
     output wire [           `FI_REP_W-1:0] rep_data
@@ -735,5 +737,7 @@ module fi_ls (
   assign pil_cfo           = cfo_out_reg;
   assign fpt_valid         = run && fpt_pulse_reg;
   assign fpt_timing        = fpt_out_reg;
+  assign pil_sym           = kept_symbol_reg;
+  assign pil_slot          = kept_slot_reg;
 
 endmodule

@@ -144,6 +144,8 @@ module fi_irx (
   wire [                    15:0] pil_cfo;
   wire                            fpt_valid;
   wire [                    15:0] fpt_timing;
+  wire [           `FI_SYM_W-1:0] pil_sym;
+  wire [          `FI_SLOT_W-1:0] pil_slot;
 
   // page ring
   wire [           `FI_NPAGE-1:0] page_free;
@@ -365,6 +367,8 @@ module fi_irx (
       .pil_cfo         (pil_cfo),
       .fpt_valid       (fpt_valid),
       .fpt_timing      (fpt_timing),
+      .pil_sym         (pil_sym),
+      .pil_slot        (pil_slot),
       .cfg_scs         (cfg_scs),
       .cfg_fft_log2    (cfg_fft_log2),
       .cfg_n_prb       (cfg_n_prb),
@@ -533,6 +537,8 @@ module fi_irx (
       .pil_cfo          (pil_cfo),
       .fpt_valid        (fpt_valid),
       .fpt_timing       (fpt_timing),
+      .pil_sym          (pil_sym),
+      .pil_slot         (pil_slot),
       .rep_valid        (ls_rep_valid),
       .rep_ready        (ls_rep_ready),
       .rep_data         (ls_rep_data)

@@ -318,7 +318,7 @@ def ofdm_stream(rng, scs, log2n, first_sym, nsym, snr_db, cfo, delay, level_dbfs
 
 MASK32 = 0xFFFFFFFF
 LAST_SYM = 13
-NTAG = 4
+DROP_MAX = 255
 
 
 def s32(value):
@@ -380,7 +380,7 @@ class Reporter:
 
 class Loops:
     """Sequence state of fi_loops: timeline, frequency and timing loops, the
-    estimate table, NCO and slip commands and the report records."""
+    symbol table, NCO and slip commands and the report records."""
 
     def __init__(self, cfg):
         self.cfg = cfg
@@ -408,9 +408,8 @@ class Loops:
         self.fn_next = 0
         self.fn_switch = False
         self.acq_done = False
-        self.tag_valid = [False] * NTAG
-        self.tags = [(0, 0, 0, 0)] * NTAG
-        self.tag_ptr = 0
+        self.clear_table()
+        self.drops = [0, 0, 0]
         self.renum_pend = False
         self.renum_slot = 0
         self.place_at = (0, 0, 0)
@@ -424,6 +423,36 @@ class Loops:
         if not keep_base:
             self.h = 0
         self.rep.out = self.rep.loop_hold = self.rep.acq_hold = None
+
+    # symbol table: the slot of the latest event and the slot before it
+    def clear_table(self):
+        self.slots = [None, None]
+        self.cur = 0
+        self.last_record = None
+
+    def record(self, sym, slot):
+        current = self.slots[self.cur]
+        if current is not None and current["slot"] == slot:
+            target = self.cur
+        else:
+            target = self.cur if current is None else 1 - self.cur
+            self.slots[target] = {"slot": slot, "syms": {}}
+        entry = self.slots[target]
+        entry["fn"] = self.fn_cur
+        entry["tref"] = self.time_ref
+        entry["syms"][sym] = (self.net_slip & 0xFFFF, self.freq)
+        self.cur = target
+        self.last_record = (self.net_slip & 0xFFFF, self.fn_cur, self.freq, self.time_ref)
+
+    def lookup(self, kind, sym, slot):
+        for entry in self.slots:
+            if entry is not None and entry["slot"] == slot:
+                if sym in entry["syms"]:
+                    slip, freq = entry["syms"][sym]
+                    return slip, entry["fn"], freq, entry["tref"]
+                break
+        self.drops[kind] = min(DROP_MAX, self.drops[kind] + 1)
+        return None
 
     # helpers
     def shift_h(self):
@@ -457,7 +486,8 @@ class Loops:
         self.slips = 0
         self.inserts = 0
         self.acq_done = False
-        self.tag_valid = [False] * NTAG
+        self.clear_table()
+        self.drops = [0, 0, 0]
         self.renum_pend = False
         self.base_fresh = False
         self.conv = False
@@ -537,7 +567,7 @@ class Loops:
             self.time = rescale(self.time_dev(), rate)
             self.time_int = rescale(self.time_int, log2n - old_log2)
             self.net_slip = 0
-            self.tag_valid = [False] * NTAG
+            self.clear_table()
             self.conv = True
             if not self.base_fresh:
                 self.base = rescale(s32(self.base), -rate) & MASK32
@@ -598,9 +628,7 @@ class Loops:
         }
         self.ann = {"start": start, "len": (1 << log2n) + cp, "sym": sym, "slot": slot, "class": c, "scs": scs, "log2n": log2n}
         self.delta_prev = delta
-        self.tags[self.tag_ptr] = (sym, slot, self.net_slip & 0xFFFF, self.fn_cur)
-        self.tag_valid[self.tag_ptr] = True
-        self.tag_ptr = (self.tag_ptr + 1) % NTAG
+        self.record(sym, slot)
         self.base_fresh = False
         if self.conv:
             out["nco"] = (self.nco_word, start)
@@ -610,14 +638,14 @@ class Loops:
             rounded = self.rounded(h)
             word = self.base_new if self.base_pend else (self.base + rounded) & MASK32
             record = [
-                0x03 | (7 << 8) | (slot << 16),
+                0x03 | (8 << 8) | (slot << 16),
                 word,
                 self.freq & MASK32,
                 self.time_dev() & MASK32,
                 self.slips | (self.inserts << 16),
                 self.freq_int & MASK32,
                 self.time_int & MASK32,
-                0,
+                self.drops[0] | (self.drops[1] << 8) | (self.drops[2] << 16),
             ]
             self.fn_switch = True
             if self.base_pend:
@@ -634,17 +662,14 @@ class Loops:
             self.rep.offer(record, loop=True)
         return out
 
-    # loop inputs
+    # loop inputs, each against the state in force for its symbol
     def estimate(self, sym, slot, time, cfo, gate):
         afc = self.cfg.loop_en & 1
         tim = (self.cfg.loop_en >> 1) & 1
-        hit = None
-        for t in range(NTAG):
-            if self.tag_valid[t] and self.tags[t][0] == sym and self.tags[t][1] == slot:
-                hit = t
-        if hit is None or not gate:
+        found = self.lookup(0, sym, slot)
+        if found is None or not gate:
             return
-        _, _, slip_then, fn_then = self.tags[hit]
+        slip_then, fn_then, _, _ = found
         cfo = wrap(cfo & 0xFFFF, 16)
         time = wrap(time & 0xFF, 8)
         if afc:
@@ -662,15 +687,19 @@ class Loops:
             self.time = s32(self.time + loop_term(error, self.cfg.tim_gain & 31))
             self.time_int = s32(self.time_int + loop_term(error, (self.cfg.tim_gain >> 8) & 31))
 
-    def pilot_cfo(self, value):
-        if self.cfg.loop_en & 1:
-            error = wrap(value & 0xFFFF, 16) * 256
+    def pilot_cfo(self, value, sym, slot):
+        found = self.lookup(1, sym, slot)
+        if found is not None and self.cfg.loop_en & 1:
+            freq_then = found[2]
+            error = s32(wrap(value & 0xFFFF, 16) * 256 - s32(self.freq - freq_then))
             self.freq = s32(self.freq + loop_term(error, self.cfg.afc_gain & 31))
             self.freq_int = s32(self.freq_int + loop_term(error, (self.cfg.afc_gain >> 8) & 31))
 
-    def first_path(self, value):
-        if (self.cfg.loop_en >> 1) & 1:
-            error = s32(wrap(value & 0xFFFF, 16) * 256 - s32(self.time - self.time_ref))
+    def first_path(self, value, sym, slot):
+        found = self.lookup(2, sym, slot)
+        if found is not None and (self.cfg.loop_en >> 1) & 1:
+            tref_then = found[3]
+            error = s32(wrap(value & 0xFFFF, 16) * 256 - s32(self.time - tref_then))
             self.time = s32(self.time + loop_term(error, self.cfg.tim_gain & 31))
             self.time_int = s32(self.time_int + loop_term(error, (self.cfg.tim_gain >> 8) & 31))
 

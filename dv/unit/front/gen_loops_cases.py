@@ -14,7 +14,7 @@ BASE = 0xFFFFF000
 
 class Case:
     """Builds a script while running the model, so that later commands can
-    depend on the model state (event starts, tags, the loop frequency)."""
+    depend on the model state (event starts, symbol records, the loop frequency)."""
 
     def __init__(self, name, cfg, seed):
         self.name = name
@@ -58,9 +58,9 @@ class Case:
         elif kind == "est":
             loops.estimate(*args)
         elif kind == "pil":
-            loops.pilot_cfo(args[0])
+            loops.pilot_cfo(*args)
         elif kind == "fpt":
-            loops.first_path(args[0])
+            loops.first_path(*args)
         elif kind == "acq":
             loops.acquisition(*args)
         elif kind == "ready":
@@ -76,8 +76,7 @@ class Case:
         for _ in range(count):
             assert self.loops.running
             out = self.loops.event()
-            tag = self.loops.tags[(self.loops.tag_ptr - 1) % model.NTAG]
-            self.events.append((out, tag))
+            self.events.append((out, self.loops.last_record))
             self.outputs.append(("E", out))
 
     def last_start(self):
@@ -85,8 +84,8 @@ class Case:
 
     # synthetic loop inputs from a true frequency and timing
     def estimate_for(self, k, gate=1, noise=0.0):
-        out, tag = self.events[k]
-        _, _, slip, fn = tag
+        out, record = self.events[k]
+        slip, fn, _, _ = record
         residual = self.true_cfo - model.wrap(fn & model.MASK32, 32) / 2.0**24 + self.rng.gauss(0, noise)
         residual -= round(residual)
         cfo = max(-32768, min(32767, int(round(residual * 65536))))
@@ -94,13 +93,18 @@ class Case:
         time = max(-128, min(127, time))
         self.act("est", out["sym"], out["slot"], time & 0xFF, cfo & 0xFFFF, gate)
 
-    def pilot(self, noise=0.0):
-        residual = self.true_cfo - self.loops.freq / 2.0**24 + self.rng.gauss(0, noise)
-        self.act("pil", max(-32768, min(32767, int(round(residual * 65536)))) & 0xFFFF)
+    # pilot residuals are measured on pages corrected by the state of their symbol
+    def pilot(self, noise=0.0, lag=0):
+        out, record = self.events[-1 - lag]
+        residual = self.true_cfo - model.wrap(record[2] & model.MASK32, 32) / 2.0**24 + self.rng.gauss(0, noise)
+        value = max(-32768, min(32767, int(round(residual * 65536)))) & 0xFFFF
+        self.act("pil", value, out["sym"], out["slot"])
 
-    def first_path(self, noise=0.0):
-        residual = self.true_time - self.loops.time_ref / 65536.0 + self.rng.gauss(0, noise)
-        self.act("fpt", max(-32768, min(32767, int(round(residual * 256)))) & 0xFFFF)
+    def first_path(self, noise=0.0, lag=0):
+        out, record = self.events[-1 - lag]
+        residual = self.true_time - model.wrap(record[3] & model.MASK32, 32) / 65536.0 + self.rng.gauss(0, noise)
+        value = max(-32768, min(32767, int(round(residual * 256)))) & 0xFFFF
+        self.act("fpt", value, out["sym"], out["slot"])
 
     def write(self, out_dir):
         case_dir = os.path.join(out_dir, self.name)
@@ -297,7 +301,69 @@ def pilots(seed):
     return case
 
 
-CASES = {"numerology": numerology, "replace": replace, "pilots": pilots}
+def fusion(seed):
+    """CP estimates, pilot CFO and first-path timing together, each a few symbols
+    late, across a step of the frequency and a step of the timing, then inputs for
+    symbols that have left the table, which are dropped and counted."""
+    case = Case("fusion", model.LoopsConfig(), seed)
+    case.act("cfg", 1, 9, 40, 6, gains(2, 6), gains(2, 7), 3, 0x0135_7924)
+    case.act("nco", 0x0040_0000)
+    case.true_cfo = 0.21
+    case.true_time = 1.3
+    case.act("place", BASE + 400, 9, 70)
+    case.run(3)
+    for n in range(84):
+        case.run(1)
+        if n == 30:
+            case.true_cfo += 0.06
+        if n == 48:
+            case.true_time += 2.0
+        case.estimate_for(len(case.events) - 3, noise=0.003)
+        if n % 3 == 0:
+            case.pilot(noise=0.002, lag=2)
+        if n % 7 == 2:
+            case.first_path(noise=0.02, lag=4)
+            case.act("check")
+    freq = case.loops.freq / 2.0**24
+    assert abs(freq - case.true_cfo) < 0.01, freq
+    assert abs(case.loops.time / 65536.0 - case.true_time) < 0.3, case.loops.time
+
+    # a slot and more behind the latest event, and a slot never announced
+    old, _ = case.events[-30]
+    case.act("est", old["sym"], old["slot"], 0, 0x0100, 1)
+    case.act("pil", 0x0100, old["sym"], old["slot"])
+    case.act("fpt", 0x0100, old["sym"], (old["slot"] + 40) & 0xFFFF)
+    case.act("check")
+    while case.events[-1][0]["sym"] != 13:
+        case.run(1)
+    assert case.loops.drops == [1, 1, 1], case.loops.drops
+    case.run(2)
+    case.act("stop")
+    return case
+
+
+def n4096(seed):
+    """N = 4096 with both loops, a backoff and a timing offset, so the ramp and the
+    window phase use the largest conversion shift."""
+    case = Case("n4096", model.LoopsConfig(), seed)
+    case.act("cfg", 1, 12, 100, 40, gains(2, 6), gains(1, 6), 3, 0x0011_2233)
+    case.act("nco", 0x0000_8000)
+    case.true_cfo = -0.17
+    case.true_time = 3.4
+    case.act("place", BASE + 500, 12, 8)
+    case.run(2)
+    for n in range(18):
+        case.run(1)
+        case.estimate_for(len(case.events) - 2, noise=0.002)
+        if n % 4 == 1:
+            case.first_path(noise=0.01, lag=1)
+            case.pilot(noise=0.001, lag=1)
+            case.act("check")
+    case.act("stop")
+    return case
+
+
+CASES = {"numerology": numerology, "replace": replace, "pilots": pilots, "fusion": fusion, "n4096": n4096}
 
 
 def main():

@@ -27,6 +27,8 @@ module tb_front_flush;
   reg  [           31:0] place_index = '0;
   reg                    fpt_valid = 1'b0;
   reg  [           15:0] fpt_timing = '0;
+  reg  [            3:0] fpt_sym = '0;
+  reg  [           15:0] fpt_slot = '0;
   reg                    fw_nco_valid = 1'b0;
 
   wire                   sv_valid;
@@ -151,6 +153,8 @@ module tb_front_flush;
       .pil_cfo         (16'd0),
       .fpt_valid       (fpt_valid),
       .fpt_timing      (fpt_timing),
+      .pil_sym         (fpt_sym),
+      .pil_slot        (fpt_slot),
       .cfg_scs         (1'b1),
       .cfg_fft_log2    (4'd8),
       .cfg_n_prb       (9'd20),
@@ -271,6 +275,8 @@ module tb_front_flush;
     events_before = events;
     while (events == events_before) @(posedge aclk);
     @(posedge aclk);
+    fpt_sym    <= u_loops.ann_sym_reg;
+    fpt_slot   <= u_loops.ann_slot_reg;
     fpt_valid  <= 1'b1;
     fpt_timing <= 16'h0100;
     @(posedge aclk);

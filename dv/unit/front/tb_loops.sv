@@ -15,6 +15,8 @@ module tb_loops;
   reg  [              15:0] pil_cfo = '0;
   reg                       fpt_valid = 1'b0;
   reg  [              15:0] fpt_timing = '0;
+  reg  [               3:0] pil_sym = '0;
+  reg  [              15:0] pil_slot = '0;
   reg                       cfg_scs = 1'b1;
   reg  [`FI_FFT_LOG2_W-1:0] cfg_fft_log2 = 4'd8;
   reg  [     `FI_PRB_W-1:0] cfg_n_prb = 9'd20;
@@ -65,6 +67,8 @@ module tb_loops;
       .pil_cfo         (pil_cfo),
       .fpt_valid       (fpt_valid),
       .fpt_timing      (fpt_timing),
+      .pil_sym         (pil_sym),
+      .pil_slot        (pil_slot),
       .cfg_scs         (cfg_scs),
       .cfg_fft_log2    (cfg_fft_log2),
       .cfg_n_prb       (cfg_n_prb),
@@ -512,6 +516,10 @@ module tb_loops;
         fpt_timing <= 16'($rtoi($floor(residual * 256.0 + 0.5)));
       end
       pilots_sent <= pilots_sent + 1;
+    end
+    if (aresetn && tl_valid) begin
+      pil_sym  <= tl_event[`FI_TL_SYM_LSB+:4];
+      pil_slot <= tl_event[`FI_TL_SLOT_LSB+:16];
     end
     pilot_due <= aresetn && tl_valid && tl_event[`FI_TL_SYM_LSB] == 1'b0;
     if (aresetn && tl_valid) last_ramp <= tl_event[`FI_TL_RAMP_LSB+:20];

@@ -17,6 +17,8 @@ module tb_loops_case;
   reg  [              15:0] pil_cfo = '0;
   reg                       fpt_valid = 1'b0;
   reg  [              15:0] fpt_timing = '0;
+  reg  [               3:0] pil_sym = '0;
+  reg  [              15:0] pil_slot = '0;
   reg                       cfg_scs = 1'b1;
   reg  [`FI_FFT_LOG2_W-1:0] cfg_fft_log2 = 4'd8;
   reg  [     `FI_PRB_W-1:0] cfg_n_prb = '0;
@@ -67,6 +69,8 @@ module tb_loops_case;
       .pil_cfo         (pil_cfo),
       .fpt_valid       (fpt_valid),
       .fpt_timing      (fpt_timing),
+      .pil_sym         (pil_sym),
+      .pil_slot        (pil_slot),
       .cfg_scs         (cfg_scs),
       .cfg_fft_log2    (cfg_fft_log2),
       .cfg_n_prb       (cfg_n_prb),
@@ -419,10 +423,14 @@ module tb_loops_case;
       "pil": begin
         pil_cfo_valid <= 1'b1;
         pil_cfo <= c.arg[0][15:0];
+        pil_sym <= c.arg[1][3:0];
+        pil_slot <= c.arg[2][15:0];
       end
       "fpt": begin
         fpt_valid  <= 1'b1;
         fpt_timing <= c.arg[0][15:0];
+        pil_sym <= c.arg[1][3:0];
+        pil_slot <= c.arg[2][15:0];
       end
       "acq": begin
         acq_valid <= 1'b1;

@@ -1,0 +1,362 @@
+`include "fi_defs.vh"
+
+module fi_loops_fuse (
+    input  wire                  aclk,
+    input  wire                  aresetn,
+    input  wire                  flush,
+    input  wire                  est_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // metric and drift are not needed here
+    input  wire [ `FI_EST_W-1:0] est,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                  pil_cfo_valid,
+    input  wire [          15:0] pil_cfo,
+    input  wire                  fpt_valid,
+    input  wire [          15:0] fpt_timing,
+    input  wire [ `FI_SYM_W-1:0] pil_sym,
+    input  wire [`FI_SLOT_W-1:0] pil_slot,
+    input  wire                  table_clear,
+    input  wire                  count_clear,
+    input  wire                  rec_valid,
+    input  wire [ `FI_SYM_W-1:0] rec_sym,
+    input  wire [`FI_SLOT_W-1:0] rec_slot,
+    input  wire [          15:0] rec_slip,
+    input  wire [          31:0] rec_freq,
+    input  wire [          31:0] rec_fn,
+    input  wire [          31:0] rec_tref,
+    input  wire [          31:0] freq,
+    input  wire [          31:0] time_now,
+    output wire                  pending,
+    input  wire                  take,
+    output wire                  err_valid,
+    output wire                  err_cp,
+    output wire                  err_freq_use,
+    output wire                  err_time_use,
+    output wire [          31:0] err_freq,
+    output wire [          31:0] err_time,
+    output wire [          31:0] err_acq,
+    output wire [          23:0] drops
+);
+
+  localparam W = 32;
+  localparam SYM_W = `FI_SYM_W;
+  localparam SLOT_W = `FI_SLOT_W;
+  localparam TAG_W = SYM_W + SLOT_W;
+  localparam EST_Q_W = TAG_W + 8 + 16 + 1;
+  localparam PIL_Q_W = TAG_W + 16;
+  localparam ADDR_W = 1 + SYM_W;
+  localparam NENTRY = 1 << ADDR_W;
+  localparam REC_W = 16 + W;
+  localparam COUNT_W = 8;
+
+  localparam [1:0] KIND_EST = 2'd0;
+  localparam [1:0] KIND_PIL = 2'd1;
+  localparam [1:0] KIND_FPT = 2'd2;
+
+  // input queues, two entries each
+  wire               est_ready;
+  wire               est_wait;
+  wire [EST_Q_W-1:0] est_head;
+  wire               pil_ready;
+  wire               pil_wait;
+  wire [PIL_Q_W-1:0] pil_head;
+  wire               fpt_ready;
+  wire               fpt_wait;
+  wire [PIL_Q_W-1:0] fpt_head;
+  wire               pop_est;
+  wire               pop_pil;
+  wire               pop_fpt;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the queue fill is not needed
+  wire [        1:0] est_count;
+  wire [        1:0] pil_count;
+  wire [        1:0] fpt_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fi_fifo #(
+      .WIDTH     (EST_Q_W),
+      .DEPTH_LOG2(1)
+  ) u_est_queue (
+      .aclk(aclk),
+      .aresetn(aresetn && !flush),
+      .s_valid(est_valid),
+      .s_ready(est_ready),
+      .s_data({
+        est[`FI_EST_GATE_LSB],
+        est[`FI_EST_CFO_LSB+:16],
+        est[`FI_EST_TIME_LSB+:8],
+        est[`FI_EST_SLOT_LSB+:SLOT_W],
+        est[`FI_EST_SYM_LSB+:SYM_W]
+      }),
+      .m_valid(est_wait),
+      .m_ready(pop_est),
+      .m_data(est_head),
+      .count(est_count)
+  );
+
+  fi_fifo #(
+      .WIDTH     (PIL_Q_W),
+      .DEPTH_LOG2(1)
+  ) u_pil_queue (
+      .aclk   (aclk),
+      .aresetn(aresetn && !flush),
+      .s_valid(pil_cfo_valid),
+      .s_ready(pil_ready),
+      .s_data ({pil_cfo, pil_slot, pil_sym}),
+      .m_valid(pil_wait),
+      .m_ready(pop_pil),
+      .m_data (pil_head),
+      .count  (pil_count)
+  );
+
+  fi_fifo #(
+      .WIDTH     (PIL_Q_W),
+      .DEPTH_LOG2(1)
+  ) u_fpt_queue (
+      .aclk   (aclk),
+      .aresetn(aresetn && !flush),
+      .s_valid(fpt_valid),
+      .s_ready(fpt_ready),
+      .s_data ({fpt_timing, pil_slot, pil_sym}),
+      .m_valid(fpt_wait),
+      .m_ready(pop_fpt),
+      .m_data (fpt_head),
+      .count  (fpt_count)
+  );
+
+  assign pending = est_wait || pil_wait || fpt_wait;
+  assign pop_est = take && est_wait;
+  assign pop_pil = take && !est_wait && pil_wait;
+  assign pop_fpt = take && !est_wait && !pil_wait && fpt_wait;
+
+  // symbol table: the latest slot and the one before it
+  reg                 cur_reg;
+  reg  [         1:0] slot_valid_reg;
+  reg  [  SLOT_W-1:0] slot_num_reg   [0:1];
+  reg  [       W-1:0] slot_fn_reg    [0:1];
+  reg  [       W-1:0] slot_tref_reg  [0:1];
+  reg  [  NENTRY-1:0] sym_valid_reg;
+
+  wire                same_slot;
+  wire                target;
+  wire [  ADDR_W-1:0] rec_addr;
+  wire [NENTRY/2-1:0] half_clear;
+
+  assign same_slot  = slot_valid_reg[cur_reg] && (slot_num_reg[cur_reg] == rec_slot);
+  assign target     = (same_slot || !slot_valid_reg[cur_reg]) ? cur_reg : !cur_reg;
+  assign rec_addr   = {target, rec_sym};
+  assign half_clear = {(NENTRY / 2) {1'b0}};
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush || table_clear) begin
+      cur_reg        <= 1'b0;
+      slot_valid_reg <= 2'b00;
+      sym_valid_reg  <= {NENTRY{1'b0}};
+    end else if (rec_valid) begin
+      cur_reg                <= target;
+      slot_valid_reg[target] <= 1'b1;
+      if (!same_slot) begin
+        if (target) begin
+          sym_valid_reg[NENTRY-1:NENTRY/2] <= half_clear;
+        end else begin
+          sym_valid_reg[NENTRY/2-1:0] <= half_clear;
+        end
+      end
+      sym_valid_reg[rec_addr] <= 1'b1;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (rec_valid) begin
+      slot_num_reg[target]  <= rec_slot;
+      slot_fn_reg[target]   <= rec_fn;
+      slot_tref_reg[target] <= rec_tref;
+    end
+  end
+
+  // served input
+  reg              s1_valid_reg;
+  reg [       1:0] s1_kind_reg;
+  reg [ SYM_W-1:0] s1_sym_reg;
+  reg [SLOT_W-1:0] s1_slot_reg;
+  reg [      15:0] s1_value_reg;
+  reg [       7:0] s1_time_reg;
+  reg              s1_gate_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= take && pending;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (pop_est) begin
+      s1_kind_reg <= KIND_EST;
+      {s1_gate_reg, s1_value_reg, s1_time_reg, s1_slot_reg, s1_sym_reg} <= est_head;
+    end else if (pop_pil) begin
+      s1_kind_reg <= KIND_PIL;
+      {s1_value_reg, s1_slot_reg, s1_sym_reg} <= pil_head;
+    end else if (pop_fpt) begin
+      s1_kind_reg <= KIND_FPT;
+      {s1_value_reg, s1_slot_reg, s1_sym_reg} <= fpt_head;
+    end
+  end
+
+  // lookup
+  wire             match_0;
+  wire             match_1;
+  wire             which;
+  wire             found;
+  wire [REC_W-1:0] rec_data;
+
+  assign match_0 = slot_valid_reg[0] && (slot_num_reg[0] == s1_slot_reg);
+  assign match_1 = slot_valid_reg[1] && (slot_num_reg[1] == s1_slot_reg);
+  assign which   = !match_0;
+  assign found   = (match_0 || match_1) && sym_valid_reg[{which, s1_sym_reg}];
+
+  fi_ram_1r1w #(
+      .WIDTH (REC_W),
+      .DEPTH (NENTRY),
+      .ADDR_W(ADDR_W)
+  ) u_records (
+      .aclk   (aclk),
+      .wr_en  (rec_valid),
+      .wr_addr(rec_addr),
+      .wr_data({rec_slip, rec_freq}),
+      .rd_en  (s1_valid_reg),
+      .rd_addr({which, s1_sym_reg}),
+      .rd_data(rec_data)
+  );
+
+  reg                s2_valid_reg;
+  reg        [  1:0] s2_kind_reg;
+  reg                s2_hit_reg;
+  reg                s2_gate_reg;
+  reg signed [ 15:0] s2_value_reg;
+  reg signed [  7:0] s2_time_reg;
+  reg        [W-1:0] s2_fn_reg;
+  reg        [W-1:0] s2_tref_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge aclk) begin
+    s2_kind_reg  <= s1_kind_reg;
+    s2_hit_reg   <= found;
+    s2_gate_reg  <= s1_gate_reg;
+    s2_value_reg <= s1_value_reg;
+    s2_time_reg  <= s1_time_reg;
+    s2_fn_reg    <= slot_fn_reg[which];
+    s2_tref_reg  <= slot_tref_reg[which];
+  end
+
+  // value measured on the symbol
+  wire        [ 15:0] rec_slip_then;
+  wire        [W-1:0] rec_freq_then;
+  wire signed [W-1:0] value_scaled;
+  wire        [ 15:0] slip_time;
+
+  assign {rec_slip_then, rec_freq_then} = rec_data;
+  assign value_scaled = {{8{s2_value_reg[15]}}, s2_value_reg, 8'd0};
+  assign slip_time = rec_slip_then + {{8{s2_time_reg[7]}}, s2_time_reg};
+
+  reg         s3_valid_reg;
+  reg [  1:0] s3_kind_reg;
+  reg         s3_hit_reg;
+  reg         s3_gate_reg;
+  reg [W-1:0] s3_freq_reg;
+  reg [W-1:0] s3_time_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge aclk) begin
+    s3_kind_reg <= s2_kind_reg;
+    s3_hit_reg  <= s2_hit_reg;
+    s3_gate_reg <= s2_gate_reg;
+    s3_freq_reg <= ((s2_kind_reg == KIND_EST) ? s2_fn_reg : rec_freq_then) + value_scaled;
+    s3_time_reg <= (s2_kind_reg == KIND_EST) ? {slip_time, 16'd0} : s2_tref_reg + value_scaled;
+  end
+
+  // errors against the state now
+  reg          out_valid_reg;
+  reg          out_cp_reg;
+  reg          out_freq_use_reg;
+  reg          out_time_use_reg;
+  reg  [W-1:0] out_freq_reg;
+  reg  [W-1:0] out_time_reg;
+  reg  [W-1:0] out_acq_reg;
+
+  wire         s3_cp;
+
+  assign s3_cp = (s3_kind_reg == KIND_EST);
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      out_valid_reg <= 1'b0;
+    end else begin
+      out_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge aclk) begin
+    out_cp_reg       <= s3_cp;
+    out_freq_use_reg <= s3_hit_reg && (s3_cp ? s3_gate_reg : (s3_kind_reg == KIND_PIL));
+    out_time_use_reg <= s3_hit_reg && (s3_cp ? s3_gate_reg : (s3_kind_reg == KIND_FPT));
+    out_freq_reg     <= s3_freq_reg - freq;
+    out_time_reg     <= s3_time_reg - time_now;
+    out_acq_reg      <= {{8{s3_freq_reg[23]}}, s3_freq_reg[23:0]};
+  end
+
+  assign err_valid    = out_valid_reg;
+  assign err_cp       = out_cp_reg;
+  assign err_freq_use = out_freq_use_reg;
+  assign err_time_use = out_time_use_reg;
+  assign err_freq     = out_freq_reg;
+  assign err_time     = out_time_reg;
+  assign err_acq      = out_acq_reg;
+
+  // dropped inputs: a full queue, or no record of the symbol
+  reg  [COUNT_W-1:0] drop_reg  [0:2];
+  wire [        2:0] full_drop;
+  wire [        2:0] miss_drop;
+
+  assign full_drop = {
+    fpt_valid && !fpt_ready, pil_cfo_valid && !pil_ready, est_valid && !est_ready
+  };
+  assign miss_drop = {3{s3_valid_reg && !s3_hit_reg}} & {
+    s3_kind_reg == KIND_FPT, s3_kind_reg == KIND_PIL, s3_kind_reg == KIND_EST
+  };
+
+  integer k;
+
+  always @(posedge aclk) begin
+    for (k = 0; k < 3; k = k + 1) begin
+      if (!aresetn || flush || count_clear) begin
+        drop_reg[k] <= {COUNT_W{1'b0}};
+      end else if (full_drop[k] || miss_drop[k]) begin
+        if (drop_reg[k] == {COUNT_W{1'b1}}) begin
+          drop_reg[k] <= drop_reg[k];
+        end else if (full_drop[k] && miss_drop[k] && drop_reg[k] != {{(COUNT_W - 1) {1'b1}}, 1'b0}) begin
+          drop_reg[k] <= drop_reg[k] + 8'd2;
+        end else begin
+          drop_reg[k] <= drop_reg[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign drops = {drop_reg[2], drop_reg[1], drop_reg[0]};
+
+endmodule
