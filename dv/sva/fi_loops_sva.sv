@@ -18,7 +18,11 @@ module fi_loops_sva (
     input logic [ 31:0] slip_index,
     input logic         rep_valid,
     input logic         rep_ready,
-    input logic [255:0] rep_data
+    input logic [255:0] rep_data,
+    input logic         mul_start,
+    input logic         mul_wait,
+    input logic         input_wait,
+    input logic         err_valid
 );
 
   localparam int LATENCY = 64;
@@ -80,6 +84,25 @@ module fi_loops_sva (
   assert property (@(posedge aclk) disable iff (!aresetn || flush) event_owed |-> event_age < LATENCY)
   else $error("fi_loops: event later than %0d cycles after its trigger", LATENCY);
 
+  // the multiplier is read only in a wait entered from the cycle that started it, so its
+  // state before the first start after reset never reaches the loops
+  a_mul_order :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush || !live) mul_wait && !$past(
+      mul_wait
+  ) |-> $past(
+      mul_start
+  ))
+  else $error("fi_loops: multiplier read without a start");
+
+  // an input's errors come back while the sequencer waits for them, and only then
+  a_input_wait :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) err_valid |-> input_wait)
+  else $error("fi_loops: input errors outside their wait");
+
+  a_input_done :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) input_wait |-> ##[0:6] err_valid)
+  else $error("fi_loops: input errors late");
+
   // report handshake
   a_rep_stable :
   assert property (@(posedge aclk) disable iff (!aresetn || flush || !live) rep_valid && !rep_ready |=> rep_valid && $stable(
@@ -115,5 +138,9 @@ bind fi_loops fi_loops_sva u_fi_loops_sva (
     .slip_index   (slip_index),
     .rep_valid    (rep_valid),
     .rep_ready    (rep_ready),
-    .rep_data     (rep_data)
+    .rep_data     (rep_data),
+    .mul_start    (mul_start),
+    .mul_wait     (state_reg == S_REF_WAIT || state_reg == S_WIN_WAIT || state_reg == S_CAR_WAIT),
+    .input_wait   (state_reg == S_INPUT),
+    .err_valid    (err_valid)
 );

@@ -36,20 +36,15 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Seen: SLVERR with cause 4. commit_fuzz accepts either cause for this case until the
    section names one.
 
-6. interface, Flush (fi_ingress)
-   Stimulus: timeline placed, both loops on, samples at 2.9 cycles, CTRL.FLUSH written in
-   slot 1 (flush_front, seeds 25 to 27).
-   Expected: the flush holds s_rx off and clears the datapath without losing the sample
-   order.
-   Seen: fi_ingress_sva a_sequence ("sample index out of sequence") fails within a few
-   cycles of the flush.
-
-7. interface, Flush (fi_cpml)
+7. interface, Flush (records that left before it)
    Stimulus: PDSCH jobs in slots 0 to 3 at N = 256, m_eq held off, CTRL.FLUSH written at
-   slot 1 symbol 8 (flush_holdoff, seed 83).
-   Expected: the flush completes once m_eq drains.
-   Seen: fi_cpml_sva a_side_match ("cordic result without its side data") fails during the
-   flush.
+   slot 1 symbol 8, then a new placement on slot 3 and one job (flush_holdoff, seed 83).
+   Expected: the flush retires the queued jobs, while RS records of symbols measured before
+   it stand. The model sees only what follows the flush.
+   Seen: three RS records, the model expects one. The test pairs records with the model by
+   word 0 (type, tag, symbol), so the record of tag 0 symbol 2 of slot 0, which left before
+   the flush, is compared with the model's record of the new job on slot 3 (word 1, slot 0
+   against 3, and the measurements of another symbol).
 
 8. registers, Job life (reservation order of jobs triggered by one page)
    Stimulus: pdsch_time (seed 37): job 0 (tag 0) DMRS type 1 rank 2 with RS in symbols 2
