@@ -12,49 +12,49 @@ module tb_front_flush;
   localparam AT_SLIP_COMMAND = 2;
   localparam AT_SLIP_APPLIED = 3;
 
-  reg                    aclk = 1'b0;
-  reg                    aresetn = 1'b0;
-  reg                    flush_hold = 1'b0;
-  reg                    flush_arm = 1'b0;
-  integer                flush_at = AT_PAGE;
-  wire                   flush;
+  reg                     aclk = 1'b0;
+  reg                     aresetn = 1'b0;
+  reg                     flush_hold = 1'b0;
+  reg                     flush_arm = 1'b0;
+  integer                 flush_at = AT_PAGE;
+  wire                    flush;
 
-  reg  [            3:0] rx_valid = 4'd0;
-  reg  [          127:0] rx_data = '0;
-  wire [            3:0] rx_ready;
+  reg     [          3:0] rx_valid = 4'd0;
+  reg     [        127:0] rx_data = '0;
+  wire    [          3:0] rx_ready;
 
-  reg                    place_valid = 1'b0;
-  reg  [           31:0] place_index = '0;
-  reg                    fpt_valid = 1'b0;
-  reg  [           15:0] fpt_timing = '0;
-  reg  [            3:0] fpt_sym = '0;
-  reg  [           15:0] fpt_slot = '0;
-  reg                    fw_nco_valid = 1'b0;
+  reg                     place_valid = 1'b0;
+  reg     [         31:0] place_index = '0;
+  reg                     fpt_valid = 1'b0;
+  reg     [         15:0] fpt_timing = '0;
+  reg     [          3:0] fpt_sym = '0;
+  reg     [         15:0] fpt_slot = '0;
+  reg                     fw_nco_valid = 1'b0;
 
-  wire                   sv_valid;
-  wire [  `FI_VEC_W-1:0] sv_data;
-  wire [  `FI_IDX_W-1:0] sv_index;
-  wire                   tl_valid;
-  wire [   `FI_TL_W-1:0] tl_event;
-  wire                   tl_boundary;
-  wire                   tl_running;
-  wire                   nco_valid;
-  wire [           31:0] nco_word;
-  wire                   nco_immediate;
-  wire [           31:0] nco_index;
-  wire                   slip_valid;
-  wire                   slip_insert;
-  wire [           31:0] slip_index;
-  wire [           31:0] afc_word;
-  wire [           15:0] tim_err;
-  wire                   est_valid;
-  wire [  `FI_EST_W-1:0] est;
-  wire                   acq_valid;
-  wire [  `FI_ACQ_W-1:0] acq_data;
-  wire                   rep_valid;
-  wire [  `FI_REP_W-1:0] rep_data;
-  wire [           15:0] slip_count;
-  wire [           15:0] insert_count;
+  wire                    sv_valid;
+  wire    [`FI_VEC_W-1:0] sv_data;
+  wire    [`FI_IDX_W-1:0] sv_index;
+  wire                    tl_valid;
+  wire    [ `FI_TL_W-1:0] tl_event;
+  wire                    tl_boundary;
+  wire                    tl_running;
+  wire                    nco_valid;
+  wire    [         31:0] nco_word;
+  wire                    nco_immediate;
+  wire    [         31:0] nco_index;
+  wire                    slip_valid;
+  wire                    slip_insert;
+  wire    [         31:0] slip_index;
+  wire    [         31:0] afc_word;
+  wire    [         15:0] tim_err;
+  wire                    est_valid;
+  wire    [`FI_EST_W-1:0] est;
+  wire                    acq_valid;
+  wire    [`FI_ACQ_W-1:0] acq_data;
+  wire                    rep_valid;
+  wire    [`FI_REP_W-1:0] rep_data;
+  wire    [         15:0] slip_count;
+  wire    [         15:0] insert_count;
 
   always #1 aclk = !aclk;
 
@@ -198,7 +198,7 @@ module tb_front_flush;
   endtask
 
   // sample k carries k in every component, so an output vector names its input sample
-  function automatic [127:0] sample(input int unsigned k);
+  function automatic [127:0] sample (input int unsigned k);
     sample = {4{2'b00, k[13:0], 2'b00, k[13:0]}};
   endfunction
 
@@ -218,7 +218,7 @@ module tb_front_flush;
         if (pace + 10 >= 29) begin
           pace <= pace + 10 - 29;
           rx_valid <= 4'hf;
-          rx_data <= sample(sent);
+          rx_data <= sample (sent);
         end
       end
     end
@@ -317,8 +317,8 @@ module tb_front_flush;
     end
 
     // nothing runs until the next placement, which is announced again
-    events_before = events;
-    slips_before = slip_count;
+    events_before  = events;
+    slips_before   = slip_count;
     inserts_before = insert_count;
     repeat (3000) @(posedge aclk);
     if (events != events_before) fail($sformatf("%s: events without a placement", name));
@@ -358,8 +358,13 @@ module tb_front_flush;
     if (estimates == est_before) fail("no estimates after the last flush");
     if (slip_count == 0) fail("no slip was applied");
     if (vectors + slip_count - insert_count + 16 < sent) begin
-      fail($sformatf("%0d samples sent, %0d vectors, %0d slips, %0d inserts", sent, vectors,
-                     slip_count, insert_count));
+      fail($sformatf(
+           "%0d samples sent, %0d vectors, %0d slips, %0d inserts",
+           sent,
+           vectors,
+           slip_count,
+           insert_count
+           ));
     end
     if (errors == 0) $display("front flush: PASS");
     $finish;

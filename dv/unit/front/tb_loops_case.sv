@@ -427,7 +427,7 @@ module tb_loops_case;
         pil_slot <= c.arg[2][15:0];
       end
       "fpt": begin
-        fpt_valid  <= 1'b1;
+        fpt_valid <= 1'b1;
         fpt_timing <= c.arg[0][15:0];
         pil_sym <= c.arg[1][3:0];
         pil_slot <= c.arg[2][15:0];
