@@ -135,7 +135,35 @@ The pipeline output y is 24 bits with LSB weight 2^5. The LSB weight grows by ha
 Input injection
 ~~~~~~~~~~~~~~~
 
-The window samples enter stage h0 shifted left by ``h0 - lsb(h0)``, where lsb(h0) is the exponent of the input LSB weight of that stage: 0, 1, 1, 2 and 2 for K = 12, 11, 10, 9 and 8. A transform of any size therefore sees the same formats as a 4096-point transform, and ``y * 2^(5 - (12 - K))`` is the DFT ``X(k) = sum of x(n) exp(-j 2 pi k n / N)`` in input LSBs, up to rounding.
+The window samples enter stage h0 shifted left by ``h0 - lsb(h0)``, where lsb(h0) is the exponent of the input LSB weight of that stage in the format table. A sample x then enters with the value ``x * 2^h0`` at 4096 scale, as if each bypassed stage had doubled it. A transform of any size therefore sees the same formats as a 4096-point transform, and ``y * 2^(5 - h0)`` is the DFT ``X(k) = sum of x(n) exp(-j 2 pi k n / N)`` in input LSBs, up to rounding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - First stage h0
+     - lsb(h0)
+     - Input shift
+   * - 12
+     - 0
+     - 0
+     - 0
+   * - 11
+     - 1
+     - 0
+     - 1
+   * - 10
+     - 2
+     - 1
+     - 1
+   * - 9
+     - 3
+     - 1
+     - 2
+   * - 8
+     - 4
+     - 2
+     - 2
 
 Twiddle table
 ~~~~~~~~~~~~~

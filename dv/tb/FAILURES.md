@@ -2,15 +2,6 @@ Disagreements found while writing the model and the top-level tests. Each case n
 specification section that decides it, then the stimulus, what the specification or model
 expects and what was seen. A case is removed when the section or the RTL is fixed.
 
-1. numerics_fft, Input injection
-   Stimulus: any window at N = 512 or 2048 (K odd).
-   Expected: the text gives lsb(h0) = 0, 1, 1, 2, 2 for K = 12, 11, 10, 9, 8, so the input
-   shift is 0 at K = 11 and 1 at K = 9.
-   Seen: the format table gives the input lsb of stages 1 and 3 as 2^0 and 2^1, and only a
-   shift of 1 (K = 11) and 2 (K = 9) makes y * 2^(5 - (12 - K)) the DFT as the same section
-   states. With the listed values the odd sizes come out a factor 2 small against their
-   exponent. The model follows the table (0, 0, 1, 1, 2).
-
 2. numerics_chest, Mean delay
    Stimulus: any RS symbol whose layer-0 phase slope is negative.
    Expected: unstated whether the CORDIC angle (16-bit, unsigned turns) enters
