@@ -45,6 +45,16 @@ interface fi_tb_if (
   logic            [                31:0]       meas_tdata;
   logic                                         meas_tlast;
 
+  // internal events for the latency breakdown
+  logic                                         page_start_valid;
+  logic            [      `FI_PAGE_W-1:0]       page_start_page;
+  logic            [       `FI_SYM_W-1:0]       page_start_sym;
+  logic                                         page_written_valid;
+  logic            [      `FI_PAGE_W-1:0]       page_written_page;
+  logic                                         ls_wi_taken;
+  logic                                         ls_done_valid;
+  logic                                         eq_wi_taken;
+
   // free-running cycle count for logs and deadlines
   longint unsigned                              cycle;
 endinterface

@@ -995,6 +995,11 @@ class fi_test_pdsch extends fi_reg_test;
         poll_estimates();
       join_none
     end
+    if (name == "throughput_4096" || name == "latency_dmrs3") begin
+      fork
+        watch_first_rs();
+      join_none
+    end
     env.rx.run_to(len, 20 * len + 10000);
     wait (actions_done);
     drain();
@@ -1020,17 +1025,77 @@ class fi_test_pdsch extends fi_reg_test;
     if (name == "throughput_4096" || name == "latency_dmrs3") measure_latency();
   endtask
 
+  // internal events of the first RS symbol of the first job
+  longint rs_end_cycle = -1;
+  longint rs_written_cycle = -1;
+  longint ls_taken_cycle = -1;
+  longint entry_done_cycle = -1;
+  longint eq_taken_cycle = -1;
+
+  task automatic watch_first_rs();
+    int rs_sym = 0;
+    int page_sym[int];
+    longint rs_end;
+    while (rs_sym < 13 && !jobs[0].rs_mask[rs_sym]) rs_sym++;
+    rs_end = window_start(int'(jobs[0].slot), rs_sym) + (1 << log2);
+    forever begin
+      longint now;
+      @(posedge vif.aclk);
+      now = longint'(vif.cycle);
+      if (rs_end_cycle < 0 && env.rx.beat[0] >= rs_end) rs_end_cycle = now;
+      if (vif.page_start_valid) page_sym[int'(vif.page_start_page)] = int'(vif.page_start_sym);
+      if (rs_written_cycle < 0 && vif.page_written_valid) begin
+        int page = int'(vif.page_written_page);
+        if (page_sym.exists(page) && page_sym[page] == rs_sym) rs_written_cycle = now;
+      end
+      if (ls_taken_cycle < 0 && vif.ls_wi_taken) ls_taken_cycle = now;
+      if (entry_done_cycle < 0 && vif.ls_done_valid) entry_done_cycle = now;
+      if (eq_taken_cycle < 0 && vif.eq_wi_taken) eq_taken_cycle = now;
+    end
+  endtask
+
   // last m_eq beat against the last sample of the slot, 120 us is 43,200 cycles
   task automatic measure_latency();
-    longint last = env.eq.beats.size() ? longint'(env.eq.beats[env.eq.beats.size()-1].cycle) : 0;
+    int n = env.eq.beats.size();
+    longint first = n ? longint'(env.eq.beats[0].cycle) : 0;
+    longint last = n ? longint'(env.eq.beats[n-1].cycle) : 0;
     longint cycles = last - env.rx.mark_cycle;
+    longint span = last - first + 1;
+    longint idle_between = 0;
+    longint idle_inside = 0;
     real us = $itor(cycles) * 2.778e-3;
+    real duty = n ? 100.0 * $itor(n) / $itor(span) : 0.0;
+    bit seen;
+    for (int i = 1; i < n; i++) begin
+      longint gap = longint'(env.eq.beats[i].cycle) - longint'(env.eq.beats[i-1].cycle) - 1;
+      if (env.eq.beats[i-1].last) idle_between += gap;
+      else idle_inside += gap;
+    end
+    seen = rs_end_cycle >= 0 && rs_written_cycle >= 0 && ls_taken_cycle >= 0 && entry_done_cycle >= 0;
+    seen = seen && eq_taken_cycle >= 0 && n > 0;
+    fi_log::check(seen, "an event of the latency breakdown was not seen");
+    fi_log::info($sformatf(
+                 "latency breakdown after the RS window end: page written %0d, LS start %0d, entry complete %0d, first EQ work %0d, first m_eq beat %0d, slot end %0d",
+                 rs_written_cycle - rs_end_cycle,
+                 ls_taken_cycle - rs_end_cycle,
+                 entry_done_cycle - rs_end_cycle,
+                 eq_taken_cycle - rs_end_cycle,
+                 first - rs_end_cycle,
+                 env.rx.mark_cycle - rs_end_cycle
+                 ));
+    fi_log::info($sformatf(
+                 "m_eq from first to last beat: %0d beats in %0d cycles (duty %.2f%%), idle %0d cycles between symbols and %0d inside them",
+                 n,
+                 span,
+                 duty,
+                 idle_between,
+                 idle_inside
+                 ));
     fi_log::info($sformatf("latency %0d cycles (%.1f us) after the slot's last sample", cycles, us
                  ));
     fi_log::check(env.rx.blocked_cycles == 0, $sformatf(
                   "s_rx held off for %0d lane cycles", env.rx.blocked_cycles));
-    if (name == "throughput_4096")
-      fi_log::check(cycles <= 43200, $sformatf("latency %.1f us over 120 us", us));
+    fi_log::check(cycles <= 43200, $sformatf("latency %.1f us over 120 us", us));
   endtask
 endclass
 

@@ -62,6 +62,16 @@ module tb_top;
       .m_meas_tlast  (vif.meas_tlast)
   );
 
+  // internal events for the latency breakdown
+  assign vif.page_start_valid   = dut.page_start_valid;
+  assign vif.page_start_page    = dut.page_start_page;
+  assign vif.page_start_sym     = dut.page_start_sym;
+  assign vif.page_written_valid = dut.page_written_valid;
+  assign vif.page_written_page  = dut.page_written_page;
+  assign vif.ls_wi_taken        = dut.ls_wi_valid && dut.ls_wi_ready;
+  assign vif.ls_done_valid      = dut.ls_done_valid;
+  assign vif.eq_wi_taken        = dut.eq_wi_valid && dut.eq_wi_ready;
+
   // stream masters hold their beat until it is taken
   property p_stream_stable(logic valid, logic ready, logic [127:0] payload);
     @(posedge aclk) disable iff (!vif.aresetn) valid && !ready |=> valid && $stable(

@@ -53,17 +53,20 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    the model changed to serve the later commit first, both tests agree on every beat and
    every record, so the block reserves or serves jobs of one page in reverse commit order.
 
-9. numerics_fft, N = 4096
-   Stimulus: pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 +lead=2000 (seed 5),
-   or throughput_4096.
-   Expected: the model's RS record of the DMRS symbol, 0x00020605 0x00000000 0x0010715d
-   0x0019e54c 0x0b020004 0, with a mean delay of 4/256 sample on the flat channel, and an EVM
-   of -35 dB at 30 dB SNR in the model.
-   Seen: 0x00020605 0x00000000 0x001c3556 0x00184481 0x0b027fff 0: the mean delay saturates,
-   the noise variance is higher, and every data element differs. The same job at N = 512,
-   1024 and 2048 agrees word for word, so the page of fi_fft at N = 4096 (window, rotation
-   or scaling) is the first suspect. throughput_4096 measures 43,323 cycles (120.4 us) from
-   the slot's last sample to the last beat, against 43,200.
+9. numerics_front, Per event (ramp at N = 4096), and the 120 us bound
+   Stimulus: throughput_4096 (seed 97), latency_dmrs3 (seed 98), or pdsch_custom +log2=12
+   +nprb=50 +count=50 +rank=1 +eqmode=1 +lead=2000 (seed 5).
+   Expected: step 8 gives ramp 0x00300 for backoff 3 at N = 4096, as the model announces, and
+   the last m_eq beat leaves within 43,200 cycles of the slot's last sample.
+   Seen: fi_loops announces ramp 0x30080, because its shift by h + 4 wraps to 0 at h = 4. Every
+   page then carries a wrong phase ramp and timing reference, fi_ls reports a saturated mean
+   delay and every m_eq beat differs. fi_fft matches its numerics bit for bit on the events and
+   vectors it receives. With the ramp fixed every value agrees, and throughput_4096 measures
+   43,335 cycles. The DMRS page is written 4,164 cycles after the DMRS window ends, its entry
+   completes at 12,654 and the first m_eq beat leaves at 12,843, after which m_eq runs at full
+   duty. fi_ls, fi_finterp and fi_tinterp take 8,472 cycles for the DMRS symbol, where the plan
+   allows about 3,300 plus pipeline. latency_dmrs3 measures 56,049 cycles, a miss that design
+   review DR2 expects.
 
 10. registers, CP estimator and loop readback (PWR0 to PWR3)
     Stimulus: reset from random initial state, then reads of every register before any
