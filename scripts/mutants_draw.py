@@ -1,6 +1,9 @@
 """Draws mutant lines with shuf and picks a fault for each from a fixed operator list.
 
-Rows are appended to dv/mutants/mutants.tsv; existing rows are never changed.
+Rows are appended to dv/mutants/mutants.tsv. With --relocate, rows whose line
+moved are given its new file and line (the text must occur exactly once in the
+unit's folder), and rows whose line is gone leave the table; nothing else in a
+row is ever changed.
 """
 import os
 import re
@@ -50,7 +53,51 @@ def candidate_lines(path):
     return out
 
 
+def relocate():
+    with open(TABLE) as handle:
+        rows = handle.readlines()[1:]
+    kept = []
+    for row in rows:
+        fields = row.rstrip("\n").split("\t")
+        unit, path, number, old = fields[1], fields[3], int(fields[4]), fields[5]
+        current = ""
+        if os.path.exists(path):
+            with open(path) as handle:
+                lines = handle.read().split("\n")
+            if number <= len(lines):
+                current = lines[number - 1].strip()
+        if current == old:
+            kept.append(row)
+            continue
+        hits = []
+        folder = os.path.join("rtl", unit)
+        for name in sorted(os.listdir(folder)):
+            if not name.endswith(".v"):
+                continue
+            candidate = os.path.join(folder, name)
+            with open(candidate) as handle:
+                for index, text in enumerate(handle, 1):
+                    if text.strip() == old:
+                        hits.append((candidate, index))
+        if len(hits) == 1:
+            fields[3], fields[4] = hits[0][0], str(hits[0][1])
+            print("%s moved to %s:%d" % (fields[0], hits[0][0], hits[0][1]))
+            kept.append("\t".join(fields) + "\n")
+        elif not hits:
+            print("%s gone, leaves the table" % fields[0])
+        else:
+            print("%s ambiguous, %d lines match: kept at %s:%d" % (
+                fields[0], len(hits), path, number))
+            kept.append(row)
+    with open(TABLE, "w") as handle:
+        handle.write(HEADER)
+        handle.writelines(kept)
+
+
 def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "--relocate":
+        relocate()
+        return
     count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
     rows = []
     if os.path.exists(TABLE):
@@ -78,7 +125,7 @@ def main():
             input="\n".join(pool[kind]) + "\n", capture_output=True, text=True,
             check=True).stdout.splitlines()
         picked.extend(shuffled)
-    next_id = len(rows) + 1
+    next_id = 1 + max([int(r.split("\t")[0][1:]) for r in rows] or [0])
     with open(TABLE, "w") as handle:
         handle.write(HEADER)
         handle.writelines(rows)
