@@ -140,6 +140,8 @@ module fi_ctrl_dispatch (
   reg [NSYM*PAGE_W-1:0] job_sym_page[0:NJOB-1];
   reg [NJOB-1:0] job_trig_older[0:NJOB-1];
   reg [NJOB-1:0] job_commit_older[0:NJOB-1];
+  reg [NJOB-1:0] trig_ahead[0:NJOB-1];
+  reg [NJOB-1:0] commit_ahead[0:NJOB-1];
   reg [MAX_RS*ENTRY_W-1:0] job_ent_id[0:NJOB-1];
   reg [MAX_RS-1:0] job_ls_sent[0:NJOB-1];
   reg [NSYM-1:0] job_eq_sent[0:NJOB-1];
@@ -165,6 +167,16 @@ module fi_ctrl_dispatch (
       job_ent_id[j] = job_ent_id_bus[MAX_RS*ENTRY_W*j+:MAX_RS*ENTRY_W];
       job_ls_sent[j] = job_ls_sent_bus[MAX_RS*j+:MAX_RS];
       job_eq_sent[j] = job_eq_sent_bus[NSYM*j+:NSYM];
+    end
+  end
+
+  // row k of an age matrix marks the jobs younger than k, so the jobs ahead of j are column j
+  always @(*) begin
+    for (j = 0; j < NJOB; j = j + 1) begin
+      for (i = 0; i < NJOB; i = i + 1) begin
+        trig_ahead[j][i]   = job_trig_older[i][j];
+        commit_ahead[j][i] = job_commit_older[i][j];
+      end
     end
   end
 
@@ -217,7 +229,7 @@ module fi_ctrl_dispatch (
     head_found = 1'b0;
     head_comb  = {TAG_W{1'b0}};
     for (j = 0; j < NJOB; j = j + 1) begin
-      if (waiting[j] && ((job_trig_older[j] & waiting) == {NJOB{1'b0}})) begin
+      if (waiting[j] && ((trig_ahead[j] & waiting) == {NJOB{1'b0}})) begin
         head_found = 1'b1;
         head_comb  = j[TAG_W-1:0];
       end
@@ -366,15 +378,15 @@ module fi_ctrl_dispatch (
     ssb_pick_found = 1'b0;
     ssb_pick_tag = {TAG_W{1'b0}};
     for (j = 0; j < NJOB; j = j + 1) begin
-      if (ls_any[j] && ((job_trig_older[j] & ls_any) == {NJOB{1'b0}})) begin
+      if (ls_any[j] && ((trig_ahead[j] & ls_any) == {NJOB{1'b0}})) begin
         ls_pick_found = 1'b1;
         ls_pick_tag   = j[TAG_W-1:0];
       end
-      if (eq_any[j] && ((job_trig_older[j] & eq_any) == {NJOB{1'b0}})) begin
+      if (eq_any[j] && ((trig_ahead[j] & eq_any) == {NJOB{1'b0}})) begin
         eq_pick_found = 1'b1;
         eq_pick_tag   = j[TAG_W-1:0];
       end
-      if (ssb_any[j] && ((job_commit_older[j] & ssb_any) == {NJOB{1'b0}})) begin
+      if (ssb_any[j] && ((commit_ahead[j] & ssb_any) == {NJOB{1'b0}})) begin
         ssb_pick_found = 1'b1;
         ssb_pick_tag   = j[TAG_W-1:0];
       end

@@ -208,6 +208,7 @@ class ctrl_test;
     score.current = "dispatch";
     t_dr1_wiener();
     t_dr1_two_jobs();
+    t_commit_order();
     t_cross_slot();
     t_ssb_job();
     t_dropped_symbols();

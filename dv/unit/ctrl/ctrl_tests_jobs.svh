@@ -406,6 +406,61 @@ task automatic t_dr1_two_jobs();
   vif.tl_running = 0;
 endtask
 
+// three jobs triggered by one page are reserved and served in commit order
+task automatic t_commit_order();
+  desc_t jobs[3];
+  int tags[3];
+  int order[$];
+  int entry;
+  bit [31:0] value;
+  reset();
+  vif.tl_running = 1;
+  jobs[0] = Desc::pdsch(95, 14'h0804, 14'h0018, 1, 0);
+  jobs[1] = Desc::pdsch(95, 14'h0804, 14'h0018, 2, 0, 0, 0, 20, 30);
+  jobs[2] = Desc::pdsch(95, 14'h0804, 14'h0018, 1, 0, 0, 0, 60, 8);
+  for (int i = 0; i < 3; i++) commit_ok(jobs[i], tags[i], $sformatf("job %0d", i));
+  models.ls_stall = 1;
+  models.eq_stall = 1;
+  models.slot_run(95, 0, 4, 10);
+
+  // entries go out in reservation order, two for each job
+  bus.rd(R_RESOURCES, value);
+  score.check(value[15:0] == ((1 << tags[0]) | (1 << tags[1]) | (1 << tags[2])),
+              "three jobs reserved");
+  models.ls_stall = 0;
+  wait_cycles(300);
+  order.delete();
+  foreach (models.ls_log[k]) order.push_back(models.ls_log[k].wi[`FI_LSWI_TAG_LSB+:4]);
+  score.check(order.size() == 3, $sformatf("three ls items before the second rs, saw %0d",
+                                           order.size()));
+  for (int i = 0; i < 3 && i < order.size(); i++) begin
+    score.check(order[i] == tags[i], $sformatf("ls item %0d for tag %0d, expected %0d", i,
+                                                 order[i], tags[i]));
+    entry = models.ls_log[i].wi[`FI_LSWI_ENTRY_LSB+:3];
+    score.check(entry == 2 * i, $sformatf("job %0d reserved entry %0d first, expected %0d", i,
+                                            entry, 2 * i));
+  end
+
+  // every data symbol is ready, so the jobs leave for fi_eq oldest first
+  models.eq_stall = 0;
+  wait_cycles(300);
+  order.delete();
+  foreach (models.eq_log[k]) begin
+    int tag = models.eq_log[k].wi[`FI_EQWI_TAG_LSB+:4];
+    if (!(tag inside {order})) order.push_back(tag);
+  end
+  score.check(models.eq_log.size() == 6, $sformatf("six eq items, saw %0d",
+                                                   models.eq_log.size()));
+  for (int i = 0; i < 3 && i < order.size(); i++) begin
+    score.check(order[i] == tags[i], $sformatf("eq job %0d is tag %0d, expected %0d", i,
+                                                 order[i], tags[i]));
+  end
+  models.slot_run(95, 5, 13, 10);
+  wait_queue_empty();
+  for (int i = 0; i < 3; i++) check_job(tags[i], jobs[i], O_DONE, $sformatf("job %0d", i));
+  vif.tl_running = 0;
+endtask
+
 // a job for slot 20 committed before jobs for slots 18 and 19
 task automatic t_cross_slot();
   desc_t jobs[3];

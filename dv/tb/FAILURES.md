@@ -51,17 +51,6 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Seen: fi_cpml_sva a_side_match ("cordic result without its side data") fails during the
    flush.
 
-8. registers, Job life (reservation order of jobs triggered by one page)
-   Stimulus: pdsch_time (seed 37): job 0 (tag 0) DMRS type 1 rank 2 with RS in symbols 2
-   and 11, job 1 (tag 1) DMRS type 2 rank 1 with RS in symbols 2 and 9, committed in that
-   order. deadlock_two (seed 90): two jobs of four estimates each, first RS in symbol 2.
-   Expected: both jobs are triggered by the page of symbol 2 and are reserved "in commit
-   order", so fi_ls serves job 0 first and job 1 takes the mean-delay slope measured on job 0.
-   Seen: the RS record of job 0 symbol 2 differs (noise variance 0x1238e2 against 0x123972,
-   RSRP, mean delay and spread in the last digits), and so does every beat of job 1. With
-   the model changed to serve the later commit first, both tests agree on every beat and
-   every record, so the block reserves or serves jobs of one page in reverse commit order.
-
 9. numerics_fft, N = 4096
    Stimulus: pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 +lead=2000 (seed 5),
    or throughput_4096.
