@@ -523,7 +523,8 @@ module fi_ctrl_jobs (
 
   always @(*) begin
     for (j = 0; j < NJOB; j = j + 1) begin
-      hold_open[j] = active[j] && is_hold_job[j] && !releasing[j];
+      // a hold retiring late in this cycle claims nothing for the commit decided with it
+      hold_open[j] = active[j] && is_hold_job[j] && !releasing[j] && !retire_late[j];
       need_hold_bus[NSYM*j+:NSYM] = need_hold_reg[j];
     end
   end

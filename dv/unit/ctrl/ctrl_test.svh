@@ -204,6 +204,7 @@ class ctrl_test;
     t_release_and_claim();
     t_commit_vs_start();
     t_hold_late();
+    t_hold_retire_race();
     t_hold_release_race();
     score.current = "dispatch";
     t_dr1_wiener();

@@ -340,6 +340,55 @@ task automatic t_hold_late();
   vif.tl_running = 0;
 endtask
 
+// a commit one cycle before, in and after the cycle in which a hold of a past slot retires
+task automatic t_hold_retire_race();
+  for (int offset = -1; offset <= 1; offset++) begin
+    desc_t d;
+    bit [1:0] resp;
+    bit [31:0] value;
+    int tag_hold;
+    int page;
+    record_t found[$];
+    reset();
+    vif.tl_running = 1;
+    bus.wr(R_PLACE_CMD, 1);
+    commit_ok(Desc::hold(5, 14'h3fff), tag_hold, "hold of a past slot");
+    d = Desc::pdsch(5, 14'h0004, 14'h0018);
+    for (int i = 0; i < DESC_WORDS; i++) bus.wr(R_DESC0 + 4 * i, d[i]);
+    models.announce(10, 0);
+    bus.fast = 1;
+    fork
+      bus.write(R_COMMIT, 0, resp);
+      begin
+        repeat (2 + offset) @(negedge vif.aclk);
+        models.start_symbol(10, 0, page);
+      end
+    join
+    bus.fast = 0;
+    bus.rd(R_COMMIT, value);
+    if (offset < 1) begin
+      score.check(resp == SLVERR && value[20:16] == C_LATE, $sformatf(
+                  "commit %0d cycle from the hold retirement refused late", offset));
+    end else begin
+      score.check(resp == OKAY, "commit a cycle before the hold retirement accepted");
+    end
+    models.write_page(page);
+    models.slot_run(10, 1, 4, 6);
+    wait_queue_empty();
+    score.check(models.ls_log.size() == 0 && models.eq_log.size() == 0,
+                "no work for the past slot");
+    void'(models.job_records(tag_hold, found));
+    score.check(found.size() == 1 && found[0].words[0][23:20] == O_LATE, "hold retired late");
+    if (offset == 1) begin
+      void'(models.job_records(value[3:0], found));
+      score.check(found.size() == 1 && found[0].words[0][23:20] == O_LATE,
+                  "job before the retirement retired late");
+    end
+    expect_read(R_PAGE_FREE, 32'h3ffff, "every page free");
+    vif.tl_running = 0;
+  end
+endtask
+
 // a hold release in the cycle of a page start for its slot
 task automatic t_hold_release_race();
   int tag;
