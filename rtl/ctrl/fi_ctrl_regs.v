@@ -279,6 +279,7 @@ module fi_ctrl_regs (
   reg [SYM_WIDTH-1:0] tl_sym_reg;
   reg [15:0] tl_slot_reg;
   reg [`FI_EST_W-1:0] est_reg;
+  reg [4*32-1:0] pwr_reg;
   reg [15:0] pil_cfo_reg;
   reg [15:0] fpt_reg;
   reg [3:0] accepted_tag_reg;
@@ -476,6 +477,7 @@ module fi_ctrl_regs (
       tl_sym_reg          <= {SYM_WIDTH{1'b0}};
       tl_slot_reg         <= 16'd0;
       est_reg             <= {`FI_EST_W{1'b0}};
+      pwr_reg             <= {(4 * 32) {1'b0}};
       pil_cfo_reg         <= 16'd0;
       fpt_reg             <= 16'd0;
       accepted_tag_reg    <= 4'd0;
@@ -596,6 +598,9 @@ module fi_ctrl_regs (
       if (est_valid) begin
         est_reg <= est;
       end
+      if (pwr_valid) begin
+        pwr_reg <= pwr;
+      end
       if (pil_cfo_valid) begin
         pil_cfo_reg <= pil_cfo;
       end
@@ -633,6 +638,9 @@ module fi_ctrl_regs (
       end
     end
   end
+
+  // fi_ingress presents a new power with its strobe, so the strobe cycle reads it directly
+  wire [4*32-1:0] pwr_now = pwr_valid ? pwr : pwr_reg;
 
   // read decode
   wire [3:0] peak_word = rd_word[3:0];
@@ -726,7 +734,7 @@ module fi_ctrl_regs (
         end else if (rd_is_counter) begin
           rd_data = counter_reg[counter_index];
         end else if (rd_is_pwr) begin
-          rd_data = pwr[32*rd_word[1:0]+:32];
+          rd_data = pwr_now[32*rd_word[1:0]+:32];
         end else if (rd_is_clip) begin
           rd_data = {16'd0, clip_count[16*rd_word[1:0]+:16]};
         end else if (rd_coef) begin

@@ -322,7 +322,18 @@ task automatic t_readback();
   expect_read(R_PEAK0, 32'h0001_2345, "peak 0 low");
   expect_read(R_PEAK0 + 4, 32'h8000_0049, "peak 0 high");
   expect_read(R_PEAK0 + 56, 32'h0009_8765, "peak 7 low");
-  expect_read(R_PWR0 + 8, 32'h00c0ffee, "power antenna 2");
   expect_read(R_CLIP0 + 4, 77, "clip count antenna 1");
   expect_read(R_EVT_STATUS, (1 << 8) | (1 << 9), "estimate and pilot events");
+
+  // power is taken only with its strobe
+  expect_read(R_PWR0 + 8, 0, "power without its strobe");
+  @(negedge vif.aclk);
+  vif.pwr_valid = 1;
+  @(negedge vif.aclk);
+  vif.pwr_valid = 0;
+  vif.pwr = 0;
+  expect_read(R_PWR0 + 8, 32'h00c0ffee, "power antenna 2");
+  expect_read(R_PWR0, 0, "power antenna 0");
+  reset();
+  expect_read(R_PWR0 + 8, 0, "power after reset");
 endtask

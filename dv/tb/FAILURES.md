@@ -63,11 +63,3 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    or scaling) is the first suspect. throughput_4096 measures 43,323 cycles (120.4 us) from
    the slot's last sample to the last beat, against 43,200.
 
-10. registers, CP estimator and loop readback (PWR0 to PWR3)
-    Stimulus: reset from random initial state, then reads of every register before any
-    sample (reg_reset, seed 11).
-    Expected: the readback registers "hold the latest value received from each unit and
-    reset to zero", so PWR0 to PWR3 read 0.
-    Seen: PWR0 to PWR3 read their power-up values (0x6c18b98e, 0xbb6defc1, 0x3313c0d8,
-    0x700dce37) until the first power window ends. Every other register reads its reset
-    value.
