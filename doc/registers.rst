@@ -465,6 +465,11 @@ Mask rules (cause SYMBOLS):
   counted upward from the lowest RS symbol.
 - The number of RS estimates (a pair counts once) is 1 to 4, and 1 to 2 for
   double-symbol DMRS, because the c_init words cover four RS symbols.
+- A symbol in both masks needs data room: the number of groups in NODATA
+  times the group width (1 for comb, 2 for pair) is less than SPACING. It
+  is a mask rule although it reads the PATTERN word, so a descriptor that
+  breaks it is refused with cause SYMBOLS even when its pattern word also
+  breaks a pattern rule.
 - SSB: first symbol at most 10. HOLD: claimed mask non-zero.
 
 RS estimate i of a job is its i-th RS symbol (or pair) counted from symbol
@@ -506,8 +511,6 @@ Pattern rules (cause PATTERN), with width 1 for comb and 2 for pair:
 - OFFSET + (NGROUP - 1) x GSTEP + width is at most SPACING.
 - NODATA names only groups below NGROUP.
 - PDCCH and TRS use comb with FCC and DOUBLE clear. TRS has NGROUP 1.
-- A symbol in both masks needs NODATA to leave data room: the number of
-  NODATA groups times the width is less than SPACING.
 
 PORTS (word 3)
 ~~~~~~~~~~~~~~

@@ -210,7 +210,7 @@ module fi_ctrl_check (
   wire pattern_bad = !spacing_ok || (ngroup == 2'd0) || fcc_span_bad ||
       ((ngroup > 2'd1) && ({1'b0, gstep} < group_width)) || (pattern_end > {2'b00, spacing}) ||
       |(nodata & ~ngroup_mask) || (single_port && (pat_pair || fcc_used || double_sym)) ||
-      (is_trs && (ngroup != 2'd1)) || (overlap && (nodata_width >= spacing));
+      (is_trs && (ngroup != 2'd1));
 
   // port map
   reg ports_bad;
@@ -249,7 +249,8 @@ module fi_ctrl_check (
   wire symbols_bad = (is_rs_job && ((syms_spare != 4'd0) || (rs_mask == {NSYM{1'b0}}) ||
       (is_trs && (data_mask != {NSYM{1'b0}})) || (!is_trs && (data_mask == {NSYM{1'b0}})) ||
       (double_sym && pairs_bad) || (rs_estimates == {NBITS_W{1'b0}}) ||
-      (rs_estimates > MAX_RS) || (double_sym && (rs_estimates > (MAX_RS / 2))))) ||
+      (rs_estimates > MAX_RS) || (double_sym && (rs_estimates > (MAX_RS / 2))) ||
+      (overlap && (nodata_width >= spacing)))) ||
       (is_ssb && (ssb_first > SSB_FIRST_MAX)) ||
       (is_hold && (rs_mask == {NSYM{1'b0}}));
 

@@ -103,7 +103,6 @@ package ctrl_tb_pkg;
       bit single = (job_type == 1) || (job_type == 2);
       int nbits;
       int nest;
-      int nodata_count;
       bit [3:0] fields[4];
       if (job_type > 4) return C_TYPE;
 
@@ -128,6 +127,7 @@ package ctrl_tb_pkg;
           end
         end
         if (nest < 1 || nest > 4 || (dbl && nest > 2)) return C_SYMBOLS;
+        if ((rs & data) != 0 && $countones(nodata) * width >= spacing) return C_SYMBOLS;
       end
       if (job_type == 3 && d[1][3:0] > 10) return C_SYMBOLS;
       if (job_type == 4 && rs == 0) return C_SYMBOLS;
@@ -141,7 +141,6 @@ package ctrl_tb_pkg;
       end
 
       // pattern
-      nodata_count = $countones(nodata);
       if (!(spacing == 2 || spacing == 4 || spacing == 6)) return C_PATTERN;
       if (ngroup == 0) return C_PATTERN;
       if (fcc && !pair && spacing == 4) return C_PATTERN;
@@ -150,7 +149,6 @@ package ctrl_tb_pkg;
       for (int g = 0; g < 3; g++) if (nodata[g] && g >= ngroup) return C_PATTERN;
       if (single && (pair || fcc || dbl)) return C_PATTERN;
       if (job_type == 2 && ngroup != 1) return C_PATTERN;
-      if ((rs & data) != 0 && nodata_count * width >= spacing) return C_PATTERN;
 
       // ports
       if (rank < 1 || rank > 4) return C_PORTS;

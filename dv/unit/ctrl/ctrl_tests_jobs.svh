@@ -50,7 +50,14 @@ task automatic t_malformed();
   d = Desc::pdsch(5, 14'h0004, 14'h3ffc);
   d[2][15:13] = 3'b011;
   commit(d, resp, tag, cause);
-  score.check(resp == SLVERR && cause == C_PATTERN, "data in rs symbol without room");
+  score.check(resp == SLVERR && cause == C_SYMBOLS, "data in rs symbol without room");
+
+  // the data-room rule is a mask rule, so it wins over a pattern fault
+  d = Desc::pdsch(5, 14'h0004, 14'h3ffc);
+  d[2][15:13] = 3'b011;
+  d[2][6:4] = 1;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_SYMBOLS, "no data room and groups past the period");
 
   d = Desc::pdsch(5, 14'h0004, 14'h3ff8, 2);
   d[3][8+4+:4] = 4'b0000;
@@ -104,7 +111,7 @@ task automatic t_malformed();
   score.check(resp == SLVERR && cause == C_SYMBOLS, "empty hold");
 
   bus.rd(R_CNT_REFUSED, value);
-  score.check(value == 20, $sformatf("refused count %0d", value));
+  score.check(value == 21, $sformatf("refused count %0d", value));
   expect_read(R_ERR_STATUS, 1, "commit bad status", 32'h7);
   expect_read(R_QUEUE, 0, "refused commits take no tag");
 endtask

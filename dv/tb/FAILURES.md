@@ -27,15 +27,6 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Expected: unstated whether reserved descriptor bits read back. The testbench writes them
    as zero and compares only named bits (reg_rw).
 
-5. registers, Refusal causes
-   Stimulus: PDSCH, DMRS type 2, NODATA 0b111, RS symbols 2 and 8 also in the data mask
-   (commit_dataroom).
-   Expected: the data-room rule is stated under the mask rules (cause 3, SYMBOLS) and again
-   under the pattern rules (cause 4, PATTERN). The checks are made in table order, so the
-   first failing one is SYMBOLS.
-   Seen: SLVERR with cause 4. commit_fuzz accepts either cause for this case until the
-   section names one.
-
 6. interface, Flush (fi_ingress)
    Stimulus: timeline placed, both loops on, samples at 2.9 cycles, CTRL.FLUSH written in
    slot 1 (flush_front, seeds 25 to 27).
