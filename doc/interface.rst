@@ -204,7 +204,7 @@ An SSB job delivers its 432 PBCH elements in the order of TS 38.211 clause 7.3.3
 Measurements, m_meas
 --------------------
 
-m_meas carries records of one to eight 32-bit words. TLAST marks the last word of every record. Word 0 of every record holds the record type in bits 7:0, the number of words in bits 11:8, the job tag in bits 15:12 where the record belongs to a job, and type-specific bits in 31:16. Records are never split or interleaved. Every job ends with exactly one job status record. When m_meas is held off and the record FIFO is full, a new record is dropped whole and the dropped-record counter increments. The record types and their words are listed in the register section.
+m_meas carries records of one to eight 32-bit words. TLAST marks the last word of every record. Word 0 of every record holds the record type in bits 7:0, the number of words in bits 11:8, the job tag in bits 15:12 where the record belongs to a job, and type-specific bits in 31:16. Records are never split or interleaved. Every job ends with exactly one job status record, which is sent or dropped. m_meas is a report channel and never stalls the datapath or the job queue. Records wait in a FIFO of eight records. While that FIFO is full, a new report or error record is dropped whole. A job status record waits for room until m_meas has been held off (TVALID high, TREADY low) for MEAS_LIMIT consecutive cycles, and is then dropped whole too, so its job still frees its tag. Every dropped record increments the dropped-record counter CNT_MEAS_DROP by one. The register section gives the limit, its reset value and the record types and their words.
 
 Receiver operation
 ------------------
@@ -243,8 +243,10 @@ Errors
      - Commit refused, SLVERR, error status
    * - Not enough free estimate entries
      - The job waits for its reservation and holds its pages, reserved jobs continue
-   * - m_eq, m_pbch or m_meas held off
-     - The source stalls. m_meas drops whole records and counts them. A long stall ends in page overflow.
+   * - m_eq or m_pbch held off
+     - The source stalls. A long stall ends in page overflow.
+   * - m_meas held off
+     - Whole records are dropped and counted as described under `Measurements, m_meas`_. The datapath and the job queue keep running.
    * - Clipping above the threshold in a symbol
      - The clip flag in m_eq_tuser is set on that symbol's elements
    * - ZF pivot or MMSE gain under the floor

@@ -62,6 +62,7 @@ address  name               type  contents
 0x0050   CNT_RETIRED        CLR   jobs retired before they started
 0x0054   SLIP_COUNT         RO    slips and inserts made by fi_ingress
 0x0058   NCO_PHASE          RO    NCO phase accumulator
+0x0060   MEAS_LIMIT         RW    m_meas hold-off limit for job records
 0x0100   SH_NUMER           RW    shadow numerology
 0x0104   SH_BACKOFF         RW    shadow FFT window backoff
 0x0108   SH_LOOP_GAIN       RW    shadow AFC and timing loop gains
@@ -181,7 +182,7 @@ bit  field           set when
 0    SRCH_DONE       ``srch_done`` pulses
 1    BOUNDARY        ``tl_boundary`` pulses
 2    SHADOW_APPLIED  an armed shadow set becomes active
-3    JOB_END         a job status record is produced (any outcome)
+3    JOB_END         a job status record is sent or dropped (any outcome)
 4    FLUSH_DONE      a flush ends
 5    TL_STARTED      ``tl_running`` rises
 6    TL_STOPPED      ``tl_running`` falls
@@ -222,7 +223,7 @@ after it, so the counter then reads 1.
 ==============  ============================================================
 counter         incremented for
 ==============  ============================================================
-CNT_MEAS_DROP   every record dropped because the m_meas record FIFO is full
+CNT_MEAS_DROP   every record dropped by the measurement merge
 CNT_PAGE_DROP   every ``page_drop_valid`` pulse
 CNT_REFUSED     every refused commit, whatever the cause
 CNT_LANE_ERR    every ``lane_err`` pulse
@@ -644,7 +645,8 @@ An entry is freed when the last data symbol that lists it is done, and when
 its job ends. A job ends when its last work item is done (all fi_ls and fi_eq
 work items, or the fi_ssb work item), at ``HOLD_RELEASE`` for a HOLD, when it
 is retired, or in a flush. A job status record is then queued for m_meas and
-the tag is freed when the record enters the record FIFO.
+the tag is freed when the merge takes the record, whether the record enters
+the record FIFO or is dropped.
 
 At every ``tl_event``, a job that is still QUEUED and belongs to the
 announced slot is checked against the numerology in the event: PRB range
@@ -716,10 +718,27 @@ Measurement records
 fi_ctrl merges the report ports of fi_search, fi_loops, fi_ssb, fi_ls and
 fi_eq and its own job status and error records, round robin, into a record
 FIFO of eight records. A report port's ready is high in the cycle the
-arbiter takes its record. A record that finds the FIFO full is dropped
-whole, counted in ``CNT_MEAS_DROP`` and flagged in ``ERR_STATUS.MEAS_DROP``. Job
-status records are the exception: they wait for room in the FIFO and are
-never dropped, and their tags stay ENDING while they wait.
+arbiter takes its record, and the arbiter takes a record whether or not the
+FIFO has room, so m_meas never stalls a unit. A report or error record that
+finds the FIFO full is dropped whole.
+
+Job status records wait for room while m_meas is held off briefly. The merge
+counts the hold-off, the number of consecutive cycles in which
+``m_meas_tvalid`` is high and ``m_meas_tready`` is low. The count is cleared
+in every cycle with ``m_meas_tready`` high and saturates at 65535. A job
+status record that finds the FIFO full is not taken while the count is below
+``MEAS_LIMIT``, and its tag stays ENDING. Once the count has reached
+``MEAS_LIMIT`` the record is taken and dropped whole like any other. The job
+queue therefore keeps retiring jobs during a long stall, and ``MEAS_LIMIT``
+of 0 treats job status records like every other record.
+
+Every dropped record, of any type, adds one to ``CNT_MEAS_DROP`` and sets
+``ERR_STATUS.MEAS_DROP``. A job whose status record is dropped has ended all
+the same: its tag is freed and ``EVT_STATUS.JOB_END`` is set.
+
+MEAS_LIMIT (0x0060, RW): [15:0] LIMIT, in cycles, reset 4096 (11.4 us at
+360 MHz). Bits [31:16] read as zero.
+
 Records leave m_meas one word per beat, word 0 first, with TLAST on the last
 word, and are never split or interleaved.
 

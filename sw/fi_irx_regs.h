@@ -93,6 +93,12 @@
 #define FI_SLIP_COUNT 0x0054u
 #define FI_NCO_PHASE 0x0058u
 
+/* m_meas hold-off, in cycles, after which job status records are dropped */
+#define FI_MEAS_LIMIT 0x0060u
+#define FI_MEAS_LIMIT_LIMIT_SHIFT 0
+#define FI_MEAS_LIMIT_LIMIT_WIDTH 16
+#define FI_MEAS_LIMIT_RESET 0x00001000u
+
 #define FI_SLIP_COUNT_SLIPS_SHIFT 0
 #define FI_SLIP_COUNT_SLIPS_WIDTH 16
 #define FI_SLIP_COUNT_INSERTS_SHIFT 16

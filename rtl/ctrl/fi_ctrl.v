@@ -234,6 +234,7 @@ module fi_ctrl (
   wire err_arm_valid;
   wire err_bus_valid;
   wire [31:0] err_bus_info;
+  wire [15:0] meas_limit;
 
   fi_ctrl_axil u_axil (
       .aclk          (aclk),
@@ -376,6 +377,7 @@ module fi_ctrl (
       .err_arm_valid     (err_arm_valid),
       .err_bus_valid     (err_bus_valid),
       .err_bus_info      (err_bus_info),
+      .meas_limit        (meas_limit),
       .irq_event         (irq_event),
       .irq_error         (irq_error)
   );
@@ -562,6 +564,7 @@ module fi_ctrl (
       .err_arm_valid(err_arm_valid),
       .err_bus_valid(err_bus_valid),
       .err_bus_info(err_bus_info),
+      .hold_limit(meas_limit),
       .m_meas_tvalid(m_meas_tvalid),
       .m_meas_tready(m_meas_tready),
       .m_meas_tdata(m_meas_tdata),

@@ -23,6 +23,9 @@ module fi_ctrl_meas #(
     input wire        err_bus_valid,
     input wire [31:0] err_bus_info,
 
+    // cycles of m_meas hold-off after which records in KEEP are dropped too
+    input wire [15:0] hold_limit,
+
     output wire        m_meas_tvalid,
     input  wire        m_meas_tready,
     output wire [31:0] m_meas_tdata,
@@ -93,10 +96,23 @@ module fi_ctrl_meas #(
     err_record[63:32] = err_info_reg[err_index];
   end
 
+  // hold-off count, cleared by every ready cycle
+  reg [15:0] holdoff_reg;
+  wire held_off = (holdoff_reg >= hold_limit);
+
+  always @(posedge aclk) begin
+    if (!aresetn || m_meas_tready) begin
+      holdoff_reg <= 16'd0;
+    end else if (m_meas_tvalid && (holdoff_reg != 16'hffff)) begin
+      holdoff_reg <= holdoff_reg + 16'd1;
+    end
+  end
+
   // round robin over the report ports and the error source; sources in KEEP
-  // wait for room instead of being dropped
+  // wait for room until m_meas has been held off for hold_limit cycles
   wire fifo_s_ready;
-  wire [NALL-1:0] all_valid = {err_found, src_valid & ~(KEEP &{NSRC{!fifo_s_ready}})};
+  wire keep_waiting = !fifo_s_ready && !held_off;
+  wire [NALL-1:0] all_valid = {err_found, src_valid & ~(KEEP &{NSRC{keep_waiting}})};
   reg [SRC_W-1:0] pointer_reg;
   reg pick_found;
   reg [SRC_W-1:0] pick;

@@ -122,6 +122,7 @@ module fi_ctrl_regs (
     output wire        err_arm_valid,
     output wire        err_bus_valid,
     output wire [31:0] err_bus_info,
+    output wire [15:0] meas_limit,
 
     output wire irq_event,
     output wire irq_error
@@ -148,6 +149,7 @@ module fi_ctrl_regs (
   localparam [13:0] A_CNT_BASE = 14'h0010;
   localparam [13:0] A_SLIP_COUNT = 14'h0015;
   localparam [13:0] A_NCO_PHASE = 14'h0016;
+  localparam [13:0] A_MEAS_LIMIT = 14'h0018;
   localparam [13:0] A_SH_BASE = 14'h0040;
   localparam [13:0] A_SH_ARM = 14'h0048;
   localparam [13:0] A_ACT_BASE = 14'h0050;
@@ -212,6 +214,7 @@ module fi_ctrl_regs (
   localparam [4:0] CAUSE_LATE = 5'd11;
 
   localparam [2:0] FLUSH_MIN = 3'd3;
+  localparam [15:0] MEAS_LIMIT_RESET = 16'd4096;
 
   // shadow set indices
   localparam SH_NUMER = 0;
@@ -273,6 +276,7 @@ module fi_ctrl_regs (
   reg [15:0] renum_reg;
   reg renum_pending_reg;
   reg [31:0] nco_load_reg;
+  reg [15:0] meas_limit_reg;
   reg [23:0] srch_window_reg;
   reg srch_done_reg;
   reg [3:0] cpml_log2n_reg;
@@ -353,7 +357,7 @@ module fi_ctrl_regs (
   always @(*) begin
     case (wr_word)
       A_ID, A_VERSION, A_CAPS, A_CTRL, A_STATE, A_EVT_STATUS, A_ERR_STATUS, A_EVT_ENABLE,
-          A_ERR_ENABLE, A_SLIP_COUNT, A_NCO_PHASE, A_SH_ARM, A_PLACE_INDEX, A_PLACE_POS,
+          A_ERR_ENABLE, A_SLIP_COUNT, A_NCO_PHASE, A_MEAS_LIMIT, A_SH_ARM, A_PLACE_INDEX, A_PLACE_POS,
           A_PLACE_CMD, A_RENUM, A_NCO_LOAD, A_TL_POS, A_SV_INDEX, A_SRCH_WINDOW, A_SRCH_STATUS,
           A_EST_POS, A_EST_TIMING, A_EST_METRIC, A_CPML_SCO, A_CPML_ACQ_CFG, A_CPML_ACQ_COUNT,
           A_CPML_ACQ_RE, A_CPML_ACQ_IM, A_CPML_ACQ_ENERGY, A_AFC_WORD, A_TIM_ERR, A_PIL_CFO,
@@ -471,6 +475,7 @@ module fi_ctrl_regs (
       renum_reg           <= 16'd0;
       renum_pending_reg   <= 1'b0;
       nco_load_reg        <= 32'd0;
+      meas_limit_reg      <= MEAS_LIMIT_RESET;
       srch_window_reg     <= 24'd0;
       srch_done_reg       <= 1'b0;
       cpml_log2n_reg      <= 4'd4;
@@ -577,6 +582,9 @@ module fi_ctrl_regs (
       end
       if (wr_exec && (wr_word == A_NCO_LOAD)) begin
         nco_load_reg <= wr_data;
+      end
+      if (wr_exec && (wr_word == A_MEAS_LIMIT)) begin
+        meas_limit_reg <= wr_data[15:0];
       end
       if (wr_exec && (wr_word == A_SRCH_WINDOW)) begin
         srch_window_reg <= wr_data[23:0];
@@ -685,6 +693,7 @@ module fi_ctrl_regs (
       A_ERR_ENABLE: rd_data = {{(32 - NSTATUS) {1'b0}}, err_enable_reg};
       A_SLIP_COUNT: rd_data = {insert_count, slip_count};
       A_NCO_PHASE: rd_data = nco_phase;
+      A_MEAS_LIMIT: rd_data = {16'd0, meas_limit_reg};
       A_SH_ARM: rd_data = {31'd0, armed_reg};
       A_PLACE_INDEX: rd_data = place_index_reg;
       A_PLACE_POS: rd_data = place_pos_reg;
@@ -803,6 +812,7 @@ module fi_ctrl_regs (
   assign err_bus_valid = wr_partial || write_unmapped || (rd_valid && !rd_mapped);
   assign err_bus_info = (wr_partial || write_unmapped) ? {15'd0, 1'b1, wr_addr} : {16'd0, rd_addr};
 
+  assign meas_limit = meas_limit_reg;
   assign irq_event = irq_event_reg;
   assign irq_error = irq_error_reg;
 

@@ -16,6 +16,7 @@ package ctrl_tb_pkg;
   localparam bit [15:0] R_CNT_MEAS_DROP = 16'h0040, R_CNT_PAGE_DROP = 16'h0044;
   localparam bit [15:0] R_CNT_REFUSED = 16'h0048, R_CNT_LANE_ERR = 16'h004C;
   localparam bit [15:0] R_CNT_RETIRED = 16'h0050, R_SLIP_COUNT = 16'h0054, R_NCO_PHASE = 16'h0058;
+  localparam bit [15:0] R_MEAS_LIMIT = 16'h0060;
   localparam bit [15:0] R_SH_NUMER = 16'h0100, R_SH_ARM = 16'h0120, R_ACT_NUMER = 16'h0140;
   localparam bit [15:0] R_PLACE_INDEX = 16'h0180, R_PLACE_POS = 16'h0184, R_PLACE_CMD = 16'h0188;
   localparam bit [15:0] R_RENUM = 16'h018C, R_NCO_LOAD = 16'h0190, R_TL_POS = 16'h0194;

@@ -214,6 +214,7 @@ class ctrl_test;
     t_ssb_job();
     t_dropped_symbols();
     t_random_traffic();
+    t_meas_holdoff();
     score.current = "config";
     t_retire();
     t_arm();

@@ -900,3 +900,56 @@ task automatic t_random_traffic();
   models.eq_latency = 30;
   vif.tl_running = 0;
 endtask
+
+// job records wait for a short m_meas hold-off and are dropped after a long one
+task automatic t_meas_holdoff();
+  int tag;
+  int received;
+  int served;
+  bit [31:0] value;
+  reset();
+  vif.tl_running = 1;
+
+  // a stall under the limit loses nothing
+  models.meas_ready_pct = 0;
+  for (int k = 0; k < 12; k++) commit_ok(Desc::trs(120, 1 << k), tag, "trs under a short stall");
+  models.slot_run(120, 0, 13, 6);
+  wait_cycles(1500);
+  bus.rd(R_QUEUE, value);
+  score.check(value[4:0] != 0, "job records wait while m_meas is held off under the limit");
+  models.meas_ready_pct = 100;
+  wait_queue_empty();
+  wait_cycles(100);
+  received = 0;
+  foreach (models.records[i]) if (models.records[i].words[0][7:0] == 8'h01) received++;
+  score.check(received == 12, $sformatf("%0d job records after a short stall, expected 12",
+                                        received));
+  expect_read(R_CNT_MEAS_DROP, 0, "nothing dropped under the limit");
+
+  // a stall past the limit drops whole records and the queue keeps serving
+  bus.wr(R_MEAS_LIMIT, 300);
+  models.records.delete();
+  models.meas_ready_pct = 0;
+  served = 0;
+  for (int s = 121; s <= 123; s++) begin
+    // tags come round again in every slot, and the unit stand-ins match work by tag
+    models.ls_log.delete();
+    for (int k = 0; k < 8; k++) commit_ok(Desc::trs(s, 1 << k), tag, "trs under a long stall");
+    models.slot_run(s, 0, 13, 6);
+    wait_queue_empty();
+    served += models.ls_log.size();
+  end
+  score.check(served == 24, $sformatf("%0d ls items, expected 24", served));
+  models.meas_ready_pct = 100;
+  wait_cycles(200);
+  received = 0;
+  foreach (models.records[i]) begin
+    score.check(models.records[i].words.size() == models.records[i].words[0][11:8],
+                "record leaves whole");
+    if (models.records[i].words[0][7:0] == 8'h01) received++;
+  end
+  score.check(received > 0 && received < 24, $sformatf("%0d job records kept", received));
+  expect_read(R_CNT_MEAS_DROP, 24 - received, "dropped records counted");
+  expect_read(R_ERR_STATUS, 1 << 5, "meas drop status", 1 << 5);
+  vif.tl_running = 0;
+endtask

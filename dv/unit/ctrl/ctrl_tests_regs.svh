@@ -26,6 +26,7 @@ function automatic void reg_table(ref reg_entry_t regs[$]);
   regs.push_back('{R_NCO_LOAD, 0, 32'hffffffff});
   regs.push_back('{R_SRCH_WINDOW, 0, 32'h00ffffff});
   regs.push_back('{R_CPML_ACQ_CFG, 4, 32'hf});
+  regs.push_back('{R_MEAS_LIMIT, 4096, 32'hffff});
   for (int i = 0; i < DESC_WORDS; i++) regs.push_back('{R_DESC0 + 4 * i, 0, 32'hffffffff});
 endfunction
 
