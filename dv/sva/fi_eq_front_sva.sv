@@ -16,6 +16,11 @@ module fi_eq_front_sva (
   assert property (@(posedge aclk) disable iff (!aresetn) tok_valid && tok_data[530] |=> !tok_valid)
   else $error("fi_eq_front: solve right after a pair");
 
+  // a 4x4 solve occupies the solver for two cycles
+  a_wide_gap :
+  assert property (@(posedge aclk) disable iff (!aresetn) tok_valid && (tok_data[527:525] > 3'd2) |=> !tok_valid)
+  else $error("fi_eq_front: solve right after a 4x4 solve");
+
   // no element is held across the end of a symbol
   a_symbol_flushed :
   assert property (@(posedge aclk) disable iff (!aresetn) accept && sym_last |=> !held_reg)

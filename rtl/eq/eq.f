@@ -14,7 +14,9 @@ rtl/eq/fi_eq_ctx.v
 rtl/eq/fi_eq_ctl.v
 rtl/eq/fi_eq_fac.v
 rtl/eq/fi_eq_front.v
+rtl/eq/fi_eq_gather.v
 rtl/eq/fi_eq_gram.v
+rtl/eq/fi_eq_load.v
 rtl/eq/fi_eq_mse.v
 rtl/eq/fi_eq_wgt.v
 rtl/eq/fi_eq_apply.v

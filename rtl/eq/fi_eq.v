@@ -223,23 +223,50 @@ module fi_eq (
   );
 
   // solve
-  wire         ldl_valid;
-  wire [ 63:0] ldl_recip;
-  wire [ 47:0] ldl_exp;
-  wire [  3:0] ldl_clamp;
-  wire [383:0] ldl_x;
-  wire [511:0] q_data;
-  wire [ 11:0] q_exp;
-  wire [ 11:0] a_exp;
-  wire [  5:0] solve_meta;
+  wire               ldl_valid;
+  wire [       63:0] ldl_recip;
+  wire [       47:0] ldl_exp;
+  wire [        3:0] ldl_clamp;
+  wire [      383:0] ldl_x;
+  wire [      511:0] q_data;
+  wire [       11:0] q_exp;
+  wire [       11:0] a_exp;
+  wire [        5:0] solve_meta;
 
-  fi_eq_gram u_gram (
+  wire               bq_valid;
+  wire [10*2*36-1:0] bq_b;
+  wire [16*2*36-1:0] bq_q;
+  wire [        5:0] bq_meta;
+  wire [       11:0] bq_qbase;
+  wire [   3*12-1:0] bq_lam;
+
+  fi_eq_gram #(
+      .TOK_W(TOK_W),
+      .FAC_W(FAC_W)
+  ) u_gram (
       .aclk     (aclk),
       .aresetn  (work_resetn),
       .in_valid (tok_valid),
       .in_tok   (tok_data),
       .fac_data (fac_fifo_data),
       .fac_pop  (fac_used),
+      .out_valid(bq_valid),
+      .out_b    (bq_b),
+      .out_q    (bq_q),
+      .out_meta (bq_meta),
+      .out_qbase(bq_qbase),
+      .out_lam  (bq_lam)
+  );
+
+  fi_eq_load u_load (
+      .aclk     (aclk),
+      .aresetn  (work_resetn),
+      .in_valid (bq_valid),
+      .in_b     (bq_b),
+      .in_q     (bq_q),
+      .in_meta  (bq_meta),
+      .in_qbase (bq_qbase),
+      .in_lam   (bq_lam),
       .out_valid(ldl_valid),
       .out_recip(ldl_recip),
       .out_exp  (ldl_exp),

@@ -41,15 +41,17 @@ module fi_eq_front (
 
   // pairing decision at the input
   reg        held_reg;
-  reg        block_reg;
+  reg  [1:0] block_reg;
   reg  [2:0] kind;
   reg        held_next;
   wire       accept;
   wire       pairing;
+  wire       four_layer;
 
-  assign in_ready = !block_reg;
-  assign accept   = in_valid && !block_reg;
-  assign pairing  = in_pair && !in_fail;
+  assign in_ready   = (block_reg == 2'd0);
+  assign accept     = in_valid && in_ready;
+  assign pairing    = in_pair && !in_fail;
+  assign four_layer = (in_rank > 3'd2);
 
   always @(*) begin
     kind      = KIND_CUR;
@@ -76,15 +78,24 @@ module fi_eq_front (
     end
   end
 
+  // A 4x4 solve takes the solver for two cycles, so the next solve may
+  // start only one cycle later. Two solves of one element are three cycles
+  // apart, so the element is followed by three blocked cycles.
   always @(posedge aclk) begin
     if (!aresetn) begin
       held_reg  <= 1'b0;
-      block_reg <= 1'b0;
+      block_reg <= 2'd0;
     end else begin
       if (accept) begin
         held_reg <= held_next;
       end
-      block_reg <= accept && ((kind == KIND_PAIR) || (kind == KIND_HELD_CUR));
+      if (accept && (kind == KIND_HELD_CUR)) begin
+        block_reg <= 2'd3;
+      end else if (accept && (kind == KIND_PAIR || (four_layer && kind != KIND_NONE))) begin
+        block_reg <= 2'd1;
+      end else if (block_reg != 2'd0) begin
+        block_reg <= block_reg - 2'd1;
+      end
     end
   end
 
@@ -250,6 +261,7 @@ module fi_eq_front (
 
   reg                    tok_valid_reg;
   reg         [   530:0] tok_reg;
+  reg                    pend_wait_reg;
   reg                    pend_valid_reg;
   reg         [   530:0] pend_reg;
 
@@ -321,7 +333,9 @@ module fi_eq_front (
         default: tok_reg <= tok_cur;
       endcase
     end
-    pend_reg <= tok_cur;
+    if (valid_3_reg && (kind_3_reg == KIND_HELD_CUR)) begin
+      pend_reg <= tok_cur;
+    end
   end
 
   always @(posedge aclk) begin
@@ -330,13 +344,15 @@ module fi_eq_front (
       valid_2_reg    <= 1'b0;
       valid_3_reg    <= 1'b0;
       tok_valid_reg  <= 1'b0;
+      pend_wait_reg  <= 1'b0;
       pend_valid_reg <= 1'b0;
     end else begin
       valid_1_reg    <= accept;
       valid_2_reg    <= valid_1_reg;
       valid_3_reg    <= valid_2_reg;
       tok_valid_reg  <= pend_valid_reg || (valid_3_reg && (kind_3_reg != KIND_NONE));
-      pend_valid_reg <= valid_3_reg && (kind_3_reg == KIND_HELD_CUR);
+      pend_wait_reg  <= valid_3_reg && (kind_3_reg == KIND_HELD_CUR);
+      pend_valid_reg <= pend_wait_reg;
     end
   end
 
