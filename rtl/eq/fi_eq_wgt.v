@@ -24,10 +24,22 @@ module fi_eq_wgt (
   localparam CPLX_W = 32;
   localparam X_W = 32;
   localparam SUM_W = 36;
+  localparam DOT_W = 2 * SUM_W;
   localparam TERM_W = 34;
-  localparam SH_W = 12;
+  localparam META_W = 6;
   localparam NORM_LAT = 2;
-  localparam LAT = 17;
+  localparam MSE_LAT = 8;
+  localparam PROD_LAT = 4;
+  localparam SCALE_LAT = 2;
+  localparam GATHER_LAT = 2;
+  localparam WSUM_LAT = 5;
+
+  // stage numbers, each folded unit taking two rows a cycle
+  localparam V_AT = 1 + NORM_LAT;
+  localparam U_AT = V_AT + PROD_LAT + GATHER_LAT + NORM_LAT;
+  localparam W_AT = U_AT + SCALE_LAT + GATHER_LAT;
+  localparam WN_AT = W_AT + WSUM_LAT + GATHER_LAT;
+  localparam LAT = WN_AT + NORM_LAT;
 
   function automatic integer off_index;
     input integer row;
@@ -37,27 +49,131 @@ module fi_eq_wgt (
     end
   endfunction
 
-  function automatic [7:0] bit_length;
-    input [SUM_W-1:0] value;
-    integer b;
-    reg found;
-    begin
-      bit_length = 8'd0;
-      found = 1'b0;
-      for (b = SUM_W - 1; b >= 0; b = b - 1) begin
-        if (!found && value[b]) begin
-          bit_length = b[7:0] + 8'd1;
-          found = 1'b1;
-        end
-      end
-    end
-  endfunction
-
   genvar i;
   genvar j;
-  genvar k;
+  genvar s;
 
-  // stages 1 and 2: N with its unit diagonal in one block
+  // stage 1: the solve, held for both halves
+  reg                 start_1_reg;
+  reg                 second_1_reg;
+  reg [     6*64-1:0] x_1_reg;
+  reg [16*CPLX_W-1:0] q_1_reg;
+  reg [ 4*MANT_W-1:0] recip_1_reg;
+  reg [  4*EXP_W-1:0] rexp_1_reg;
+  reg [          3:0] clamp_1_reg;
+  reg [    EXP_W-1:0] qexp_1_reg;
+  reg [    EXP_W-1:0] aexp_1_reg;
+  reg [   META_W-1:0] meta_1_reg;
+
+  always @(posedge aclk) begin
+    if (in_valid) begin
+      x_1_reg     <= in_x;
+      q_1_reg     <= in_q;
+      recip_1_reg <= in_recip;
+      rexp_1_reg  <= in_exp;
+      clamp_1_reg <= in_clamp;
+      qexp_1_reg  <= in_qexp;
+      aexp_1_reg  <= in_aexp;
+      meta_1_reg  <= in_meta;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      start_1_reg  <= 1'b0;
+      second_1_reg <= 1'b0;
+    end else begin
+      start_1_reg  <= in_valid;
+      second_1_reg <= start_1_reg && (meta_1_reg[2:0] > 3'd2);
+    end
+  end
+
+  // phase of every later unit
+  wire start_v;
+  wire second_v;
+  wire start_v_out;
+  wire second_v_out;
+  wire v_valid;
+  wire start_u;
+  wire second_u;
+  wire start_u_out;
+  wire second_u_out;
+  wire u_valid;
+  wire second_v_out_early;
+
+  fi_eq_vpipe #(
+      .N(V_AT - 1)
+  ) u_start_v (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (start_1_reg),
+      .out_valid(start_v)
+  );
+
+  fi_eq_vpipe #(
+      .N(V_AT - 1)
+  ) u_second_v (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (second_1_reg),
+      .out_valid(second_v)
+  );
+
+  fi_eq_vpipe #(
+      .N(PROD_LAT)
+  ) u_start_v_out (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (start_v),
+      .out_valid(start_v_out)
+  );
+
+  fi_eq_vpipe #(
+      .N(PROD_LAT)
+  ) u_second_v_out (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (second_v),
+      .out_valid(second_v_out)
+  );
+
+  fi_eq_vpipe #(
+      .N(NORM_LAT)
+  ) u_start_u (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (v_valid),
+      .out_valid(start_u)
+  );
+
+  fi_eq_vpipe #(
+      .N(U_AT - 1)
+  ) u_second_u (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (second_1_reg),
+      .out_valid(second_u)
+  );
+
+  fi_eq_vpipe #(
+      .N(SCALE_LAT)
+  ) u_start_u_out (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (start_u),
+      .out_valid(start_u_out)
+  );
+
+  fi_eq_vpipe #(
+      .N(SCALE_LAT)
+  ) u_second_u_out (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (second_u),
+      .out_valid(second_u_out)
+  );
+
+  // N with its unit diagonal in one block
   wire [13*MANT_W-1:0] n_norm;
   wire signed [7:0] n_delta;
 
@@ -67,77 +183,207 @@ module fi_eq_wgt (
       .TRUNC(0)
   ) u_nnorm (
       .aclk     (aclk),
-      .in_data  ({in_x, 32'h0040_0000}),
+      .in_data  ({x_1_reg, 32'h0040_0000}),
       .out_data (n_norm),
       .out_delta(n_delta)
   );
 
-  localparam SIDE2_W = 16 * CPLX_W + 4 * MANT_W + 4 * EXP_W + 4 + 2 * EXP_W + 6;
-  wire [SIDE2_W-1:0] side_2;
+  localparam SIDE_V_W = 16 * CPLX_W + 4 * MANT_W + 4 * EXP_W + 4 + 2 * EXP_W + META_W;
+  wire [SIDE_V_W-1:0] side_v;
 
   fi_eq_dline #(
-      .W(SIDE2_W),
-      .N(NORM_LAT)
-  ) u_side2 (
-      .aclk    (aclk),
-      .aresetn (aresetn),
-      .in_data ({in_meta, in_aexp, in_qexp, in_clamp, in_exp, in_recip, in_q}),
-      .out_data(side_2)
+      .W(SIDE_V_W),
+      .N(V_AT - 1)
+  ) u_side_v (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .in_data({meta_1_reg, aexp_1_reg, qexp_1_reg, clamp_1_reg, rexp_1_reg, recip_1_reg, q_1_reg}),
+      .out_data(side_v)
   );
 
-  wire [16*CPLX_W-1:0] q_2;
-  wire [4*MANT_W-1:0] recip_2;
-  wire [4*EXP_W-1:0] rexp_2;
-  wire [CPLX_W-1:0] unit_2;
-  wire signed [EXP_W-1:0] nexp_2;
-  wire [CPLX_W-1:0] n_2[0:3][0:3];
-  wire [3:0] active_2;
+  wire [16*CPLX_W-1:0] q_v;
+  wire [4*MANT_W-1:0] recip_v;
+  wire [4*EXP_W-1:0] rexp_v;
+  wire [CPLX_W-1:0] unit_v;
+  wire signed [EXP_W-1:0] nexp_v;
+  wire [CPLX_W-1:0] n_v[0:3][0:3];
+  wire [3:0] active_v;
 
-  assign q_2     = side_2[0+:16*CPLX_W];
-  assign recip_2 = side_2[16*CPLX_W+:4*MANT_W];
-  assign rexp_2  = side_2[16*CPLX_W+4*MANT_W+:4*EXP_W];
-  assign unit_2  = {{MANT_W{1'b0}}, n_norm[0+:MANT_W]};
-  assign nexp_2  = {{(EXP_W - 8) {n_delta[7]}}, n_delta} - 12'sd22;
+  assign q_v     = side_v[0+:16*CPLX_W];
+  assign recip_v = side_v[16*CPLX_W+:4*MANT_W];
+  assign rexp_v  = side_v[16*CPLX_W+4*MANT_W+:4*EXP_W];
+  assign unit_v  = {{MANT_W{1'b0}}, n_norm[0+:MANT_W]};
+  assign nexp_v  = {{(EXP_W - 8) {n_delta[7]}}, n_delta} - 12'sd22;
 
   generate
     for (i = 0; i < 4; i = i + 1) begin : g_nrow
       for (j = 0; j < 4; j = j + 1) begin : g_ncol
         if (j < i) begin : g_off
-          assign n_2[i][j] = n_norm[(1+2*off_index(i, j))*MANT_W+:CPLX_W];
+          assign n_v[i][j] = n_norm[(1+2*off_index(i, j))*MANT_W+:CPLX_W];
         end else if (j == i) begin : g_unit
-          assign n_2[i][j] = unit_2;
+          assign n_v[i][j] = unit_v;
         end else begin : g_zero
-          assign n_2[i][j] = {CPLX_W{1'b0}};
+          assign n_v[i][j] = {CPLX_W{1'b0}};
         end
       end
-      assign active_2[i] = (side_2[SIDE2_W-6+:3] > i);
+      assign active_v[i] = (side_v[SIDE_V_W-META_W+:3] > i);
     end
   endgenerate
 
-  // stages 3 to 6: V = N Q
-  wire [16*2*SUM_W-1:0] v_sum;
+  // V = N Q in five products a column. The first cycle gives rows 0 and 1
+  // and half of row 3, the second row 2 and the rest of row 3.
+  wire [4*3*SUM_W*2-1:0] v_part;
 
   generate
-    for (i = 0; i < 4; i = i + 1) begin : g_vrow
-      for (j = 0; j < 4; j = j + 1) begin : g_vcol
-        fi_eq_cdot #(
-            .CONJ_B(0)
-        ) u_dot (
-            .aclk(aclk),
-            .a({n_2[i][3], n_2[i][2], n_2[i][1], n_2[i][0]}),
-            .b({
-              q_2[(3*4+j)*CPLX_W+:CPLX_W],
-              q_2[(2*4+j)*CPLX_W+:CPLX_W],
-              q_2[(1*4+j)*CPLX_W+:CPLX_W],
-              q_2[(0*4+j)*CPLX_W+:CPLX_W]
-            }),
-            .sum(v_sum[(i*4+j)*2*SUM_W+:2*SUM_W])
-        );
+    for (j = 0; j < 4; j = j + 1) begin : g_vcol
+
+      wire [5*TERM_W-1:0] term_re;
+      wire [5*TERM_W-1:0] term_im;
+
+      for (s = 0; s < 5; s = s + 1) begin : g_slot
+
+        localparam integer R0 = (s == 0) ? 0 : ((s < 3) ? 1 : 3);
+        localparam integer K0 = (s == 0) ? 0 : ((s == 1) ? 0 : ((s == 2) ? 1 : s - 3));
+        localparam integer R1 = (s < 3) ? 2 : 3;
+        localparam integer K1 = (s < 3) ? s : s - 1;
+
+        wire [CPLX_W-1:0] n_op;
+        wire [CPLX_W-1:0] q_op;
+
+        assign n_op = second_v ? n_v[R1][K1] : n_v[R0][K0];
+        assign q_op = second_v ? q_v[(K1*4+j)*CPLX_W+:CPLX_W] : q_v[(K0*4+j)*CPLX_W+:CPLX_W];
+
+        reg signed [2*MANT_W-1:0] rr_reg;
+        reg signed [2*MANT_W-1:0] ii_reg;
+        reg signed [2*MANT_W-1:0] ri_reg;
+        reg signed [2*MANT_W-1:0] ir_reg;
+
+        always @(posedge aclk) begin
+          rr_reg <= $signed(n_op[0+:MANT_W]) * $signed(q_op[0+:MANT_W]);
+          ii_reg <= $signed(n_op[MANT_W+:MANT_W]) * $signed(q_op[MANT_W+:MANT_W]);
+          ri_reg <= $signed(n_op[0+:MANT_W]) * $signed(q_op[MANT_W+:MANT_W]);
+          ir_reg <= $signed(n_op[MANT_W+:MANT_W]) * $signed(q_op[0+:MANT_W]);
+        end
+
+        reg signed [2*MANT_W:0] t_re_reg;
+        reg signed [2*MANT_W:0] t_im_reg;
+
+        always @(posedge aclk) begin
+          t_re_reg <= rr_reg - ii_reg;
+          t_im_reg <= ir_reg + ri_reg;
+        end
+
+        assign term_re[s*TERM_W+:TERM_W] = {t_re_reg[2*MANT_W], t_re_reg};
+        assign term_im[s*TERM_W+:TERM_W] = {t_im_reg[2*MANT_W], t_im_reg};
+
       end
+
+      reg signed [TERM_W-1:0] first_re_reg;
+      reg signed [TERM_W-1:0] first_im_reg;
+      reg signed [TERM_W-1:0] mid_re_reg;
+      reg signed [TERM_W-1:0] mid_im_reg;
+      reg signed [TERM_W-1:0] last_re_reg;
+      reg signed [TERM_W-1:0] last_im_reg;
+      reg                     second_pair_reg;
+
+      always @(posedge aclk) begin
+        first_re_reg    <= $signed(term_re[0+:TERM_W]);
+        first_im_reg    <= $signed(term_im[0+:TERM_W]);
+        mid_re_reg      <= $signed(term_re[TERM_W+:TERM_W]) + $signed(term_re[2*TERM_W+:TERM_W]);
+        mid_im_reg      <= $signed(term_im[TERM_W+:TERM_W]) + $signed(term_im[2*TERM_W+:TERM_W]);
+        last_re_reg     <= $signed(term_re[3*TERM_W+:TERM_W]) + $signed(term_re[4*TERM_W+:TERM_W]);
+        last_im_reg     <= $signed(term_im[3*TERM_W+:TERM_W]) + $signed(term_im[4*TERM_W+:TERM_W]);
+        second_pair_reg <= second_v_out_early;
+      end
+
+      reg signed [SUM_W-1:0] a_re_reg;
+      reg signed [SUM_W-1:0] a_im_reg;
+      reg signed [SUM_W-1:0] b_re_reg;
+      reg signed [SUM_W-1:0] b_im_reg;
+      reg signed [SUM_W-1:0] c_re_reg;
+      reg signed [SUM_W-1:0] c_im_reg;
+
+      always @(posedge aclk) begin
+        if (second_pair_reg) begin
+          a_re_reg <= {{2{first_re_reg[TERM_W-1]}}, first_re_reg} + {{2{mid_re_reg[TERM_W-1]}}, mid_re_reg};
+          a_im_reg <= {{2{first_im_reg[TERM_W-1]}}, first_im_reg} + {{2{mid_im_reg[TERM_W-1]}}, mid_im_reg};
+        end else begin
+          a_re_reg <= {{2{first_re_reg[TERM_W-1]}}, first_re_reg};
+          a_im_reg <= {{2{first_im_reg[TERM_W-1]}}, first_im_reg};
+        end
+        b_re_reg <= {{2{mid_re_reg[TERM_W-1]}}, mid_re_reg};
+        b_im_reg <= {{2{mid_im_reg[TERM_W-1]}}, mid_im_reg};
+        c_re_reg <= {{2{last_re_reg[TERM_W-1]}}, last_re_reg};
+        c_im_reg <= {{2{last_im_reg[TERM_W-1]}}, last_im_reg};
+      end
+
+      assign v_part[j*3*DOT_W+:3*DOT_W] = {
+        c_im_reg, c_re_reg, b_im_reg, b_re_reg, a_im_reg, a_re_reg
+      };
+
     end
   endgenerate
 
-  // stages 7 and 8: rows normalized
+  // rows 0, 1 and the first half of row 3 wait for the second cycle
+  fi_eq_vpipe #(
+      .N(PROD_LAT - 2)
+  ) u_second_v_early (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (second_v),
+      .out_valid(second_v_out_early)
+  );
+
+  reg [4*3*DOT_W-1:0] v_first_reg;
+  reg                 v_take_reg;
+  reg [ 16*DOT_W-1:0] v_whole_reg;
+  reg                 v_valid_reg;
+
+  always @(posedge aclk) begin
+    if (start_v_out) begin
+      v_first_reg <= v_part;
+    end
+  end
+
+  always @(posedge aclk) begin : v_whole_loop
+    integer c;
+    if (v_take_reg) begin
+      for (c = 0; c < 4; c = c + 1) begin
+        v_whole_reg[(0*4+c)*DOT_W+:DOT_W] <= v_first_reg[(c*3+0)*DOT_W+:DOT_W];
+        v_whole_reg[(1*4+c)*DOT_W+:DOT_W] <= v_first_reg[(c*3+1)*DOT_W+:DOT_W];
+        if (second_v_out) begin
+          v_whole_reg[(2*4+c)*DOT_W+:DOT_W] <= v_part[(c*3+0)*DOT_W+:DOT_W];
+          v_whole_reg[(3*4+c)*DOT_W+:SUM_W] <= $signed(
+              v_first_reg[(c*3+2)*DOT_W+:SUM_W]
+          ) + $signed(
+              v_part[(c*3+2)*DOT_W+:SUM_W]
+          );
+          v_whole_reg[(3*4+c)*DOT_W+SUM_W+:SUM_W] <= $signed(
+              v_first_reg[(c*3+2)*DOT_W+SUM_W+:SUM_W]
+          ) + $signed(
+              v_part[(c*3+2)*DOT_W+SUM_W+:SUM_W]
+          );
+        end else begin
+          v_whole_reg[(2*4+c)*DOT_W+:DOT_W] <= {DOT_W{1'b0}};
+          v_whole_reg[(3*4+c)*DOT_W+:DOT_W] <= {DOT_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      v_take_reg  <= 1'b0;
+      v_valid_reg <= 1'b0;
+    end else begin
+      v_take_reg  <= start_v_out;
+      v_valid_reg <= v_take_reg;
+    end
+  end
+
+  assign v_valid = v_valid_reg;
+
+  // rows normalized
   wire [16*CPLX_W-1:0] v_norm;
   wire [4*8-1:0] v_delta;
 
@@ -149,55 +395,55 @@ module fi_eq_wgt (
           .TRUNC(0)
       ) u_norm (
           .aclk     (aclk),
-          .in_data  (v_sum[i*4*2*SUM_W+:4*2*SUM_W]),
+          .in_data  (v_whole_reg[i*4*DOT_W+:4*DOT_W]),
           .out_data (v_norm[i*4*CPLX_W+:4*CPLX_W]),
           .out_delta(v_delta[i*8+:8])
       );
     end
   endgenerate
 
-  localparam SIDE8_W = 4 * MANT_W + 4 * EXP_W + 13 * MANT_W + 4;
-  wire [SIDE8_W-1:0] side_8;
+  localparam SIDE_U_W = 4 * MANT_W + 4 * EXP_W;
+  wire [SIDE_U_W-1:0] side_u;
 
   fi_eq_dline #(
-      .W(SIDE8_W),
-      .N(6)
-  ) u_side8 (
+      .W(SIDE_U_W),
+      .N(U_AT - V_AT)
+  ) u_side_u (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data ({active_2, n_norm, rexp_2, recip_2}),
-      .out_data(side_8)
+      .in_data ({rexp_v, recip_v}),
+      .out_data(side_u)
   );
 
-  wire [4*MANT_W-1:0] recip_8;
-  wire [ 4*EXP_W-1:0] rexp_8;
+  wire [4*MANT_W-1:0] recip_u;
+  wire [ 4*EXP_W-1:0] rexp_u;
 
-  assign recip_8 = side_8[0+:4*MANT_W];
-  assign rexp_8  = side_8[4*MANT_W+:4*EXP_W];
+  assign recip_u = side_u[0+:4*MANT_W];
+  assign rexp_u  = side_u[4*MANT_W+:4*EXP_W];
 
-  // stages 9 and 10: U = E^-1 V
-  reg [16*CPLX_W-1:0] u_10_reg;
-  reg signed [EXP_W-1:0] uexp_9_reg[0:3];
-  reg signed [EXP_W-1:0] uexp_10_reg[0:3];
+  // U = E^-1 V, two rows a cycle
+  wire [8*CPLX_W-1:0] u_half;
 
   generate
-    for (i = 0; i < 4; i = i + 1) begin : g_urow
+    for (i = 0; i < 2; i = i + 1) begin : g_urow
+
+      wire [MANT_W-1:0] recip_row;
+
+      assign recip_row = second_u ? recip_u[(i+2)*MANT_W+:MANT_W] : recip_u[i*MANT_W+:MANT_W];
+
       for (j = 0; j < 4; j = j + 1) begin : g_ucol
+
+        wire [CPLX_W-1:0] v_entry;
+
+        assign v_entry = second_u ? v_norm[((i+2)*4+j)*CPLX_W+:CPLX_W] :
+            v_norm[(i*4+j)*CPLX_W+:CPLX_W];
 
         reg signed [2*MANT_W:0] um_re_reg;
         reg signed [2*MANT_W:0] um_im_reg;
 
         always @(posedge aclk) begin
-          um_re_reg <= $signed(
-              v_norm[(i*4+j)*CPLX_W+:MANT_W]
-          ) * $signed(
-              {1'b0, recip_8[i*MANT_W+:MANT_W]}
-          );
-          um_im_reg <= $signed(
-              v_norm[(i*4+j)*CPLX_W+MANT_W+:MANT_W]
-          ) * $signed(
-              {1'b0, recip_8[i*MANT_W+:MANT_W]}
-          );
+          um_re_reg <= $signed(v_entry[0+:MANT_W]) * $signed({1'b0, recip_row});
+          um_im_reg <= $signed(v_entry[MANT_W+:MANT_W]) * $signed({1'b0, recip_row});
         end
 
         wire signed [2*MANT_W+1:0] round_re;
@@ -212,60 +458,93 @@ module fi_eq_wgt (
         assign scaled_re = round_re >>> 15;
         assign scaled_im = round_im >>> 15;
 
+        reg [CPLX_W-1:0] u_reg;
+
         always @(posedge aclk) begin
           if (scaled_re > 34'sd32767) begin
-            u_10_reg[(i*4+j)*CPLX_W+:MANT_W] <= 16'sh7fff;
+            u_reg[0+:MANT_W] <= 16'sh7fff;
           end else if (scaled_re < -34'sd32768) begin
-            u_10_reg[(i*4+j)*CPLX_W+:MANT_W] <= 16'sh8000;
+            u_reg[0+:MANT_W] <= 16'sh8000;
           end else begin
-            u_10_reg[(i*4+j)*CPLX_W+:MANT_W] <= scaled_re[MANT_W-1:0];
+            u_reg[0+:MANT_W] <= scaled_re[MANT_W-1:0];
           end
           if (scaled_im > 34'sd32767) begin
-            u_10_reg[(i*4+j)*CPLX_W+MANT_W+:MANT_W] <= 16'sh7fff;
+            u_reg[MANT_W+:MANT_W] <= 16'sh7fff;
           end else if (scaled_im < -34'sd32768) begin
-            u_10_reg[(i*4+j)*CPLX_W+MANT_W+:MANT_W] <= 16'sh8000;
+            u_reg[MANT_W+:MANT_W] <= 16'sh8000;
           end else begin
-            u_10_reg[(i*4+j)*CPLX_W+MANT_W+:MANT_W] <= scaled_im[MANT_W-1:0];
+            u_reg[MANT_W+:MANT_W] <= scaled_im[MANT_W-1:0];
           end
         end
 
-      end
+        assign u_half[(i*4+j)*CPLX_W+:CPLX_W] = u_reg;
 
-      always @(posedge aclk) begin
-        uexp_9_reg[i] <= {{(EXP_W - 8) {v_delta[i*8+7]}}, v_delta[i*8+:8]} + $signed(
-            rexp_8[i*EXP_W+:EXP_W]
-        ) + 12'sd15;
-        uexp_10_reg[i] <= uexp_9_reg[i];
       end
     end
   endgenerate
 
-  // N, unit and activity at stage 10
-  localparam SIDE10_W = MANT_W + 12 * MANT_W + 4;
-  wire [SIDE10_W-1:0] side_10;
+  wire [16*CPLX_W-1:0] u_whole;
 
-  fi_eq_dline #(
-      .W(SIDE10_W),
-      .N(2)
-  ) u_side10 (
-      .aclk    (aclk),
-      .aresetn (aresetn),
-      .in_data (side_8[4*MANT_W+4*EXP_W+:SIDE10_W]),
-      .out_data(side_10)
+  fi_eq_gather #(
+      .W(8 * CPLX_W)
+  ) u_u_gather (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_first (start_u_out),
+      .in_second(second_u_out),
+      .in_data  (u_half),
+      .out_valid(u_valid),
+      .out_data (u_whole)
   );
 
-  wire signed [MANT_W-1:0] unit_10;
-  wire [12*MANT_W-1:0] noff_10;
-  wire [3:0] active_10;
+  // row exponents of U
+  reg signed [EXP_W-1:0] uexp_reg[0:3][0:W_AT-U_AT-2];
 
-  assign unit_10   = side_10[0+:MANT_W];
-  assign noff_10   = side_10[MANT_W+:12*MANT_W];
-  assign active_10 = side_10[13*MANT_W+:4];
+  always @(posedge aclk) begin : uexp_loop
+    integer a;
+    integer d;
+    for (a = 0; a < 4; a = a + 1) begin
+      uexp_reg[a][0] <= {{(EXP_W - 8) {v_delta[a*8+7]}}, v_delta[a*8+:8]} + $signed(
+          rexp_u[a*EXP_W+:EXP_W]
+      ) + 12'sd15;
+      for (d = 1; d < W_AT - U_AT - 1; d = d + 1) begin
+        uexp_reg[a][d] <= uexp_reg[a][d-1];
+      end
+    end
+  end
 
-  // stage 11: row exponents E and products of W = N^H U
-  reg signed [EXP_W-1:0] emax_11_reg[0:3];
-  reg signed [EXP_W-1:0] uexp_11_reg[0:3];
-  reg [3:0] active_11_reg;
+  // N, unit and activity at the weight products
+  localparam SIDE_W_W = 13 * MANT_W + 4;
+  wire [SIDE_W_W-1:0] side_w;
+
+  fi_eq_dline #(
+      .W(SIDE_W_W),
+      .N(W_AT - V_AT)
+  ) u_side_w (
+      .aclk    (aclk),
+      .aresetn (aresetn),
+      .in_data ({active_v, n_norm}),
+      .out_data(side_w)
+  );
+
+  wire [3:0] active_w;
+
+  assign active_w = side_w[13*MANT_W+:4];
+
+  // row exponents E, the largest over the active rows at or below each row
+  reg signed [EXP_W-1:0] emax_reg[0:3];
+  reg signed [EXP_W-1:0] uexp_w_reg[0:3];
+  wire [3:0] active_e;
+
+  fi_eq_dline #(
+      .W(4),
+      .N(W_AT - V_AT - 1)
+  ) u_active_e (
+      .aclk    (aclk),
+      .aresetn (aresetn),
+      .in_data (active_v),
+      .out_data(active_e)
+  );
 
   reg signed [EXP_W-1:0] emax_next[0:3];
 
@@ -273,10 +552,10 @@ module fi_eq_wgt (
     integer a;
     integer b;
     for (a = 0; a < 4; a = a + 1) begin
-      emax_next[a] = uexp_10_reg[a];
+      emax_next[a] = uexp_reg[a][W_AT-U_AT-2];
       for (b = a + 1; b < 4; b = b + 1) begin
-        if (active_10[b] && (uexp_10_reg[b] > emax_next[a])) begin
-          emax_next[a] = uexp_10_reg[b];
+        if (active_e[b] && (uexp_reg[b][W_AT-U_AT-2] > emax_next[a])) begin
+          emax_next[a] = uexp_reg[b][W_AT-U_AT-2];
         end
       end
     end
@@ -285,125 +564,36 @@ module fi_eq_wgt (
   always @(posedge aclk) begin : emax_loop
     integer a;
     for (a = 0; a < 4; a = a + 1) begin
-      emax_11_reg[a] <= emax_next[a];
-      uexp_11_reg[a] <= uexp_10_reg[a];
+      emax_reg[a]   <= emax_next[a];
+      uexp_w_reg[a] <= uexp_reg[a][W_AT-U_AT-2];
     end
-    active_11_reg <= active_10;
   end
 
-  wire [16*2*SUM_W-1:0] w_sum;
+  // W = N^H U
+  wire [16*DOT_W-1:0] w_whole;
+  wire [ 4*EXP_W-1:0] uexp_w;
+  wire [ 4*EXP_W-1:0] emax_w;
 
   generate
-    for (i = 0; i < 4; i = i + 1) begin : g_wrow
-      for (j = 0; j < 4; j = j + 1) begin : g_wcol
-
-        wire [4*TERM_W-1:0] term_re;
-        wire [4*TERM_W-1:0] term_im;
-
-        for (k = 0; k < 4; k = k + 1) begin : g_term
-          if (k >= i) begin : g_used
-
-            wire signed [MANT_W-1:0] u_re;
-            wire signed [MANT_W-1:0] u_im;
-            wire signed [MANT_W-1:0] n_re;
-            wire signed [MANT_W-1:0] n_im;
-
-            assign u_re = u_10_reg[(k*4+j)*CPLX_W+:MANT_W];
-            assign u_im = u_10_reg[(k*4+j)*CPLX_W+MANT_W+:MANT_W];
-
-            if (k == i) begin : g_unit
-              assign n_re = unit_10;
-              assign n_im = {MANT_W{1'b0}};
-            end else begin : g_off
-              assign n_re = noff_10[2*off_index(k, i)*MANT_W+:MANT_W];
-              assign n_im = noff_10[(2*off_index(k, i)+1)*MANT_W+:MANT_W];
-            end
-
-            reg signed [2*MANT_W-1:0] rr_reg;
-            reg signed [2*MANT_W-1:0] ii_reg;
-            reg signed [2*MANT_W-1:0] ri_reg;
-            reg signed [2*MANT_W-1:0] ir_reg;
-
-            always @(posedge aclk) begin
-              rr_reg <= u_re * n_re;
-              ii_reg <= u_im * n_im;
-              ri_reg <= u_re * n_im;
-              ir_reg <= u_im * n_re;
-            end
-
-            reg signed [2*MANT_W:0] p_re_reg;
-            reg signed [2*MANT_W:0] p_im_reg;
-            reg signed [SH_W-1:0] shift_12_reg;
-            reg keep_12_reg;
-
-            always @(posedge aclk) begin
-              p_re_reg     <= rr_reg + ii_reg;
-              p_im_reg     <= ir_reg - ri_reg;
-              shift_12_reg <= uexp_11_reg[k] - emax_11_reg[i];
-              keep_12_reg  <= (k == i) || active_11_reg[k];
-            end
-
-            wire signed [TERM_W-1:0] al_re;
-            wire signed [TERM_W-1:0] al_im;
-
-            fi_eq_shsat #(
-                .IN_W (2 * MANT_W + 1),
-                .OUT_W(TERM_W),
-                .SH_W (SH_W)
-            ) u_align_re (
-                .in_data (p_re_reg),
-                .shift   (shift_12_reg),
-                .out_data(al_re)
-            );
-
-            fi_eq_shsat #(
-                .IN_W (2 * MANT_W + 1),
-                .OUT_W(TERM_W),
-                .SH_W (SH_W)
-            ) u_align_im (
-                .in_data (p_im_reg),
-                .shift   (shift_12_reg),
-                .out_data(al_im)
-            );
-
-            reg [TERM_W-1:0] t_re_reg;
-            reg [TERM_W-1:0] t_im_reg;
-
-            always @(posedge aclk) begin
-              t_re_reg <= keep_12_reg ? al_re : {TERM_W{1'b0}};
-              t_im_reg <= keep_12_reg ? al_im : {TERM_W{1'b0}};
-            end
-
-            assign term_re[k*TERM_W+:TERM_W] = t_re_reg;
-            assign term_im[k*TERM_W+:TERM_W] = t_im_reg;
-
-          end else begin : g_unused
-            assign term_re[k*TERM_W+:TERM_W] = {TERM_W{1'b0}};
-            assign term_im[k*TERM_W+:TERM_W] = {TERM_W{1'b0}};
-          end
-        end
-
-        reg signed [ TERM_W:0] pair_re_reg  [0:1];
-        reg signed [ TERM_W:0] pair_im_reg  [0:1];
-        reg signed [SUM_W-1:0] total_re_reg;
-        reg signed [SUM_W-1:0] total_im_reg;
-
-        always @(posedge aclk) begin
-          pair_re_reg[0] <= $signed(term_re[0+:TERM_W]) + $signed(term_re[TERM_W+:TERM_W]);
-          pair_re_reg[1] <= $signed(term_re[2*TERM_W+:TERM_W]) + $signed(term_re[3*TERM_W+:TERM_W]);
-          pair_im_reg[0] <= $signed(term_im[0+:TERM_W]) + $signed(term_im[TERM_W+:TERM_W]);
-          pair_im_reg[1] <= $signed(term_im[2*TERM_W+:TERM_W]) + $signed(term_im[3*TERM_W+:TERM_W]);
-          total_re_reg <= pair_re_reg[0] + pair_re_reg[1];
-          total_im_reg <= pair_im_reg[0] + pair_im_reg[1];
-        end
-
-        assign w_sum[(i*4+j)*2*SUM_W+:2*SUM_W] = {total_im_reg, total_re_reg};
-
-      end
+    for (i = 0; i < 4; i = i + 1) begin : g_wexp
+      assign uexp_w[i*EXP_W+:EXP_W] = uexp_w_reg[i];
+      assign emax_w[i*EXP_W+:EXP_W] = emax_reg[i];
     end
   endgenerate
 
-  // stages 16 and 17: weight rows normalized
+  fi_eq_wsum u_wsum (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (u_valid),
+      .in_u     (u_whole),
+      .in_n     (side_w[0+:13*MANT_W]),
+      .in_active(active_w),
+      .in_uexp  (uexp_w),
+      .in_emax  (emax_w),
+      .out_w    (w_whole)
+  );
+
+  // weight rows normalized
   wire [16*CPLX_W-1:0] w_norm;
   wire [4*8-1:0] w_delta;
 
@@ -415,157 +605,158 @@ module fi_eq_wgt (
           .TRUNC(0)
       ) u_norm (
           .aclk     (aclk),
-          .in_data  (w_sum[i*4*2*SUM_W+:4*2*SUM_W]),
+          .in_data  (w_whole[i*4*DOT_W+:4*DOT_W]),
           .out_data (w_norm[i*4*CPLX_W+:4*CPLX_W]),
           .out_delta(w_delta[i*8+:8])
       );
     end
   endgenerate
 
-  // mean square error, diag(A^-1), ready at stage 10
-  wire [4*SUM_W+4*EXP_W-1:0] mse_pack_10;
+  // mean square error, diag(A^-1)
+  wire [4*SUM_W+4*EXP_W-1:0] mse_pack;
 
   fi_eq_mse u_mse (
       .aclk     (aclk),
       .aresetn  (aresetn),
       .in_n     (n_norm),
-      .in_nexp  (nexp_2),
-      .in_recip (recip_2),
-      .in_exp   (rexp_2),
-      .in_active(active_2),
-      .out_mse  (mse_pack_10)
+      .in_nexp  (nexp_v),
+      .in_recip (recip_v),
+      .in_exp   (rexp_v),
+      .in_active(active_v),
+      .out_mse  (mse_pack)
   );
 
   // side fields to the end
-  localparam SIDE17_W = 4 * SUM_W + 4 * EXP_W;
-  wire [SIDE17_W-1:0] side_17;
+  localparam SIDE_END_W = 4 * SUM_W + 4 * EXP_W;
+  wire [SIDE_END_W-1:0] side_end;
+
   fi_eq_dline #(
-      .W(SIDE17_W),
-      .N(LAT - 10)
-  ) u_side17 (
+      .W(SIDE_END_W),
+      .N(LAT - V_AT - MSE_LAT)
+  ) u_side_end (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data (mse_pack_10),
-      .out_data(side_17)
+      .in_data (mse_pack),
+      .out_data(side_end)
   );
 
-  localparam META_W = 4 + 6 + EXP_W;
-  wire [META_W-1:0] meta_17;
+  localparam TAIL_W = 4 + META_W + EXP_W;
+  wire [TAIL_W-1:0] meta_end;
 
   fi_eq_dline #(
-      .W(META_W),
-      .N(LAT - 2)
-  ) u_meta17 (
+      .W(TAIL_W),
+      .N(LAT - V_AT)
+  ) u_meta_end (
       .aclk(aclk),
       .aresetn(aresetn),
       .in_data({
-        side_2[SIDE2_W-6-EXP_W+:EXP_W], side_2[SIDE2_W-6-2*EXP_W-4+:4], side_2[SIDE2_W-6+:6]
+        side_v[SIDE_V_W-META_W-EXP_W+:EXP_W],
+        side_v[SIDE_V_W-META_W-2*EXP_W-4+:4],
+        side_v[SIDE_V_W-META_W+:META_W]
       }),
-      .out_data(meta_17)
+      .out_data(meta_end)
   );
 
+  wire signed [EXP_W-1:0] aexp_end;
 
-
-  wire signed [EXP_W-1:0] aexp_17;
-
-  assign aexp_17 = meta_17[10+:EXP_W];
+  assign aexp_end = meta_end[4+META_W+:EXP_W];
 
   // weight exponents without the row normalization, formed while the products run
-  reg signed [EXP_W-1:0] wpart_3_reg;
-  reg signed [7:0] ndelta_3_reg;
-  reg signed [EXP_W-1:0] wbase_4_reg;
-  reg signed [EXP_W-1:0] wrow_12_reg[0:3];
-  wire signed [EXP_W-1:0] wbase_11;
-  wire [4*EXP_W-1:0] wrow_12;
-  wire [4*EXP_W-1:0] wrow_17;
+  reg signed [EXP_W-1:0] wpart_reg;
+  reg signed [7:0] ndelta_reg;
+  reg signed [EXP_W-1:0] wbase_reg;
+  reg signed [EXP_W-1:0] wrow_reg[0:3];
+  wire signed [EXP_W-1:0] wbase_w;
+  wire [4*EXP_W-1:0] wrow;
+  wire [4*EXP_W-1:0] wrow_end;
 
   always @(posedge aclk) begin
-    wpart_3_reg <= $signed(
-        side_2[SIDE2_W-6-2*EXP_W+:EXP_W]
+    wpart_reg <= $signed(
+        side_v[SIDE_V_W-META_W-2*EXP_W+:EXP_W]
     ) - $signed(
-        side_2[SIDE2_W-6-EXP_W+:EXP_W]
+        side_v[SIDE_V_W-META_W-EXP_W+:EXP_W]
     ) - 12'sd44;
-    ndelta_3_reg <= n_delta;
-    wbase_4_reg <= wpart_3_reg + 12'sd2 * {{(EXP_W - 8) {ndelta_3_reg[7]}}, ndelta_3_reg};
+    ndelta_reg <= n_delta;
+    wbase_reg <= wpart_reg + 12'sd2 * {{(EXP_W - 8) {ndelta_reg[7]}}, ndelta_reg};
   end
 
   fi_eq_dline #(
       .W(EXP_W),
-      .N(7)
-  ) u_wbase11 (
+      .N(W_AT - V_AT - 2)
+  ) u_wbase (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data (wbase_4_reg),
-      .out_data(wbase_11)
+      .in_data (wbase_reg),
+      .out_data(wbase_w)
   );
 
   generate
     for (i = 0; i < 4; i = i + 1) begin : g_wrow_exp
       always @(posedge aclk) begin
-        wrow_12_reg[i] <= wbase_11 + emax_11_reg[i];
+        wrow_reg[i] <= wbase_w + emax_reg[i];
       end
-      assign wrow_12[i*EXP_W+:EXP_W] = wrow_12_reg[i];
+      assign wrow[i*EXP_W+:EXP_W] = wrow_reg[i];
     end
   endgenerate
 
   fi_eq_dline #(
       .W(4 * EXP_W),
-      .N(LAT - 12)
-  ) u_wrow17 (
+      .N(LAT - W_AT - 1)
+  ) u_wrow_end (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data (wrow_12),
-      .out_data(wrow_17)
+      .in_data (wrow),
+      .out_data(wrow_end)
   );
 
-  // stage 18: weight record
-  reg [16*CPLX_W-1:0] w_18_reg;
-  reg [4*EXP_W-1:0] wexp_18_reg;
-  reg [4*SUM_W-1:0] mse_18_reg;
-  reg [4*EXP_W-1:0] mexp_18_reg;
-  reg [3:0] clamp_18_reg;
-  reg [5:0] meta_18_reg;
+  // weight record
+  reg [16*CPLX_W-1:0] w_out_reg;
+  reg [4*EXP_W-1:0] wexp_out_reg;
+  reg [4*SUM_W-1:0] mse_out_reg;
+  reg [4*EXP_W-1:0] mexp_out_reg;
+  reg [3:0] clamp_out_reg;
+  reg [META_W-1:0] meta_out_reg;
 
   always @(posedge aclk) begin : w_loop
     integer a;
-    w_18_reg <= w_norm;
+    w_out_reg <= w_norm;
     for (a = 0; a < 4; a = a + 1) begin
-      wexp_18_reg[a*EXP_W+:EXP_W] <= $signed(
-          wrow_17[a*EXP_W+:EXP_W]
+      wexp_out_reg[a*EXP_W+:EXP_W] <= $signed(
+          wrow_end[a*EXP_W+:EXP_W]
       ) + {{(EXP_W - 8) {w_delta[a*8+7]}}, w_delta[a*8+:8]};
-      mexp_18_reg[a*EXP_W+:EXP_W] <= $signed(side_17[4*SUM_W+a*EXP_W+:EXP_W]) - aexp_17;
+      mexp_out_reg[a*EXP_W+:EXP_W] <= $signed(side_end[4*SUM_W+a*EXP_W+:EXP_W]) - aexp_end;
     end
-    mse_18_reg   <= side_17[0+:4*SUM_W];
-    clamp_18_reg <= meta_17[6+:4];
-    meta_18_reg  <= meta_17[0+:6];
+    mse_out_reg   <= side_end[0+:4*SUM_W];
+    clamp_out_reg <= meta_end[META_W+:4];
+    meta_out_reg  <= meta_end[0+:META_W];
   end
 
-  wire valid_17;
-  reg  valid_18_reg;
+  wire valid_end;
+  reg  valid_out_reg;
 
   fi_eq_vpipe #(
-      .N(LAT)
-  ) u_valid (
+      .N(LAT - 1)
+  ) u_valid_end (
       .aclk     (aclk),
       .aresetn  (aresetn),
-      .in_valid (in_valid),
-      .out_valid(valid_17)
+      .in_valid (start_1_reg),
+      .out_valid(valid_end)
   );
 
   always @(posedge aclk) begin
     if (!aresetn) begin
-      valid_18_reg <= 1'b0;
+      valid_out_reg <= 1'b0;
     end else begin
-      valid_18_reg <= valid_17;
+      valid_out_reg <= valid_end;
     end
   end
 
-  assign out_valid = valid_18_reg;
-  assign out_w     = w_18_reg;
-  assign out_wexp  = wexp_18_reg;
-  assign out_mse   = mse_18_reg;
-  assign out_mexp  = mexp_18_reg;
-  assign out_clamp = clamp_18_reg;
-  assign out_meta  = meta_18_reg;
+  assign out_valid = valid_out_reg;
+  assign out_w     = w_out_reg;
+  assign out_wexp  = wexp_out_reg;
+  assign out_mse   = mse_out_reg;
+  assign out_mexp  = mexp_out_reg;
+  assign out_clamp = clamp_out_reg;
+  assign out_meta  = meta_out_reg;
 
 endmodule
