@@ -7,6 +7,8 @@ rtl/eq/fi_eq_bnorm.v
 rtl/eq/fi_eq_cdot.v
 rtl/eq/fi_eq_piv.v
 rtl/eq/fi_eq_log2.v
+rtl/eq/fi_eq_ldl_col.v
+rtl/eq/fi_eq_ldl_prod.v
 rtl/eq/fi_eq_ldl_step.v
 rtl/eq/fi_eq_ldl.v
 rtl/eq/fi_eq_walk.v

@@ -460,7 +460,18 @@ module fi_eq_ctl (
       .count  (irc_fifo_count)
   );
 
-  assign fac_in_valid = cov_fifo_valid && irc_fifo_valid;
+  // a covariance takes the factorization for two cycles
+  reg fac_in_last_reg;
+
+  always @(posedge aclk) begin
+    if (!work_resetn) begin
+      fac_in_last_reg <= 1'b0;
+    end else begin
+      fac_in_last_reg <= fac_in_valid;
+    end
+  end
+
+  assign fac_in_valid = cov_fifo_valid && irc_fifo_valid && !fac_in_last_reg;
   assign fac_in_irc   = irc_fifo_data[0];
   assign fac_in_yexp  = irc_fifo_data[6:1];
 

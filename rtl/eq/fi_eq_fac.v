@@ -17,7 +17,7 @@ module fi_eq_fac (
   localparam NSET = 16;
   localparam X_W = 32;
   localparam S_W = 34;
-  localparam LDL_LAT = 46;
+  localparam LDL_LAT = 47;
   localparam NORM_LAT = 2;
   localparam FLOOR_SHIFT = 2;
   localparam SH_W = 6;
@@ -300,6 +300,7 @@ module fi_eq_fac (
       .aclk     (aclk),
       .aresetn  (aresetn),
       .in_valid (valid_9_reg),
+      .in_four  (1'b1),
       .in_diag  (diag_9_reg),
       .in_off   (off_9_reg),
       .in_floor (floor_9_reg),

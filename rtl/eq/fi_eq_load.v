@@ -23,7 +23,7 @@ module fi_eq_load (
   localparam CPLX_W = 32;
   localparam SUM_W = 36;
   localparam NORM_LAT = 2;
-  localparam LDL_LAT = 46;
+  localparam LDL_LAT = 47;
   localparam LOAD_LAT = 5;
   localparam A_LAT = LOAD_LAT + NORM_LAT;
   localparam SIDE_LAT = LDL_LAT + LOAD_LAT - 1;
@@ -385,10 +385,23 @@ module fi_eq_load (
       .out_valid(valid_8)
   );
 
+  wire four_8;
+
+  fi_eq_dline #(
+      .W(1),
+      .N(A_LAT)
+  ) u_four_8 (
+      .aclk    (aclk),
+      .aresetn (aresetn),
+      .in_data (active_1[2]),
+      .out_data(four_8)
+  );
+
   fi_eq_ldl u_ldl (
       .aclk     (aclk),
       .aresetn  (aresetn),
       .in_valid (valid_8),
+      .in_four  (four_8),
       .in_diag  (a_diag_8_reg),
       .in_off   (a_off_8_reg),
       .in_floor (floor_8_reg),
