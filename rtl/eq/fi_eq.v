@@ -1,4 +1,4 @@
-`include "fi_defs.vh"
+`include "fi_eq_fields.vh"
 
 module fi_eq (
     input wire aclk,
@@ -38,12 +38,12 @@ module fi_eq (
     output wire [`FI_REP_W-1:0] rep_data
 );
 
-  localparam FAC_W = 348;
+  localparam FAC_W = `FI_EQFAC_W;
   localparam FAC_DEPTH_LOG2 = 4;
-  localparam TOK_W = 531;
-  localparam SIDE_W = 680;
+  localparam TOK_W = `FI_EQTOK_W;
+  localparam SIDE_W = `FI_EQSIDE_W;
   localparam SIDE_DEPTH_LOG2 = 8;
-  localparam ELEM_W = 287;
+  localparam ELEM_W = `FI_EQEL_W;
 
   wire work_resetn;
 
@@ -240,10 +240,7 @@ module fi_eq (
   wire [       11:0] bq_qbase;
   wire [   3*12-1:0] bq_lam;
 
-  fi_eq_gram #(
-      .TOK_W(TOK_W),
-      .FAC_W(FAC_W)
-  ) u_gram (
+  fi_eq_gram u_gram (
       .aclk     (aclk),
       .aresetn  (work_resetn),
       .in_valid (tok_valid),

@@ -1,18 +1,20 @@
+`include "fi_eq_fields.vh"
+
 module fi_eq_apply (
-    input  wire             aclk,
-    input  wire             aresetn,
-    input  wire             w_valid,
-    input  wire [16*32-1:0] w_data,
-    input  wire [ 4*12-1:0] w_exp,
-    input  wire [ 4*36-1:0] w_mse,
-    input  wire [ 4*12-1:0] w_mexp,
-    input  wire [      3:0] w_clamp,
-    input  wire [      5:0] w_meta,
-    input  wire             side_valid,
-    input  wire [    679:0] side_data,
-    output wire             side_ready,
-    output wire             out_valid,
-    output wire [    286:0] out_elem
+    input  wire                    aclk,
+    input  wire                    aresetn,
+    input  wire                    w_valid,
+    input  wire [       16*32-1:0] w_data,
+    input  wire [        4*12-1:0] w_exp,
+    input  wire [        4*36-1:0] w_mse,
+    input  wire [        4*12-1:0] w_mexp,
+    input  wire [             3:0] w_clamp,
+    input  wire [             5:0] w_meta,
+    input  wire                    side_valid,
+    input  wire [`FI_EQSIDE_W-1:0] side_data,
+    output wire                    side_ready,
+    output wire                    out_valid,
+    output wire [  `FI_EQEL_W-1:0] out_elem
 );
 
   localparam MANT_W = 16;
@@ -75,9 +77,9 @@ module fi_eq_apply (
   end
 
   // stage 1: element with its weights
-  reg             valid_1_reg;
-  reg [REC_W-1:0] rec_1_reg;
-  reg [    679:0] side_1_reg;
+  reg                    valid_1_reg;
+  reg [       REC_W-1:0] rec_1_reg;
+  reg [`FI_EQSIDE_W-1:0] side_1_reg;
 
   always @(posedge aclk) begin
     rec_1_reg  <= rec_now;
@@ -544,9 +546,9 @@ module fi_eq_apply (
       .out_data({rank_14, tags_14})
   );
 
-  assign fail_14 = tags_14[21];
+  assign fail_14 = tags_14[`FI_EQT_FAIL];
 
-  reg [286:0] elem_15_reg;
+  reg [`FI_EQEL_W-1:0] elem_15_reg;
 
   always @(posedge aclk) begin : elem_loop
     integer a;
@@ -563,8 +565,8 @@ module fi_eq_apply (
         };
       end
     end
-    elem_15_reg[260+:24] <= tags_14;
-    elem_15_reg[284+:3]  <= rank_14;
+    elem_15_reg[`FI_EQEL_TAGS_LSB+:`FI_EQT_W] <= tags_14;
+    elem_15_reg[`FI_EQEL_RANK_LSB+:`FI_EQMETA_RANK_W] <= rank_14;
   end
 
   // valid chain

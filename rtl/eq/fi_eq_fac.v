@@ -1,4 +1,4 @@
-`include "fi_defs.vh"
+`include "fi_eq_fields.vh"
 
 module fi_eq_fac (
     input  wire                            aclk,
@@ -8,7 +8,7 @@ module fi_eq_fac (
     input  wire                            in_irc,
     input  wire signed [              5:0] in_yexp,
     output wire                            out_valid,
-    output wire        [            347:0] out_fac
+    output wire        [  `FI_EQFAC_W-1:0] out_fac
 );
 
   localparam MANT_W = 16;
@@ -463,21 +463,21 @@ module fi_eq_fac (
   );
 
   // stage 14: factor record
-  reg                     valid_14_reg;
-  reg         [    347:0] fac_14_reg;
+  reg                           valid_14_reg;
+  reg         [`FI_EQFAC_W-1:0] fac_14_reg;
 
-  wire signed [EXP_W-1:0] smax_13;
-  wire signed [EXP_W-1:0] texp_13;
+  wire signed [      EXP_W-1:0] smax_13;
+  wire signed [      EXP_W-1:0] texp_13;
 
   assign smax_13 = side_13[4*MANT_W+4+:EXP_W];
   assign texp_13 = smax_13 - 12'sd22 + {{(EXP_W - 8) {tset_delta[7]}}, tset_delta};
 
   always @(posedge aclk) begin
-    fac_14_reg[0+:256]  <= tset_norm;
-    fac_14_reg[256+:12] <= texp_13;
-    fac_14_reg[268+:64] <= side_13[0+:4*MANT_W];
-    fac_14_reg[332+:4]  <= side_13[4*MANT_W+:4];
-    fac_14_reg[336+:12] <= side_13[4*MANT_W+4+EXP_W+:EXP_W];
+    fac_14_reg[`FI_EQFAC_T_LSB+:`FI_EQFAC_T_W] <= tset_norm;
+    fac_14_reg[`FI_EQFAC_TEXP_LSB+:EXP_W] <= texp_13;
+    fac_14_reg[`FI_EQFAC_RECIP_LSB+:4*MANT_W] <= side_13[0+:4*MANT_W];
+    fac_14_reg[`FI_EQFAC_PARITY_LSB+:4] <= side_13[4*MANT_W+:4];
+    fac_14_reg[`FI_EQFAC_REXP_LSB+:EXP_W] <= side_13[4*MANT_W+4+EXP_W+:EXP_W];
   end
 
   // valid chain

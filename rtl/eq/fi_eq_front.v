@@ -1,23 +1,25 @@
+`include "fi_eq_fields.vh"
+
 module fi_eq_front (
-    input  wire         aclk,
-    input  wire         aresetn,
-    input  wire         in_valid,
-    output wire         in_ready,
-    input  wire [127:0] in_y,
-    input  wire [511:0] in_h,
-    input  wire [ 23:0] in_hexp,
-    input  wire [ 19:0] in_yshift,
-    input  wire [  5:0] in_yexp,
-    input  wire [  2:0] in_rank,
-    input  wire         in_zf,
-    input  wire         in_pair,
-    input  wire         in_fail,
-    input  wire         in_bstart,
-    input  wire [ 23:0] in_tags,
-    output wire         tok_valid,
-    output wire [530:0] tok_data,
-    output wire         side_valid,
-    output wire [679:0] side_data
+    input  wire                    aclk,
+    input  wire                    aresetn,
+    input  wire                    in_valid,
+    output wire                    in_ready,
+    input  wire [           127:0] in_y,
+    input  wire [           511:0] in_h,
+    input  wire [            23:0] in_hexp,
+    input  wire [            19:0] in_yshift,
+    input  wire [             5:0] in_yexp,
+    input  wire [             2:0] in_rank,
+    input  wire                    in_zf,
+    input  wire                    in_pair,
+    input  wire                    in_fail,
+    input  wire                    in_bstart,
+    input  wire [            23:0] in_tags,
+    output wire                    tok_valid,
+    output wire [ `FI_EQTOK_W-1:0] tok_data,
+    output wire                    side_valid,
+    output wire [`FI_EQSIDE_W-1:0] side_data
 );
 
   localparam MANT_W = 16;
@@ -37,7 +39,7 @@ module fi_eq_front (
   // tag fields: sc [11:0], symbol [15:12], tag [19:16], clip, failed, last of symbol, last of job
   wire sym_last;
 
-  assign sym_last = in_tags[22];
+  assign sym_last = in_tags[`FI_EQT_SYM_LAST];
 
   // pairing decision at the input
   reg        held_reg;
@@ -255,25 +257,25 @@ module fi_eq_front (
   };
 
   // stage 4: solves, with the held element of a pair
-  reg         [ H_W-1:0] hold_h_reg;
-  reg signed  [HE_W-1:0] hold_exp_reg;
-  reg                    hold_bstart_reg;
+  reg         [        H_W-1:0] hold_h_reg;
+  reg signed  [       HE_W-1:0] hold_exp_reg;
+  reg                           hold_bstart_reg;
 
-  reg                    tok_valid_reg;
-  reg         [   530:0] tok_reg;
-  reg                    pend_wait_reg;
-  reg                    pend_valid_reg;
-  reg         [   530:0] pend_reg;
+  reg                           tok_valid_reg;
+  reg         [`FI_EQTOK_W-1:0] tok_reg;
+  reg                           pend_wait_reg;
+  reg                           pend_valid_reg;
+  reg         [`FI_EQTOK_W-1:0] pend_reg;
 
-  wire        [     4:0] pair_shift_held;
-  wire        [     4:0] pair_shift_cur;
-  wire signed [HE_W-1:0] pair_exp;
-  reg         [ H_W-1:0] pair_h;
-  wire        [     5:0] meta_single;
-  wire        [     5:0] meta_pair;
-  wire        [   530:0] tok_cur;
-  wire        [   530:0] tok_held;
-  wire        [   530:0] tok_pair;
+  wire        [            4:0] pair_shift_held;
+  wire        [            4:0] pair_shift_cur;
+  wire signed [       HE_W-1:0] pair_exp;
+  reg         [        H_W-1:0] pair_h;
+  wire        [            5:0] meta_single;
+  wire        [            5:0] meta_pair;
+  wire        [`FI_EQTOK_W-1:0] tok_cur;
+  wire        [`FI_EQTOK_W-1:0] tok_held;
+  wire        [`FI_EQTOK_W-1:0] tok_pair;
 
   assign pair_exp = (hold_exp_reg > hexp_3_reg) ? hold_exp_reg : hexp_3_reg;
   assign pair_shift_held = ((pair_exp - hold_exp_reg) > 8'sd16) ? 5'd16 : pair_exp[4:0] - hold_exp_reg[4:0];

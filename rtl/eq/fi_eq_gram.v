@@ -1,19 +1,18 @@
-module fi_eq_gram #(
-    parameter TOK_W = 531,
-    parameter FAC_W = 348
-) (
-    input  wire               aclk,
-    input  wire               aresetn,
-    input  wire               in_valid,
-    input  wire [  TOK_W-1:0] in_tok,
-    input  wire [  FAC_W-1:0] fac_data,
-    output wire               fac_pop,
-    output wire               out_valid,
-    output wire [10*2*36-1:0] out_b,
-    output wire [16*2*36-1:0] out_q,
-    output wire [        5:0] out_meta,
-    output wire [     12-1:0] out_qbase,
-    output wire [   3*12-1:0] out_lam
+`include "fi_eq_fields.vh"
+
+module fi_eq_gram (
+    input  wire                   aclk,
+    input  wire                   aresetn,
+    input  wire                   in_valid,
+    input  wire [`FI_EQTOK_W-1:0] in_tok,
+    input  wire [`FI_EQFAC_W-1:0] fac_data,
+    output wire                   fac_pop,
+    output wire                   out_valid,
+    output wire [    10*2*36-1:0] out_b,
+    output wire [    16*2*36-1:0] out_q,
+    output wire [            5:0] out_meta,
+    output wire [         12-1:0] out_qbase,
+    output wire [       3*12-1:0] out_lam
 );
 
   localparam MANT_W = 16;
@@ -21,26 +20,24 @@ module fi_eq_gram #(
   localparam CPLX_W = 32;
   localparam SUM_W = 36;
   localparam DOT_W = 2 * SUM_W;
-  localparam META_W = 6;
-  localparam H_W = 16 * CPLX_W;
-  localparam TPACK_W = 4 * MANT_W + 6 * CPLX_W;
+  localparam META_W = `FI_EQMETA_W;
+  localparam H_W = `FI_NLINK * CPLX_W;
+  localparam TPACK_W = `FI_EQFAC_T_W;
   localparam NORM_LAT = 2;
   localparam DOT_LAT = 4;
   localparam SCALE_LAT = 2;
   localparam GATHER_LAT = 2;
 
-  // factor record fields
-  localparam FAC_T_LSB = 0;
-  localparam FAC_TEXP_LSB = FAC_T_LSB + TPACK_W;
-  localparam FAC_RECIP_LSB = FAC_TEXP_LSB + EXP_W;
-  localparam FAC_PARITY_LSB = FAC_RECIP_LSB + 4 * MANT_W;
-  localparam FAC_REXP_LSB = FAC_PARITY_LSB + 4;
-
-  // token fields
-  localparam TOK_H_LSB = 0;
-  localparam TOK_HEXP_LSB = TOK_H_LSB + H_W;
-  localparam TOK_BSTART = TOK_HEXP_LSB + EXP_W;
-  localparam TOK_META_LSB = TOK_BSTART + 1;
+  localparam FAC_W = `FI_EQFAC_W;
+  localparam FAC_T_LSB = `FI_EQFAC_T_LSB;
+  localparam FAC_TEXP_LSB = `FI_EQFAC_TEXP_LSB;
+  localparam FAC_RECIP_LSB = `FI_EQFAC_RECIP_LSB;
+  localparam FAC_PARITY_LSB = `FI_EQFAC_PARITY_LSB;
+  localparam FAC_REXP_LSB = `FI_EQFAC_REXP_LSB;
+  localparam TOK_H_LSB = `FI_EQTOK_H_LSB;
+  localparam TOK_HEXP_LSB = `FI_EQTOK_HEXP_LSB;
+  localparam TOK_BSTART = `FI_EQTOK_BSTART;
+  localparam TOK_META_LSB = `FI_EQTOK_META_LSB;
 
   // stage numbers of the folded units, each taking the lower two layers in
   // its first cycle and the upper two in its second

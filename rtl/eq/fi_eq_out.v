@@ -1,11 +1,11 @@
-`include "fi_defs.vh"
+`include "fi_eq_fields.vh"
 
 module fi_eq_out (
     input  wire                      aclk,
     input  wire                      aresetn,
     input  wire                      flush,
     input  wire                      in_valid,
-    input  wire [             286:0] in_elem,
+    input  wire [    `FI_EQEL_W-1:0] in_elem,
     output wire                      elem_release,
     output wire                      m_eq_tvalid,
     input  wire                      m_eq_tready,
@@ -20,9 +20,9 @@ module fi_eq_out (
     output wire                      busy
 );
 
-  localparam ELEM_W = 287;
+  localparam ELEM_W = `FI_EQEL_W;
   localparam ELEM_DEPTH_LOG2 = 8;
-  localparam LAYER_W = 65;
+  localparam LAYER_W = `FI_EQEL_LAYER_W;
   localparam NTAG = 16;
   localparam CNT_W = 20;
   localparam SUM_W = 40;
@@ -74,14 +74,14 @@ module fi_eq_out (
   wire        head_wi_last;
   wire [ 2:0] head_rank;
 
-  assign head_sc       = head[260+:12];
-  assign head_sym      = head[272+:4];
-  assign head_tag      = head[276+:4];
-  assign head_clip     = head[280];
-  assign head_fail     = head[281];
-  assign head_sym_last = head[282];
-  assign head_wi_last  = head[283];
-  assign head_rank     = head[284+:3];
+  assign head_sc       = head[`FI_EQEL_TAGS_LSB+`FI_EQT_SC_LSB+:12];
+  assign head_sym      = head[`FI_EQEL_TAGS_LSB+`FI_EQT_SYM_LSB+:4];
+  assign head_tag      = head[`FI_EQEL_TAGS_LSB+`FI_EQT_TAG_LSB+:4];
+  assign head_clip     = head[`FI_EQEL_TAGS_LSB+`FI_EQT_CLIP];
+  assign head_fail     = head[`FI_EQEL_TAGS_LSB+`FI_EQT_FAIL];
+  assign head_sym_last = head[`FI_EQEL_TAGS_LSB+`FI_EQT_SYM_LAST];
+  assign head_wi_last  = head[`FI_EQEL_TAGS_LSB+`FI_EQT_WI_LAST];
+  assign head_rank     = head[`FI_EQEL_RANK_LSB+:`FI_EQMETA_RANK_W];
 
   // beat register
   reg                out_valid_reg;

@@ -471,10 +471,23 @@ def build_cases():
     c.add(7, 2, rank=4, perre=0, prb_start=0, prb_count=273, bundle=1, last=0, snr_db=30)
     c.add(7, 3, rank=4, perre=0, prb_start=0, prb_count=273, bundle=1, snr_db=30)
     cases.append(c)
-    # rank 1 over the full carrier: the bundle factors of a new symbol are not hidden
-    c = Case("thru_r1", 32, thru=90, check_acc=0)
+    # rank 1 over the full carrier, one beat a cycle across the symbol boundary
+    c = Case("thru_r1", 32, thru=1, check_acc=0)
     c.add(8, 5, rank=1, prb_start=0, prb_count=273, bundle=2, last=0, snr_db=30)
     c.add(8, 6, rank=1, prb_start=0, prb_count=273, bundle=2, snr_db=30)
+    cases.append(c)
+    # rank 2, and ranks 3 and 4 with weights per element, over the full carrier
+    c = Case("thru_r2", 35, thru=1, check_acc=0)
+    c.add(9, 5, rank=2, prb_start=0, prb_count=273, bundle=2, last=0, snr_db=30)
+    c.add(9, 6, rank=2, prb_start=0, prb_count=273, bundle=2, snr_db=30)
+    cases.append(c)
+    c = Case("thru_r3_perre", 36, thru=1, check_acc=0)
+    c.add(10, 5, rank=3, perre=1, prb_start=0, prb_count=273, bundle=1, last=0, snr_db=30)
+    c.add(10, 6, rank=3, perre=1, prb_start=0, prb_count=273, bundle=1, snr_db=30)
+    cases.append(c)
+    c = Case("thru_r4_perre", 37, thru=1, check_acc=0)
+    c.add(11, 5, rank=4, perre=1, prb_start=0, prb_count=273, bundle=1, last=0, snr_db=30)
+    c.add(11, 6, rank=4, perre=1, prb_start=0, prb_count=273, bundle=1, snr_db=30)
     cases.append(c)
     return cases
 

@@ -63,7 +63,7 @@ for dir in "$build"/cases/*/; do
   code=$(cat "$build/results/$name.sim" 2>/dev/null || echo missing)
   if [ "$code" = 0 ] && grep -q "^PASS" "$log" && ! grep -q "%Error\|ERROR\|Assertion failed" "$log"; then
     passed=$((passed + 1))
-    grep "^THROUGHPUT" "$log"
+    sed -n "s/^THROUGHPUT/THROUGHPUT $name:/p" "$log"
     [ "$name" = thru_r4 ] && grep "^LATENCY" "$log"
     true
   else
