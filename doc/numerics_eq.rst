@@ -161,7 +161,32 @@ When flush rises, an offered beat on m_eq stays until it is taken, and the reque
 Buffering and throughput
 ------------------------
 
-The solver accepts one solve a cycle, so it does one 2x2 solve a cycle at ranks 1 and 2 and one 4x4 solve every cycle at ranks 3 and 4. With per-pair weights it needs one solve every two cycles. The equalized elements wait in a queue of 256 elements, each up to four beats, so that at rank 4 the solver runs up to 1,024 beats ahead of m_eq. fi_eq keeps up to 128 fi_tinterp rows and 32 page words outstanding and limits its requests to that buffer space. The covariance of a bundle is factored as its first row arrives, at most 16 bundles ahead of the solver. The first beat of a work item leaves about 170 cycles after its first channel row arrives, 60 of them for the factorization of its first bundle. When work is queued, the requests run up to 128 rows ahead, which hides that factorization, and m_eq stays busy across symbols (measured 0.9997 beats a cycle at rank 1 and 1.0 at rank 4 over two full-carrier symbols).
+The solver is folded over two cycles. Its Gram, factorization and weight units each carry the products of half a 4x4 solve. A 4x4 solve (ranks 3 and 4) takes layers 0 and 1 in its first cycle and layers 2 and 3 in its second, and a 2x2 solve (ranks 1 and 2) takes one cycle. The LDL core takes rows 0 to 2 of its matrix in the first cycle and row 3 in the second. The A of a 2x2 solve has the unit row 3, so the core fills in that row without a second cycle. A new solve can start in the cycle after a 2x2 solve and in the second cycle after a 4x4 solve, so at ranks 3 and 4 an element is accepted at most every other cycle, or two elements every three cycles with per-pair weights. The bundle covariance is factored by a core of the same kind and is taken at most every other cycle.
+
+The equalized elements wait in a queue of 256 elements, each up to four beats, so that at rank 4 the solver runs up to 1,024 beats ahead of m_eq. fi_eq keeps up to 128 fi_tinterp rows and 32 page words outstanding and limits its requests to that buffer space. The covariance of a bundle is factored as its first row arrives, at most 16 bundles ahead of the solver. The first beat of a work item leaves about 185 cycles after its first channel row arrives, about 60 of them for the factorization of its first bundle. When work is queued, the requests run up to 128 rows ahead, which hides that factorization, and m_eq stays busy across symbols. The unit testbench fails a throughput case that sends fewer than 0.99 beats a cycle over two full-carrier symbols with m_eq always ready.
+
+.. list-table:: m_eq rate over two full-carrier symbols (``make test_eq``)
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Rank
+     - Weights
+     - Beats a cycle
+   * - 1
+     - per element
+     - 0.9997
+   * - 2
+     - per element
+     - 1.0
+   * - 3
+     - per element
+     - 1.0
+   * - 4
+     - per element
+     - 1.0
+   * - 4
+     - per pair
+     - 1.0
 
 Limits
 ------
