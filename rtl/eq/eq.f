@@ -20,6 +20,7 @@ rtl/eq/fi_eq_gather.v
 rtl/eq/fi_eq_gram.v
 rtl/eq/fi_eq_load.v
 rtl/eq/fi_eq_mse.v
+rtl/eq/fi_eq_vsum.v
 rtl/eq/fi_eq_wsum.v
 rtl/eq/fi_eq_wgt.v
 rtl/eq/fi_eq_apply.v

@@ -37,6 +37,7 @@ module fi_eq_ldl (
   // Rows 0 to 2 enter first and row 3 one cycle later. A matrix of two
   // layers has no second beat, its row 3 being the unit row.
   reg [BEAT_W-1:0] beat_first;
+  reg [BEAT_W-1:0] beat_row3;
   reg [BEAT_W-1:0] row3_reg;
   reg              second_reg;
 
@@ -50,12 +51,16 @@ module fi_eq_ldl (
     beat_first[O_LSB+2*2*S_W+:2*S_W] = {widen(in_off[3*32+16+:16]), widen(in_off[3*32+:16])};
   end
 
+  always @(*) begin
+    beat_row3 = {BEAT_W{1'b0}};
+    beat_row3[2*S_W+:S_W] = widen(in_diag[3*MANT_W+:MANT_W]);
+    beat_row3[O_LSB+0*2*S_W+:2*S_W] = {widen(in_off[2*32+16+:16]), widen(in_off[2*32+:16])};
+    beat_row3[O_LSB+1*2*S_W+:2*S_W] = {widen(in_off[4*32+16+:16]), widen(in_off[4*32+:16])};
+    beat_row3[O_LSB+2*2*S_W+:2*S_W] = {widen(in_off[5*32+16+:16]), widen(in_off[5*32+:16])};
+  end
+
   always @(posedge aclk) begin
-    row3_reg                       <= {BEAT_W{1'b0}};
-    row3_reg[2*S_W+:S_W]           <= widen(in_diag[3*MANT_W+:MANT_W]);
-    row3_reg[O_LSB+0*2*S_W+:2*S_W] <= {widen(in_off[2*32+16+:16]), widen(in_off[2*32+:16])};
-    row3_reg[O_LSB+1*2*S_W+:2*S_W] <= {widen(in_off[4*32+16+:16]), widen(in_off[4*32+:16])};
-    row3_reg[O_LSB+2*2*S_W+:2*S_W] <= {widen(in_off[5*32+16+:16]), widen(in_off[5*32+:16])};
+    row3_reg <= beat_row3;
   end
 
   always @(posedge aclk) begin
