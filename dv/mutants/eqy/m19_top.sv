@@ -1,5 +1,3 @@
-// A word leaves the line with the valid of its own stage chain, as in
-// fi_eq_load, so only words written after the last reset are compared.
 module m19_top #(
     parameter W = 257,
     parameter N = 16
@@ -11,7 +9,9 @@ module m19_top #(
     output logic [W-1:0] out_data
 );
 
-  // power-up state of the valid chain, cleared again by every reset
+  // A word is compared only with the valid of its own stage chain, as
+  // fi_eq_load keeps it, because words read before the line refills after a
+  // reset are never used. The chain starts from its power-up state.
   logic [N-1:0] valid_reg = '0;
   logic [W-1:0] line_data;
 
@@ -30,6 +30,6 @@ module m19_top #(
       .out_data(line_data)
   );
 
-  assign out_data  = valid_reg[N-1] ? line_data : '0;
+  assign out_data = valid_reg[N-1] ? line_data : '0;
 
 endmodule
