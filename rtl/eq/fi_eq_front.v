@@ -80,9 +80,9 @@ module fi_eq_front (
     end
   end
 
-  // A 4x4 solve takes the solver for two cycles, so the next solve may
-  // start only one cycle later. Two solves of one element are three cycles
-  // apart, so the element is followed by three blocked cycles.
+  // A 4x4 solve holds the solver for two cycles, so an element that starts
+  // one blocks the next cycle. An element that also releases the held one
+  // starts two solves two cycles apart and blocks three cycles.
   always @(posedge aclk) begin
     if (!aresetn) begin
       held_reg  <= 1'b0;
