@@ -1,23 +1,25 @@
+`include "fi_eq_fields.vh"
+
 module fi_eq_front (
-    input  wire         aclk,
-    input  wire         aresetn,
-    input  wire         in_valid,
-    output wire         in_ready,
-    input  wire [127:0] in_y,
-    input  wire [511:0] in_h,
-    input  wire [ 23:0] in_hexp,
-    input  wire [ 19:0] in_yshift,
-    input  wire [  5:0] in_yexp,
-    input  wire [  2:0] in_rank,
-    input  wire         in_zf,
-    input  wire         in_pair,
-    input  wire         in_fail,
-    input  wire         in_bstart,
-    input  wire [ 23:0] in_tags,
-    output wire         tok_valid,
-    output wire [530:0] tok_data,
-    output wire         side_valid,
-    output wire [679:0] side_data
+    input  wire                    aclk,
+    input  wire                    aresetn,
+    input  wire                    in_valid,
+    output wire                    in_ready,
+    input  wire [           127:0] in_y,
+    input  wire [           511:0] in_h,
+    input  wire [            23:0] in_hexp,
+    input  wire [            19:0] in_yshift,
+    input  wire [             5:0] in_yexp,
+    input  wire [             2:0] in_rank,
+    input  wire                    in_zf,
+    input  wire                    in_pair,
+    input  wire                    in_fail,
+    input  wire                    in_bstart,
+    input  wire [            23:0] in_tags,
+    output wire                    tok_valid,
+    output wire [ `FI_EQTOK_W-1:0] tok_data,
+    output wire                    side_valid,
+    output wire [`FI_EQSIDE_W-1:0] side_data
 );
 
   localparam MANT_W = 16;
@@ -37,19 +39,21 @@ module fi_eq_front (
   // tag fields: sc [11:0], symbol [15:12], tag [19:16], clip, failed, last of symbol, last of job
   wire sym_last;
 
-  assign sym_last = in_tags[22];
+  assign sym_last = in_tags[`FI_EQT_SYM_LAST];
 
   // pairing decision at the input
   reg        held_reg;
-  reg        block_reg;
+  reg  [1:0] block_reg;
   reg  [2:0] kind;
   reg        held_next;
   wire       accept;
   wire       pairing;
+  wire       four_layer;
 
-  assign in_ready = !block_reg;
-  assign accept   = in_valid && !block_reg;
-  assign pairing  = in_pair && !in_fail;
+  assign in_ready   = (block_reg == 2'd0);
+  assign accept     = in_valid && in_ready;
+  assign pairing    = in_pair && !in_fail;
+  assign four_layer = (in_rank > 3'd2);
 
   always @(*) begin
     kind      = KIND_CUR;
@@ -76,15 +80,24 @@ module fi_eq_front (
     end
   end
 
+  // A 4x4 solve holds the solver for two cycles, so an element that starts
+  // one blocks the next cycle. An element that also releases the held one
+  // starts two solves two cycles apart and blocks three cycles.
   always @(posedge aclk) begin
     if (!aresetn) begin
       held_reg  <= 1'b0;
-      block_reg <= 1'b0;
+      block_reg <= 2'd0;
     end else begin
       if (accept) begin
         held_reg <= held_next;
       end
-      block_reg <= accept && ((kind == KIND_PAIR) || (kind == KIND_HELD_CUR));
+      if (accept && (kind == KIND_HELD_CUR)) begin
+        block_reg <= 2'd3;
+      end else if (accept && (kind == KIND_PAIR || (four_layer && kind != KIND_NONE))) begin
+        block_reg <= 2'd1;
+      end else if (block_reg != 2'd0) begin
+        block_reg <= block_reg - 2'd1;
+      end
     end
   end
 
@@ -244,24 +257,25 @@ module fi_eq_front (
   };
 
   // stage 4: solves, with the held element of a pair
-  reg         [ H_W-1:0] hold_h_reg;
-  reg signed  [HE_W-1:0] hold_exp_reg;
-  reg                    hold_bstart_reg;
+  reg         [        H_W-1:0] hold_h_reg;
+  reg signed  [       HE_W-1:0] hold_exp_reg;
+  reg                           hold_bstart_reg;
 
-  reg                    tok_valid_reg;
-  reg         [   530:0] tok_reg;
-  reg                    pend_valid_reg;
-  reg         [   530:0] pend_reg;
+  reg                           tok_valid_reg;
+  reg         [`FI_EQTOK_W-1:0] tok_reg;
+  reg                           pend_wait_reg;
+  reg                           pend_valid_reg;
+  reg         [`FI_EQTOK_W-1:0] pend_reg;
 
-  wire        [     4:0] pair_shift_held;
-  wire        [     4:0] pair_shift_cur;
-  wire signed [HE_W-1:0] pair_exp;
-  reg         [ H_W-1:0] pair_h;
-  wire        [     5:0] meta_single;
-  wire        [     5:0] meta_pair;
-  wire        [   530:0] tok_cur;
-  wire        [   530:0] tok_held;
-  wire        [   530:0] tok_pair;
+  wire        [            4:0] pair_shift_held;
+  wire        [            4:0] pair_shift_cur;
+  wire signed [       HE_W-1:0] pair_exp;
+  reg         [        H_W-1:0] pair_h;
+  wire        [            5:0] meta_single;
+  wire        [            5:0] meta_pair;
+  wire        [`FI_EQTOK_W-1:0] tok_cur;
+  wire        [`FI_EQTOK_W-1:0] tok_held;
+  wire        [`FI_EQTOK_W-1:0] tok_pair;
 
   assign pair_exp = (hold_exp_reg > hexp_3_reg) ? hold_exp_reg : hexp_3_reg;
   assign pair_shift_held = ((pair_exp - hold_exp_reg) > 8'sd16) ? 5'd16 : pair_exp[4:0] - hold_exp_reg[4:0];
@@ -321,7 +335,9 @@ module fi_eq_front (
         default: tok_reg <= tok_cur;
       endcase
     end
-    pend_reg <= tok_cur;
+    if (valid_3_reg && (kind_3_reg == KIND_HELD_CUR)) begin
+      pend_reg <= tok_cur;
+    end
   end
 
   always @(posedge aclk) begin
@@ -330,13 +346,15 @@ module fi_eq_front (
       valid_2_reg    <= 1'b0;
       valid_3_reg    <= 1'b0;
       tok_valid_reg  <= 1'b0;
+      pend_wait_reg  <= 1'b0;
       pend_valid_reg <= 1'b0;
     end else begin
       valid_1_reg    <= accept;
       valid_2_reg    <= valid_1_reg;
       valid_3_reg    <= valid_2_reg;
       tok_valid_reg  <= pend_valid_reg || (valid_3_reg && (kind_3_reg != KIND_NONE));
-      pend_valid_reg <= valid_3_reg && (kind_3_reg == KIND_HELD_CUR);
+      pend_wait_reg  <= valid_3_reg && (kind_3_reg == KIND_HELD_CUR);
+      pend_valid_reg <= pend_wait_reg;
     end
   end
 

@@ -2,15 +2,6 @@ Disagreements found while writing the model and the top-level tests. Each case n
 specification section that decides it, then the stimulus, what the specification or model
 expects and what was seen. A case is removed when the section or the RTL is fixed.
 
-1. numerics_fft, Input injection
-   Stimulus: any window at N = 512 or 2048 (K odd).
-   Expected: the text gives lsb(h0) = 0, 1, 1, 2, 2 for K = 12, 11, 10, 9, 8, so the input
-   shift is 0 at K = 11 and 1 at K = 9.
-   Seen: the format table gives the input lsb of stages 1 and 3 as 2^0 and 2^1, and only a
-   shift of 1 (K = 11) and 2 (K = 9) makes y * 2^(5 - (12 - K)) the DFT as the same section
-   states. With the listed values the odd sizes come out a factor 2 small against their
-   exponent. The model follows the table (0, 0, 1, 1, 2).
-
 2. numerics_chest, Mean delay
    Stimulus: any RS symbol whose layer-0 phase slope is negative.
    Expected: unstated whether the CORDIC angle (16-bit, unsigned turns) enters
@@ -27,15 +18,6 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Expected: unstated whether reserved descriptor bits read back. The testbench writes them
    as zero and compares only named bits (reg_rw).
 
-5. registers, Refusal causes
-   Stimulus: PDSCH, DMRS type 2, NODATA 0b111, RS symbols 2 and 8 also in the data mask
-   (commit_dataroom).
-   Expected: the data-room rule is stated under the mask rules (cause 3, SYMBOLS) and again
-   under the pattern rules (cause 4, PATTERN). The checks are made in table order, so the
-   first failing one is SYMBOLS.
-   Seen: SLVERR with cause 4. commit_fuzz accepts either cause for this case until the
-   section names one.
-
 7. interface, Flush (records that left before it)
    Stimulus: PDSCH jobs in slots 0 to 3 at N = 256, m_eq held off, CTRL.FLUSH written at
    slot 1 symbol 8, then a new placement on slot 3 and one job (flush_holdoff, seed 83).
@@ -46,34 +28,13 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    the flush, is compared with the model's record of the new job on slot 3 (word 1, slot 0
    against 3, and the measurements of another symbol).
 
-8. registers, Job life (reservation order of jobs triggered by one page)
-   Stimulus: pdsch_time (seed 37): job 0 (tag 0) DMRS type 1 rank 2 with RS in symbols 2
-   and 11, job 1 (tag 1) DMRS type 2 rank 1 with RS in symbols 2 and 9, committed in that
-   order. deadlock_two (seed 90): two jobs of four estimates each, first RS in symbol 2.
-   Expected: both jobs are triggered by the page of symbol 2 and are reserved "in commit
-   order", so fi_ls serves job 0 first and job 1 takes the mean-delay slope measured on job 0.
-   Seen: the RS record of job 0 symbol 2 differs (noise variance 0x1238e2 against 0x123972,
-   RSRP, mean delay and spread in the last digits), and so does every beat of job 1. With
-   the model changed to serve the later commit first, both tests agree on every beat and
-   every record, so the block reserves or serves jobs of one page in reverse commit order.
-
-9. numerics_fft, N = 4096
-   Stimulus: pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 +lead=2000 (seed 5),
-   or throughput_4096.
-   Expected: the model's RS record of the DMRS symbol, 0x00020605 0x00000000 0x0010715d
-   0x0019e54c 0x0b020004 0, with a mean delay of 4/256 sample on the flat channel, and an EVM
-   of -35 dB at 30 dB SNR in the model.
-   Seen: 0x00020605 0x00000000 0x001c3556 0x00184481 0x0b027fff 0: the mean delay saturates,
-   the noise variance is higher, and every data element differs. The same job at N = 512,
-   1024 and 2048 agrees word for word, so the page of fi_fft at N = 4096 (window, rotation
-   or scaling) is the first suspect. throughput_4096 measures 43,323 cycles (120.4 us) from
-   the slot's last sample to the last beat, against 43,200.
-
-10. registers, CP estimator and loop readback (PWR0 to PWR3)
-    Stimulus: reset from random initial state, then reads of every register before any
-    sample (reg_reset, seed 11).
-    Expected: the readback registers "hold the latest value received from each unit and
-    reset to zero", so PWR0 to PWR3 read 0.
-    Seen: PWR0 to PWR3 read their power-up values (0x6c18b98e, 0xbb6defc1, 0x3313c0d8,
-    0x700dce37) until the first power window ends. Every other register reads its reset
-    value.
+9. architecture, Budgets (latency of the last m_eq beat)
+   Stimulus: throughput_4096 (seed 97) and latency_dmrs3 (seed 98).
+   Expected: the last m_eq beat leaves within 43,200 cycles (120 us) of the slot's last
+   sample. Design review DR2 expects latency_dmrs3 to miss.
+   Seen: every value agrees with the model. throughput_4096 measures 43,335 cycles. The DMRS
+   page is written 4,164 cycles after the DMRS window ends, its entry completes at 12,654 and
+   the first m_eq beat leaves at 12,843, after which m_eq runs at full duty. fi_ls, fi_finterp
+   and fi_tinterp take 8,472 cycles for the DMRS symbol, where the plan allows about 3,300
+   plus pipeline, because the rows leave fi_finterp at about 0.4 a cycle. latency_dmrs3
+   measures 56,049 cycles with the same breakdown.
