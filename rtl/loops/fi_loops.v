@@ -150,6 +150,7 @@ module fi_loops (
   reg         [        W-1:0] afc_word_reg;
   reg         [         15:0] tim_err_reg;
   reg                         loop_rec_valid_reg;
+  reg                         reissue_reg;
   reg         [`FI_REP_W-1:0] loop_rec_reg;
 
   // shift-and-add multiplier
@@ -398,6 +399,7 @@ module fi_loops (
       nco_immediate_reg  <= 1'b0;
       slip_valid_reg     <= 1'b0;
       loop_rec_valid_reg <= 1'b0;
+      reissue_reg        <= aresetn;
       if (!aresetn) begin
         base_reg <= {W{1'b0}};
       end
@@ -418,6 +420,14 @@ module fi_loops (
       if (armed_reg && sv_valid && !from_ann[IDX_W-1]) begin
         due_reg   <= 1'b1;
         armed_reg <= 1'b0;
+      end
+
+      // a flush clears F, so the base word alone goes to the nco once it ends
+      reissue_reg <= 1'b0;
+      if (reissue_reg) begin
+        nco_valid_reg     <= 1'b1;
+        nco_immediate_reg <= 1'b1;
+        nco_word_reg      <= base_reg;
       end
 
       // firmware nco word

@@ -516,7 +516,10 @@ class Loops:
         return word
 
     def flush(self):
+        """Returns the base word issued at once when the flush ends."""
         self.reset(keep_base=True)
+        self.nco_word = self.base
+        return self.base
 
     # one symbol event; abort drops it after its propagation and slip steps
     def event(self, abort=False):

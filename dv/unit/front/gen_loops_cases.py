@@ -68,7 +68,7 @@ class Case:
         elif kind == "check":
             self.checks.append((loops.afc_word(), loops.tim_err()))
         elif kind == "flush":
-            loops.flush()
+            self.outputs.append(("N", loops.flush()))
         else:
             raise ValueError(kind)
 
