@@ -279,7 +279,7 @@ Requests that meet
    * - Two readers on one page
      - Both are served, round robin word by word. Each releases the page on its own.
    * - A release that frees a page and a claim of that page
-     - The claim does not see the page. It is free from the next cycle.
+     - The claim does not see the page. It is free from the second cycle after the release.
    * - HOLD release in the cycle of a page start of its slot
      - The page start counts the HOLD reader, and the release then removes it
    * - Two units report a record

@@ -677,7 +677,8 @@ commit with every tag in use                refused, FULL, SLVERR
 two reader units on one page                both counted, released separately
 release and claim of one page in a cycle    the claim sees the registered
                                             ``page_free``, so the page is free
-                                            to fi_fft from the next cycle
+                                            to fi_fft from the second cycle
+                                            after the release
 HOLD release in the cycle of a page start   the starting page gets no hold
 for the held slot                           reference, earlier held pages lose
                                             theirs
@@ -689,10 +690,12 @@ Page ownership
 --------------
 
 ``page_free`` is registered. Page p is free when it has no readers and it is
-not being written: it becomes busy when fi_fft starts it and can be free
-again from the cycle after its ``page_written_valid`` when no reader counts
-it. A page started for a symbol no job needs is therefore free again once
-written. Reader counts are 4 bits and saturate. With 16 jobs a count cannot
+not being written. It becomes busy in the cycle after fi_fft starts it and
+can be free again from the cycle after its ``page_written_valid`` when no
+reader counts it. A page started for a symbol no job needs is therefore free
+again once written. A reader release reaches the counts one cycle late, so a
+page whose last reader is released is free from the second cycle after the
+release. Reader counts are 4 bits and saturate. With 16 jobs a count cannot
 reach 15 unless many jobs of one slot share a symbol, and an assertion
 checks that no count saturates or goes below zero.
 

@@ -28,8 +28,10 @@ module fi_ctrl_commit (
     input wire [ `FI_SYM_W-1:0] last_sym,
     input wire                  event_valid,
     input wire                  event_drop,
-    input wire [`FI_SLOT_W-1:0] event_slot,
-    input wire [ `FI_SYM_W-1:0] event_sym,
+    input wire [`FI_SLOT_W-1:0] start_slot,
+    input wire [ `FI_SYM_W-1:0] start_sym,
+    input wire [`FI_SLOT_W-1:0] drop_slot,
+    input wire [ `FI_SYM_W-1:0] drop_sym,
     input wire [`FI_PAGE_W-1:0] page_start_page,
     input wire [ `FI_NPAGE-1:0] page_written_flags,
     input wire                  page_written_valid,
@@ -122,9 +124,10 @@ module fi_ctrl_commit (
   reg [NSYM*PAGE_W-1:0] sym_page_any;
   reg [NSYM-1:0] new_need;
   reg [SYM_W-1:0] new_first_rs;
-  reg [SLOT_W-1:0] last_slot_now;
-  reg [SYM_W-1:0] last_sym_now;
-  reg last_valid_now;
+  reg [NSYM-1:0] started_last;
+  reg [NSYM-1:0] started_start;
+  reg [NSYM-1:0] started_drop;
+  reg [NSYM-1:0] event_here;
 
   always @(*) begin
     free_tags = ~tag_valid;
@@ -136,15 +139,22 @@ module fi_ctrl_commit (
     end
     queue_full = (free_tags == {NJOB{1'b0}});
 
-    // a page event in the decision cycle counts as before the commit
-    last_valid_now = event_valid || last_valid;
-    last_slot_now = event_valid ? event_slot : last_slot;
-    last_sym_now = event_valid ? event_sym : last_sym;
-
-    new_need = check_need_ls | check_need_eq | check_need_ssb | check_need_hold;
+    // A page event in the decision cycle counts as before the commit. Its start and drop
+    // fields are compared in parallel and picked last, because the strobes arrive late.
+    new_need   = check_need_ls | check_need_eq | check_need_ssb | check_need_hold;
     for (l = 0; l < NSYM; l = l + 1) begin
-      started_mask[l] = last_valid_now &&
-          !slot_before(last_slot_now, last_sym_now, check_slot, l[SYM_W-1:0]);
+      started_last[l] = last_valid && !slot_before(last_slot, last_sym, check_slot, l[SYM_W-1:0]);
+      started_start[l] = !slot_before(start_slot, start_sym, check_slot, l[SYM_W-1:0]);
+      started_drop[l] = !slot_before(drop_slot, drop_sym, check_slot, l[SYM_W-1:0]);
+      event_here[l] = event_drop ? ((drop_slot == check_slot) && (drop_sym == l[SYM_W-1:0])) :
+          ((start_slot == check_slot) && (start_sym == l[SYM_W-1:0]));
+    end
+    if (!event_valid) begin
+      started_mask = started_last;
+    end else if (event_drop) begin
+      started_mask = started_drop;
+    end else begin
+      started_mask = started_start;
     end
 
     // symbols claimed by an active hold of the slot, with their pages
@@ -171,7 +181,7 @@ module fi_ctrl_commit (
     new_page_map = {(NSYM * PAGE_W) {1'b0}};
     for (l = 0; l < NSYM; l = l + 1) begin
       if (new_started[l]) begin
-        if (event_valid && (event_slot == check_slot) && (event_sym == l[SYM_W-1:0])) begin
+        if (event_valid && event_here[l]) begin
           new_dropped[l] = event_drop;
           new_page_map[PAGE_W*l+:PAGE_W] = page_start_page;
         end else begin

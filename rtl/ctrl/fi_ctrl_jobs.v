@@ -137,7 +137,6 @@ module fi_ctrl_jobs (
   localparam [3:0] OUTCOME_FLUSHED = 4'd3;
   localparam [3:0] OUTCOME_FAILED = 4'd4;
 
-  localparam [3:0] JOB_RECORD_WORDS = 4'd3;
 
   // per-job state
   reg [NJOB-1:0] valid_reg;
@@ -175,6 +174,8 @@ module fi_ctrl_jobs (
   reg [NJOB-1:0] ssb_sent_reg;
   reg [NJOB-1:0] commit_older_reg[0:NJOB-1];
   reg [NJOB-1:0] trig_older_reg[0:NJOB-1];
+  reg order_pending_reg;
+  reg [TAG_W-1:0] order_tag_reg;
 
   // timeline position of the latest started symbol
   reg last_valid_reg;
@@ -197,62 +198,19 @@ module fi_ctrl_jobs (
   integer j;
   integer k;
   integer i;
-  integer l;
-
-  // helpers
-  function automatic slot_before;
-    input [SLOT_W-1:0] slot_a;
-    input [SYM_W-1:0] sym_a;
-    input [SLOT_W-1:0] slot_b;
-    input [SYM_W-1:0] sym_b;
-    reg [SLOT_W-1:0] diff;
-    begin
-      diff = slot_a - slot_b;
-      if (slot_a != slot_b) begin
-        slot_before = diff[SLOT_W-1];
-      end else begin
-        slot_before = (sym_a < sym_b);
-      end
-    end
-  endfunction
-
-  function automatic [PAGE_W-1:0] page_of;
-    input [NSYM*PAGE_W-1:0] map;
-    input [SYM_W-1:0] sym;
-    begin
-      page_of = map[PAGE_W*sym+:PAGE_W];
-    end
-  endfunction
-
-  function automatic [NPAGE-1:0] page_onehot;
-    input [PAGE_W-1:0] page;
-    begin
-      page_onehot = {{(NPAGE - 1) {1'b0}}, 1'b1} << page;
-    end
-  endfunction
-
-  function automatic [1:0] reader_amount;
-    input ls_bit;
-    input eq_bit;
-    input ssb_bit;
-    input hold_bit;
-    begin
-      reader_amount = {1'b0, ls_bit} + {1'b0, eq_bit} + {1'b0, ssb_bit} + {1'b0, hold_bit};
-    end
-  endfunction
 
   // page table
   wire [NPAGE-1:0] page_written_flags;
   wire [NPAGE*`FI_RCNT_W-1:0] unused_page_count;
-  reg [NPAGE-1:0] release_ls0;
-  reg [NPAGE-1:0] release_ls1;
-  reg [NPAGE-1:0] release_fail;
-  reg [NPAGE-1:0] release_eq;
-  reg [NPAGE-1:0] release_ssb;
-  reg [NPAGE-1:0] release_hold;
+  wire [NPAGE-1:0] release_ls0;
+  wire [NPAGE-1:0] release_ls1;
+  wire [NPAGE-1:0] release_fail;
+  wire [NPAGE-1:0] release_eq;
+  wire [NPAGE-1:0] release_ssb;
+  wire [NPAGE-1:0] release_hold;
   wire [2*NPAGE-1:0] commit_amount;
   reg [2*NPAGE-1:0] commit_amount_reg;
-  reg [5:0] start_amount;
+  wire [5:0] start_amount;
 
   fi_ctrl_pages u_pages (
       .aclk         (aclk),
@@ -282,89 +240,37 @@ module fi_ctrl_jobs (
   wire [SLOT_W-1:0] event_slot = page_drop_valid ? page_drop_slot : page_start_slot;
   wire [SYM_W-1:0] event_sym = page_drop_valid ? page_drop_sym : page_start_sym;
 
-  // timeline event fields
-  wire [12:0] tl_carrier_sc = {1'b0, tl_n_prb, 3'b000} + {2'b00, tl_n_prb, 2'b00};
-
   // per-job classification
   reg [NJOB-1:0] active;
   reg [NJOB-1:0] is_rs_job;
   reg [NJOB-1:0] is_ssb_job;
   reg [NJOB-1:0] is_hold_job;
   reg [NJOB-1:0] releasing;
-  reg [NJOB-1:0] retire_late;
-  reg [NJOB-1:0] retire_unfit;
-  reg [NJOB-1:0] counted;
-  reg [NJOB-1:0] trig_event;
-  reg [NSYM-1:0] sym_written_next[0:NJOB-1];
+  wire [NJOB-1:0] retire_late;
+  wire [NJOB-1:0] retire_unfit;
+  wire [NJOB-1:0] counted;
+  wire [NJOB-1:0] trig_event;
+  wire [NJOB*NSYM-1:0] written_next_bus;
   reg [NSYM-1:0] sym_written[0:NJOB-1];
-  reg [SYM_W-1:0] first_rs[0:NJOB-1];
+  reg [NJOB*`FI_FFT_LOG2_W-1:0] log2_bus;
+  reg [NJOB*13-1:0] sc_end_bus;
 
   always @(*) begin
     for (j = 0; j < NJOB; j = j + 1) begin
       releasing[j] = hold_release_valid && (hold_release_tag == j[TAG_W-1:0]);
-    end
-  end
-
-  always @(*) begin
-    for (j = 0; j < NJOB; j = j + 1) begin
       active[j] = valid_reg[j] && !ending_reg[j];
       is_rs_job[j] = (type_reg[j] == `FI_JOB_PDSCH) || (type_reg[j] == `FI_JOB_PDCCH) ||
           (type_reg[j] == `FI_JOB_TRS);
       is_ssb_job[j] = (type_reg[j] == `FI_JOB_SSB);
       is_hold_job[j] = (type_reg[j] == `FI_JOB_HOLD);
-    end
-  end
-
-  always @(*) begin
-    for (j = 0; j < NJOB; j = j + 1) begin
-      first_rs[j] = rs_sym_reg[j][SYM_W-1:0];
-      for (l = 0; l < NSYM; l = l + 1) begin
-        sym_written_next[j][l] = sym_started_reg[j][l] && !sym_dropped_reg[j][l] &&
-            page_written_flags[page_of(sym_page_reg[j], l[SYM_W-1:0])];
-      end
-
-      retire_late[j] = event_valid && active[j] && !started_reg[j] &&
-          slot_before(slot_reg[j], first_reg[j], event_slot, event_sym);
-      counted[j] = event_valid && active[j] && !releasing[j] && !retire_late[j] &&
-          (slot_reg[j] == event_slot) && (need_ls_reg[j][event_sym] || need_eq_reg[j][event_sym] ||
-          need_ssb_reg[j][event_sym] || need_hold_reg[j][event_sym]);
-      retire_unfit[j] = tl_valid && !flush && active[j] && !started_reg[j] && !retire_late[j] &&
-          (slot_reg[j] == tl_slot) && !is_hold_job[j] && ((scs_reg[j] != tl_scs) ||
-          (log2_reg[j] != tl_log2) || (sc_end_reg[j] > tl_carrier_sc));
-
-      // first rs page written now, or dropped now
-      trig_event[j] = 1'b0;
-      if (active[j] && is_rs_job[j] && !trig_reg[j]) begin
-        if (page_written_valid && !flush && sym_started_reg[j][first_rs[j]] &&
-            !sym_dropped_reg[j][first_rs[j]] &&
-            (page_of(
-                sym_page_reg[j], first_rs[j]
-            ) == page_written_page)) begin
-          trig_event[j] = 1'b1;
-        end
-        if (counted[j] && event_drop && (event_sym == first_rs[j])) begin
-          trig_event[j] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // page-start reader amount
-  always @(*) begin
-    start_amount = 6'd0;
-    for (j = 0; j < NJOB; j = j + 1) begin
-      if (counted[j] && !event_drop) begin
-        start_amount = start_amount + {4'd0, reader_amount(
-          need_ls_reg[j][event_sym],
-          need_eq_reg[j][event_sym],
-          need_ssb_reg[j][event_sym],
-          need_hold_reg[j][event_sym]
-        )};
-      end
+      log2_bus[`FI_FFT_LOG2_W*j+:`FI_FFT_LOG2_W] = log2_reg[j];
+      sc_end_bus[13*j+:13] = sc_end_reg[j];
     end
   end
 
   // dispatcher
+  wire [NJOB-1:0] order_pending_mask = {{(NJOB - 1) {1'b0}}, order_pending_reg} << order_tag_reg;
+  wire [NJOB-1:0] trig_visible = trig_reg & ~order_pending_mask;
   wire unused_done_tag = ^eq_done_tag;
   wire grant;
   wire [TAG_W-1:0] grant_tag;
@@ -394,6 +300,7 @@ module fi_ctrl_jobs (
   reg [NJOB*NSYM-1:0] need_ls_bus;
   reg [NJOB*NSYM-1:0] need_eq_bus;
   reg [NJOB*NSYM-1:0] need_ssb_bus;
+  reg [NJOB*NSYM-1:0] need_hold_bus;
   reg [NJOB*NSYM-1:0] started_bus;
   reg [NJOB*NSYM-1:0] dropped_bus;
   reg [NJOB*NSYM-1:0] written_bus;
@@ -415,6 +322,7 @@ module fi_ctrl_jobs (
       need_ls_bus[NSYM*j+:NSYM] = need_ls_reg[j];
       need_eq_bus[NSYM*j+:NSYM] = need_eq_reg[j];
       need_ssb_bus[NSYM*j+:NSYM] = need_ssb_reg[j];
+      need_hold_bus[NSYM*j+:NSYM] = need_hold_reg[j];
       started_bus[NSYM*j+:NSYM] = sym_started_reg[j];
       dropped_bus[NSYM*j+:NSYM] = sym_dropped_reg[j];
       written_bus[NSYM*j+:NSYM] = sym_written[j];
@@ -427,13 +335,59 @@ module fi_ctrl_jobs (
     end
   end
 
+  // page and timeline events against every job
+  fi_ctrl_events u_events (
+      .aclk               (aclk),
+      .aresetn            (aresetn),
+      .flush              (flush),
+      .event_valid        (event_valid),
+      .event_drop         (event_drop),
+      .start_slot         (page_start_slot),
+      .start_sym          (page_start_sym),
+      .drop_slot          (page_drop_slot),
+      .drop_sym           (page_drop_sym),
+      .page_written_valid (page_written_valid),
+      .page_written_page  (page_written_page),
+      .page_written_flags (page_written_flags),
+      .tl_valid           (tl_valid),
+      .tl_scs             (tl_scs),
+      .tl_log2            (tl_log2),
+      .tl_slot            (tl_slot),
+      .tl_n_prb           (tl_n_prb),
+      .job_active         (active),
+      .job_rs             (is_rs_job),
+      .job_hold           (is_hold_job),
+      .job_releasing      (releasing),
+      .job_started        (started_reg),
+      .job_trig           (trig_reg),
+      .job_scs            (scs_reg),
+      .job_log2_bus       (log2_bus),
+      .job_sc_end_bus     (sc_end_bus),
+      .job_slot_bus       (slot_bus),
+      .job_first_bus      (first_bus),
+      .job_rs_sym_bus     (rs_sym_bus),
+      .job_need_ls_bus    (need_ls_bus),
+      .job_need_eq_bus    (need_eq_bus),
+      .job_need_ssb_bus   (need_ssb_bus),
+      .job_need_hold_bus  (need_hold_bus),
+      .job_sym_started_bus(started_bus),
+      .job_dropped_bus    (dropped_bus),
+      .job_page_bus       (page_bus),
+      .retire_late        (retire_late),
+      .retire_unfit       (retire_unfit),
+      .counted            (counted),
+      .trig_event         (trig_event),
+      .written_next_bus   (written_next_bus),
+      .start_amount       (start_amount)
+  );
+
   fi_ctrl_dispatch u_dispatch (
       .aclk                (aclk),
       .aresetn             (aresetn),
       .flush               (flush),
       .job_active          (active),
       .job_ssb             (is_ssb_job),
-      .job_trig            (trig_reg),
+      .job_trig            (trig_visible),
       .job_resv            (resv_reg),
       .job_loaded          (loaded_reg),
       .job_double          (double_reg),
@@ -519,13 +473,11 @@ module fi_ctrl_jobs (
   wire [NSYM*PAGE_W-1:0] new_page_map;
   wire new_trig;
   reg [NJOB-1:0] hold_open;
-  reg [NJOB*NSYM-1:0] need_hold_bus;
 
   always @(*) begin
     for (j = 0; j < NJOB; j = j + 1) begin
       // a hold retiring late in this cycle claims nothing for the commit decided with it
       hold_open[j] = active[j] && is_hold_job[j] && !releasing[j] && !retire_late[j];
-      need_hold_bus[NSYM*j+:NSYM] = need_hold_reg[j];
     end
   end
 
@@ -551,8 +503,10 @@ module fi_ctrl_jobs (
       .last_sym          (last_sym_reg),
       .event_valid       (event_valid),
       .event_drop        (event_drop),
-      .event_slot        (event_slot),
-      .event_sym         (event_sym),
+      .start_slot        (page_start_slot),
+      .start_sym         (page_start_sym),
+      .drop_slot         (page_drop_slot),
+      .drop_sym          (page_drop_sym),
       .page_start_page   (page_start_page),
       .page_written_flags(page_written_flags),
       .page_written_valid(page_written_valid && !flush),
@@ -585,117 +539,71 @@ module fi_ctrl_jobs (
   end
 
   // record selection
-  reg rec_found;
-  reg [TAG_W-1:0] rec_tag;
-  reg [`FI_REP_W-1:0] rec_data;
-  reg [3:0] rec_fail_count;
+  wire rec_found;
+  wire [TAG_W-1:0] rec_tag;
+  wire [`FI_REP_W-1:0] rec_data;
+  wire rec_failed;
+  reg [NJOB*4-1:0] outcome_bus;
+  reg [NJOB*3-1:0] rs_fail_bus;
+  reg [NJOB*NSYM-1:0] data_fail_bus;
 
   always @(*) begin
-    rec_found = 1'b0;
-    rec_tag   = {TAG_W{1'b0}};
-    for (j = NJOB - 1; j >= 0; j = j - 1) begin
-      if (valid_reg[j] && ending_reg[j]) begin
-        rec_found = 1'b1;
-        rec_tag   = j[TAG_W-1:0];
-      end
+    for (j = 0; j < NJOB; j = j + 1) begin
+      outcome_bus[4*j+:4] = outcome_reg[j];
+      rs_fail_bus[3*j+:3] = rs_fail_reg[j];
+      data_fail_bus[NSYM*j+:NSYM] = data_fail_reg[j];
     end
-    rec_fail_count = 4'd0;
-    for (l = 0; l < NSYM; l = l + 1) begin
-      rec_fail_count = rec_fail_count + {3'd0, data_fail_reg[rec_tag][l]};
-    end
-    rec_data = {`FI_REP_W{1'b0}};
-    rec_data[7:0] = `FI_REC_JOB;
-    rec_data[11:8] = JOB_RECORD_WORDS;
-    rec_data[15:12] = rec_tag;
-    rec_data[16+:TYPE_W] = type_reg[rec_tag];
-    rec_data[23:20] = outcome_reg[rec_tag];
-    rec_data[32+:SLOT_W] = slot_reg[rec_tag];
-    rec_data[48+:3] = rs_fail_reg[rec_tag];
-    rec_data[52+:4] = rec_fail_count;
-    rec_data[64+:NSYM] = data_fail_reg[rec_tag];
-    rec_data[80+:NSYM] = sym_dropped_reg[rec_tag];
   end
+
+  fi_ctrl_record u_record (
+      .job_valid        (valid_reg),
+      .job_ending       (ending_reg),
+      .job_outcome_bus  (outcome_bus),
+      .job_type_bus     (type_bus),
+      .job_slot_bus     (slot_bus),
+      .job_rs_fail_bus  (rs_fail_bus),
+      .job_data_fail_bus(data_fail_bus),
+      .job_dropped_bus  (dropped_bus),
+      .found            (rec_found),
+      .tag              (rec_tag),
+      .data             (rec_data),
+      .failed           (rec_failed)
+  );
 
   wire rec_take = rec_found && !flush && rep_ready;
-  wire rec_failed = (outcome_reg[rec_tag] == OUTCOME_FAILED) ||
-      ((outcome_reg[rec_tag] == OUTCOME_DONE) &&
-       ((rs_fail_reg[rec_tag] != 3'd0) || (data_fail_reg[rec_tag] != {NSYM{1'b0}})));
 
   // page releases of this cycle
-  reg [SYM_W-1:0] done_rs_first;
-  reg [SYM_W-1:0] done_rs_second;
-  reg [1:0] done_rsidx;
-  reg [SYM_W-1:0] fail_first;
-  reg [SYM_W-1:0] fail_second;
-
-  always @(*) begin
-    release_ls0 = {NPAGE{1'b0}};
-    release_ls1 = {NPAGE{1'b0}};
-    release_fail = {NPAGE{1'b0}};
-    release_eq = {NPAGE{1'b0}};
-    release_ssb = {NPAGE{1'b0}};
-    release_hold = {NPAGE{1'b0}};
-
-    done_rsidx = ls_done_rsidx;
-    done_rs_first = rs_sym_reg[ls_done_tag][SYM_W*done_rsidx+:SYM_W];
-    done_rs_second = done_rs_first + 1'b1;
-    if (ls_done_valid && !flush) begin
-      release_ls0 = page_onehot(page_of(sym_page_reg[ls_done_tag], done_rs_first));
-      if (double_reg[ls_done_tag]) begin
-        release_ls1 = page_onehot(page_of(sym_page_reg[ls_done_tag], done_rs_second));
-      end
-    end
-
-    fail_first  = rs_sym_reg[fail_tag][SYM_W*fail_rsidx+:SYM_W];
-    fail_second = fail_first + 1'b1;
-    if (fail_found && !flush && double_reg[fail_tag]) begin
-      if (!sym_dropped_reg[fail_tag][fail_first]) begin
-        release_fail = page_onehot(page_of(sym_page_reg[fail_tag], fail_first));
-      end else if (!sym_dropped_reg[fail_tag][fail_second]) begin
-        release_fail = page_onehot(page_of(sym_page_reg[fail_tag], fail_second));
-      end
-    end
-
-    if (eq_done_take && head_done_pvalid) begin
-      release_eq = page_onehot(head_done_page);
-    end
-
-    for (l = 0; l < NSYM; l = l + 1) begin
-      if (ssb_done_valid && !flush && need_ssb_reg[ssb_done_tag][l] &&
-          !sym_dropped_reg[ssb_done_tag][l]) begin
-        release_ssb = release_ssb | page_onehot(page_of(sym_page_reg[ssb_done_tag], l[SYM_W-1:0]));
-      end
-      if (lost_found && !flush && !(ssb_done_valid && (ssb_done_tag == lost_tag)) &&
-          need_ssb_reg[lost_tag][l] && !sym_dropped_reg[lost_tag][l]) begin
-        release_ssb = release_ssb | page_onehot(page_of(sym_page_reg[lost_tag], l[SYM_W-1:0]));
-      end
-      if (hold_release_valid && !flush && need_hold_reg[hold_release_tag][l] &&
-          sym_started_reg[hold_release_tag][l] && !sym_dropped_reg[hold_release_tag][l]) begin
-        release_hold = release_hold |
-            page_onehot(page_of(sym_page_reg[hold_release_tag], l[SYM_W-1:0]));
-      end
-    end
-  end
-
-  // trigger order update uses commit order, with the new job youngest
-  reg [NJOB-1:0] trig_new;
-  reg [NJOB-1:0] commit_older_eff[0:NJOB-1];
-
-  always @(*) begin
-    trig_new = trig_event;
-    if (accept && new_trig) begin
-      trig_new[new_tag] = 1'b1;
-    end
-    for (k = 0; k < NJOB; k = k + 1) begin
-      commit_older_eff[k] = commit_older_reg[k];
-      if (accept) begin
-        commit_older_eff[k][new_tag] = valid_reg[k];
-      end
-    end
-    if (accept) begin
-      commit_older_eff[new_tag] = {NJOB{1'b0}};
-    end
-  end
+  fi_ctrl_release u_release (
+      .flush             (flush),
+      .job_double        (double_reg),
+      .job_rs_sym_bus    (rs_sym_bus),
+      .job_need_ssb_bus  (need_ssb_bus),
+      .job_need_hold_bus (need_hold_bus),
+      .job_started_bus   (started_bus),
+      .job_dropped_bus   (dropped_bus),
+      .job_page_bus      (page_bus),
+      .ls_done_valid     (ls_done_valid),
+      .ls_done_tag       (ls_done_tag),
+      .ls_done_rsidx     (ls_done_rsidx),
+      .fail_found        (fail_found),
+      .fail_tag          (fail_tag),
+      .fail_rsidx        (fail_rsidx),
+      .eq_done_take      (eq_done_take),
+      .head_done_pvalid  (head_done_pvalid),
+      .head_done_page    (head_done_page),
+      .ssb_done_valid    (ssb_done_valid),
+      .ssb_done_tag      (ssb_done_tag),
+      .lost_found        (lost_found),
+      .lost_tag          (lost_tag),
+      .hold_release_valid(hold_release_valid),
+      .hold_release_tag  (hold_release_tag),
+      .release_ls0       (release_ls0),
+      .release_ls1       (release_ls1),
+      .release_fail      (release_fail),
+      .release_eq        (release_eq),
+      .release_ssb       (release_ssb),
+      .release_hold      (release_hold)
+  );
 
   reg [4:0] retire_total;
 
@@ -760,13 +668,23 @@ module fi_ctrl_jobs (
         end
       end
 
+      // A job triggered at its commit takes its place in the trigger order in the next cycle,
+      // behind every job triggered so far. This keeps the commit decision out of the age
+      // matrix update, and dispatch does not see the job until its row is written.
+      if (order_pending_reg) begin
+        for (k = 0; k < NJOB; k = k + 1) begin
+          trig_older_reg[k][order_tag_reg] <= trig_reg[k] && (k[TAG_W-1:0] != order_tag_reg);
+        end
+        trig_older_reg[order_tag_reg] <= {NJOB{1'b0}};
+      end
+
       // reservation triggers, younger than every earlier trigger
       for (j = 0; j < NJOB; j = j + 1) begin
-        if (trig_new[j]) begin
+        if (trig_event[j]) begin
           trig_reg[j] <= 1'b1;
           for (k = 0; k < NJOB; k = k + 1) begin
-            if (trig_new[k]) begin
-              trig_older_reg[k][j] <= commit_older_eff[k][j];
+            if (trig_event[k]) begin
+              trig_older_reg[k][j] <= commit_older_reg[k][j];
             end else begin
               trig_older_reg[k][j] <= trig_reg[k];
               trig_older_reg[j][k] <= 1'b0;
@@ -916,8 +834,19 @@ module fi_ctrl_jobs (
     end else begin
       commit_amount_reg <= commit_amount;
       for (j = 0; j < NJOB; j = j + 1) begin
-        sym_written[j] <= sym_written_next[j];
+        sym_written[j] <= written_next_bus[NSYM*j+:NSYM];
       end
+    end
+  end
+
+  // commit-time trigger waiting for its place in the trigger order
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      order_pending_reg <= 1'b0;
+      order_tag_reg     <= {TAG_W{1'b0}};
+    end else begin
+      order_pending_reg <= accept && new_trig;
+      order_tag_reg     <= new_tag;
     end
   end
 

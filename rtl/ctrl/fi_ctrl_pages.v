@@ -7,6 +7,7 @@ module fi_ctrl_pages (
 
     input wire                  start_valid,
     input wire [`FI_PAGE_W-1:0] start_page,
+    // readers of the page started in the previous cycle
     input wire [           5:0] start_amount,
     input wire                  written_valid,
     input wire [`FI_PAGE_W-1:0] written_page,
@@ -33,36 +34,48 @@ module fi_ctrl_pages (
   reg [NPAGE-1:0] busy_reg;
   reg [NPAGE-1:0] written_reg;
   reg [NPAGE-1:0] free_reg;
-  reg [4:0] free_count_reg;
+
+  // count changes, one cycle behind their events
+  reg start_valid_reg;
+  reg [`FI_PAGE_W-1:0] start_page_reg;
+  reg [3*NPAGE-1:0] decrement_reg;
 
   reg [RCNT_W+2:0] increment;
-  reg [2:0] decrement;
   reg [RCNT_W+2:0] total;
   reg [RCNT_W-1:0] count_next[0:NPAGE-1];
   reg [NPAGE-1:0] busy_next;
-  reg [4:0] free_count_next;
+  reg [3*NPAGE-1:0] decrement_next;
+  reg [4:0] free_count_comb;
 
   integer p;
 
+  // release decode
   always @(*) begin
-    free_count_next = 5'd0;
+    for (p = 0; p < NPAGE; p = p + 1) begin
+      decrement_next[3*p+:3] = {2'b00, release_ls0[p]} + {2'b00, release_ls1[p]} +
+          {2'b00, release_fail[p]} + {2'b00, release_eq[p]} + {2'b00, release_ssb[p]} +
+          {2'b00, release_hold[p]};
+    end
+  end
+
+  // counts and free flags
+  always @(*) begin
     for (p = 0; p < NPAGE; p = p + 1) begin
       increment = {{(RCNT_W + 1) {1'b0}}, commit_amount[2*p+:2]};
-      if (start_valid && (start_page == p[`FI_PAGE_W-1:0])) begin
+      if (start_valid_reg && (start_page_reg == p[`FI_PAGE_W-1:0])) begin
         increment = increment + {1'b0, start_amount};
       end
-      decrement = {2'b00, release_ls0[p]} + {2'b00, release_ls1[p]} + {2'b00, release_fail[p]} +
-          {2'b00, release_eq[p]} + {2'b00, release_ssb[p]} + {2'b00, release_hold[p]};
 
       // saturate both ways, the checker flags either case
       total = {3'b000, count_reg[p]} + increment;
-      if (total < {{RCNT_W{1'b0}}, decrement}) begin
+      if (total < {{RCNT_W{1'b0}}, decrement_reg[3*p+:3]}) begin
         count_next[p] = {RCNT_W{1'b0}};
       end else begin
-        total = total - {{RCNT_W{1'b0}}, decrement};
+        total = total - {{RCNT_W{1'b0}}, decrement_reg[3*p+:3]};
         count_next[p] = (total > COUNT_MAX) ? {RCNT_W{1'b1}} : total[RCNT_W-1:0];
       end
 
+      // busy follows the events at once, so a page whose readers are still on their way is held
       busy_next[p] = busy_reg[p];
       if (written_valid && (written_page == p[`FI_PAGE_W-1:0])) begin
         busy_next[p] = 1'b0;
@@ -70,9 +83,13 @@ module fi_ctrl_pages (
       if (start_valid && (start_page == p[`FI_PAGE_W-1:0])) begin
         busy_next[p] = 1'b1;
       end
-      if ((count_next[p] == {RCNT_W{1'b0}}) && !busy_next[p]) begin
-        free_count_next = free_count_next + 5'd1;
-      end
+    end
+  end
+
+  always @(*) begin
+    free_count_comb = 5'd0;
+    for (p = 0; p < NPAGE; p = p + 1) begin
+      free_count_comb = free_count_comb + {4'd0, free_reg[p]};
     end
   end
 
@@ -81,11 +98,16 @@ module fi_ctrl_pages (
       for (p = 0; p < NPAGE; p = p + 1) begin
         count_reg[p] <= {RCNT_W{1'b0}};
       end
-      busy_reg       <= {NPAGE{1'b0}};
-      written_reg    <= {NPAGE{1'b0}};
-      free_reg       <= {NPAGE{1'b1}};
-      free_count_reg <= NPAGE[4:0];
+      decrement_reg   <= {(3 * NPAGE) {1'b0}};
+      start_valid_reg <= 1'b0;
+      start_page_reg  <= {`FI_PAGE_W{1'b0}};
+      busy_reg        <= {NPAGE{1'b0}};
+      written_reg     <= {NPAGE{1'b0}};
+      free_reg        <= {NPAGE{1'b1}};
     end else begin
+      start_valid_reg <= start_valid;
+      start_page_reg  <= start_page;
+      decrement_reg   <= decrement_next;
       for (p = 0; p < NPAGE; p = p + 1) begin
         count_reg[p] <= count_next[p];
         free_reg[p]  <= (count_next[p] == {RCNT_W{1'b0}}) && !busy_next[p];
@@ -95,8 +117,7 @@ module fi_ctrl_pages (
           written_reg[p] <= 1'b1;
         end
       end
-      busy_reg       <= busy_next;
-      free_count_reg <= free_count_next;
+      busy_reg <= busy_next;
     end
   end
 
@@ -109,6 +130,6 @@ module fi_ctrl_pages (
 
   assign page_free = free_reg;
   assign page_written = written_reg;
-  assign free_count = free_count_reg;
+  assign free_count = free_count_comb;
 
 endmodule

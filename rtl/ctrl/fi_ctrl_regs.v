@@ -216,47 +216,16 @@ module fi_ctrl_regs (
   localparam [2:0] FLUSH_MIN = 3'd3;
   localparam [15:0] MEAS_LIMIT_RESET = 16'd4096;
 
-  // shadow set indices
-  localparam SH_NUMER = 0;
-  localparam SH_BACKOFF = 1;
-  localparam SH_LOOP_GAIN = 2;
-  localparam SH_LOOP_EN = 3;
-  localparam SH_CARRIER_STEP = 4;
-  localparam SH_CPML = 5;
-  localparam SH_INGRESS = 6;
-  localparam SH_SSB_MIX = 7;
   localparam NSHADOW = 8;
-
-  // writable fields of the shadow set, reset values
-  localparam [32*NSHADOW-1:0] SHADOW_MASK = {
-    32'hffffffff,
-    32'h001f0fff,
-    32'hffff003f,
-    32'hffffffff,
-    32'h00000003,
-    32'hffffffff,
-    32'h000000ff,
-    32'h01ff00f1
-  };
-  localparam [32*NSHADOW-1:0] SHADOW_RESET = {
-    32'h00000000,
-    32'h000a0000,
-    32'he6660008,
-    32'h00000000,
-    32'h00000000,
-    32'h00000000,
-    32'h00000000,
-    32'h011100c1
-  };
 
   wire [13:0] wr_word = wr_addr[15:2];
   wire [13:0] rd_word = rd_addr[15:2];
 
-  reg [31:0] shadow_reg[0:NSHADOW-1];
-  reg [31:0] armed_set_reg[0:NSHADOW-1];
-  reg [31:0] active_reg[0:NSHADOW-1];
-  reg armed_reg;
-  reg arm_ok_reg;
+  wire arm_ok_reg;
+  wire armed_reg;
+  wire shadow_applied;
+  wire [31:0] shadow_word;
+  wire [31:0] active_word;
 
   reg [31:0] desc_reg[0:DESC_WORDS-1];
   reg [NSTATUS-1:0] evt_status_reg;
@@ -303,45 +272,6 @@ module fi_ctrl_regs (
   reg [`FI_COEF_ADDR_W-1:0] coef_addr_reg;
   reg [31:0] coef_data_reg;
 
-  // shadow consistency, registered every cycle
-  wire shadow_scs = shadow_reg[SH_NUMER][0];
-  wire [3:0] shadow_log2 = shadow_reg[SH_NUMER][7:4];
-  wire [8:0] shadow_n_prb = shadow_reg[SH_NUMER][24:16];
-  wire [7:0] shadow_backoff = shadow_reg[SH_BACKOFF][7:0];
-  wire [5:0] shadow_window = shadow_reg[SH_CPML][5:0];
-  reg [8:0] prb_limit;
-  reg [8:0] normal_cp;
-
-  always @(*) begin
-    case (shadow_log2)
-      4'd8: begin
-        prb_limit = 9'd17;
-        normal_cp = 9'd18;
-      end
-      4'd9: begin
-        prb_limit = 9'd34;
-        normal_cp = 9'd36;
-      end
-      4'd10: begin
-        prb_limit = 9'd68;
-        normal_cp = 9'd72;
-      end
-      4'd11: begin
-        prb_limit = 9'd136;
-        normal_cp = 9'd144;
-      end
-      default: begin
-        prb_limit = 9'd273;
-        normal_cp = 9'd288;
-      end
-    endcase
-  end
-
-  wire arm_ok = (shadow_log2 >= `FI_FFT_LOG2_MIN) && (shadow_log2 <= `FI_FFT_LOG2_MAX) &&
-      (shadow_n_prb != 9'd0) && (shadow_n_prb <= prb_limit) &&
-      (shadow_n_prb <= (shadow_scs ? 9'd273 : 9'd270)) && ({1'b0, shadow_backoff} < normal_cp) &&
-      (shadow_window != 6'd0) && ({3'b000, shadow_window} <= {1'b0, normal_cp[8:1]});
-
   // write decode
   wire wr_exec = wr_valid && wr_full;
   wire wr_partial = wr_valid && !wr_full;
@@ -386,11 +316,41 @@ module fi_ctrl_regs (
   assign hold_release_valid = write_hold && hold_tag_ok;
   assign hold_release_tag = wr_data[3:0];
 
+  // shadow configuration
+  fi_ctrl_shadow u_shadow (
+      .aclk            (aclk),
+      .aresetn         (aresetn),
+      .write_valid     (wr_exec && wr_is_shadow),
+      .write_index     (wr_word[2:0]),
+      .write_data      (wr_data),
+      .arm             (write_arm),
+      .disarm          (write_disarm),
+      .tl_boundary     (tl_boundary),
+      .tl_running      (tl_running),
+      .arm_ok          (arm_ok_reg),
+      .armed           (armed_reg),
+      .applied         (shadow_applied),
+      .read_index      (rd_word[2:0]),
+      .shadow_word     (shadow_word),
+      .active_word     (active_word),
+      .cfg_scs         (cfg_scs),
+      .cfg_fft_log2    (cfg_fft_log2),
+      .cfg_n_prb       (cfg_n_prb),
+      .cfg_backoff     (cfg_backoff),
+      .cfg_afc_gain    (cfg_afc_gain),
+      .cfg_tim_gain    (cfg_tim_gain),
+      .cfg_loop_en     (cfg_loop_en),
+      .cfg_carrier_step(cfg_carrier_step),
+      .cfg_cpml_win    (cfg_cpml_win),
+      .cfg_gate        (cfg_gate),
+      .cfg_clip_thr    (cfg_clip_thr),
+      .cfg_pwr_log2win (cfg_pwr_log2win),
+      .cfg_ssb_mix     (cfg_ssb_mix)
+  );
+
   // status sets of this cycle
   wire flush_ending = flush_reg && (flush_count_reg >= FLUSH_MIN) && ssb_idle && eq_idle;
   wire commit_refused = commit_pending_reg && commit_done && commit_error;
-  wire arm_apply_now = write_arm && arm_ok_reg && !tl_running;
-  wire boundary_apply = tl_boundary && armed_reg;
   reg [NSTATUS-1:0] evt_set;
   reg [NSTATUS-1:0] err_set;
 
@@ -398,7 +358,7 @@ module fi_ctrl_regs (
     evt_set = {NSTATUS{1'b0}};
     evt_set[EVT_SRCH_DONE] = srch_done;
     evt_set[EVT_BOUNDARY] = tl_boundary;
-    evt_set[EVT_SHADOW_APPLIED] = arm_apply_now || boundary_apply;
+    evt_set[EVT_SHADOW_APPLIED] = shadow_applied;
     evt_set[EVT_JOB_END] = job_end;
     evt_set[EVT_FLUSH_DONE] = flush_ending;
     evt_set[EVT_TL_STARTED] = tl_running && !tl_running_prev_reg;
@@ -448,19 +408,12 @@ module fi_ctrl_regs (
 
   always @(posedge aclk) begin
     if (!aresetn) begin
-      for (n = 0; n < NSHADOW; n = n + 1) begin
-        shadow_reg[n]    <= SHADOW_RESET[32*n+:32];
-        armed_set_reg[n] <= SHADOW_RESET[32*n+:32];
-        active_reg[n]    <= SHADOW_RESET[32*n+:32];
-      end
       for (n = 0; n < DESC_WORDS; n = n + 1) begin
         desc_reg[n] <= 32'd0;
       end
       for (n = 0; n < NCOUNTER; n = n + 1) begin
         counter_reg[n] <= 32'd0;
       end
-      armed_reg           <= 1'b0;
-      arm_ok_reg          <= 1'b0;
       evt_status_reg      <= {NSTATUS{1'b0}};
       err_status_reg      <= {NSTATUS{1'b0}};
       evt_enable_reg      <= {NSTATUS{1'b0}};
@@ -500,7 +453,6 @@ module fi_ctrl_regs (
       coef_addr_reg       <= {`FI_COEF_ADDR_W{1'b0}};
       coef_data_reg       <= 32'd0;
     end else begin
-      arm_ok_reg <= arm_ok;
       tl_running_prev_reg <= tl_running;
 
       // status, a set beats a clear of the same cycle
@@ -533,33 +485,6 @@ module fi_ctrl_regs (
       end else if (wr_exec && (wr_word == A_CTRL) && wr_data[0]) begin
         flush_reg       <= 1'b1;
         flush_count_reg <= 3'd0;
-      end
-
-      // shadow set
-      if (wr_exec && wr_is_shadow) begin
-        shadow_reg[wr_word[2:0]] <= wr_data & SHADOW_MASK[32*wr_word[2:0]+:32];
-      end
-      if (boundary_apply) begin
-        for (n = 0; n < NSHADOW; n = n + 1) begin
-          active_reg[n] <= armed_set_reg[n];
-        end
-        armed_reg <= 1'b0;
-      end
-      if (write_arm && arm_ok_reg) begin
-        if (!tl_running) begin
-          for (n = 0; n < NSHADOW; n = n + 1) begin
-            active_reg[n] <= shadow_reg[n];
-          end
-          armed_reg <= 1'b0;
-        end else begin
-          for (n = 0; n < NSHADOW; n = n + 1) begin
-            armed_set_reg[n] <= shadow_reg[n];
-          end
-          armed_reg <= 1'b1;
-        end
-      end
-      if (write_disarm) begin
-        armed_reg <= 1'b0;
       end
 
       // staging area
@@ -735,9 +660,9 @@ module fi_ctrl_regs (
         if (rd_is_peak) begin
           rd_data = srch_peaks[32*peak_word+:32];
         end else if (rd_is_shadow) begin
-          rd_data = shadow_reg[rd_word[2:0]];
+          rd_data = shadow_word;
         end else if (rd_is_active) begin
-          rd_data = active_reg[rd_word[2:0]];
+          rd_data = active_word;
         end else if (rd_is_desc) begin
           rd_data = desc_reg[desc_index];
         end else if (rd_is_counter) begin
@@ -756,21 +681,6 @@ module fi_ctrl_regs (
   end
 
   assign rd_error = !rd_mapped;
-
-  // active configuration
-  assign cfg_scs = active_reg[SH_NUMER][0];
-  assign cfg_fft_log2 = active_reg[SH_NUMER][7:4];
-  assign cfg_n_prb = active_reg[SH_NUMER][24:16];
-  assign cfg_backoff = active_reg[SH_BACKOFF][7:0];
-  assign cfg_afc_gain = active_reg[SH_LOOP_GAIN][15:0];
-  assign cfg_tim_gain = active_reg[SH_LOOP_GAIN][31:16];
-  assign cfg_loop_en = active_reg[SH_LOOP_EN][1:0];
-  assign cfg_carrier_step = active_reg[SH_CARRIER_STEP];
-  assign cfg_cpml_win = active_reg[SH_CPML][5:0];
-  assign cfg_gate = active_reg[SH_CPML][31:16];
-  assign cfg_clip_thr = active_reg[SH_INGRESS][11:0];
-  assign cfg_pwr_log2win = active_reg[SH_INGRESS][20:16];
-  assign cfg_ssb_mix = active_reg[SH_SSB_MIX];
 
   assign flush = flush_reg;
   assign place_valid = place_pulse_reg;

@@ -229,7 +229,7 @@ task automatic t_page_readers();
   vif.tl_running = 0;
 endtask
 
-// a page released in one cycle is free to the writer from the next
+// a page released in one cycle is free to the writer from the second cycle after it
 task automatic t_release_and_claim();
   desc_t d;
   int tag;
@@ -254,7 +254,10 @@ task automatic t_release_and_claim();
       score.check(vif.page_free[page] == 0, "page not free in the release cycle");
       @(negedge vif.aclk);
       #2;
-      score.check(vif.page_free[page] == 1, "page free in the cycle after the release");
+      score.check(vif.page_free[page] == 0, "page not free in the cycle after the release");
+      @(negedge vif.aclk);
+      #2;
+      score.check(vif.page_free[page] == 1, "page free in the second cycle after the release");
       seen_free = c;
       break;
     end
