@@ -30,19 +30,19 @@ bind fi_ctrl fi_ctrl_sva u_fi_ctrl_sva (
 );
 
 bind fi_ctrl_pages fi_ctrl_pages_sva u_fi_ctrl_pages_sva (
-    .aclk            (aclk),
-    .aresetn         (aresetn),
-    .flush           (flush),
-    .start_valid     (start_valid),
-    .start_page      (start_page),
-    .start_valid_reg (start_valid_reg),
-    .start_page_reg  (start_page_reg),
-    .start_amount_reg(start_amount),
-    .commit_amount   (commit_amount),
-    .decrement_reg   (decrement_reg),
-    .free_reg        (free_reg),
-    .busy_reg        (busy_reg),
-    .page_count      (page_count)
+    .aclk           (aclk),
+    .aresetn        (aresetn),
+    .flush          (flush),
+    .start_valid    (start_valid),
+    .start_page     (start_page),
+    .start_valid_reg(start_valid_reg),
+    .start_page_reg (start_page_reg),
+    .start_amount   (start_amount),
+    .commit_amount  (commit_amount),
+    .decrement_reg  (decrement_reg),
+    .free_reg       (free_reg),
+    .busy_reg       (busy_reg),
+    .page_count     (page_count)
 );
 
 bind fi_ctrl_jobs fi_ctrl_jobs_sva u_fi_ctrl_jobs_sva (

@@ -9,7 +9,7 @@ module fi_ctrl_pages_sva #(
     input logic [             4:0] start_page,
     input logic                    start_valid_reg,
     input logic [             4:0] start_page_reg,
-    input logic [             5:0] start_amount_reg,
+    input logic [             5:0] start_amount,
     input logic [     2*NPAGE-1:0] commit_amount,
     input logic [     3*NPAGE-1:0] decrement_reg,
     input logic [       NPAGE-1:0] free_reg,
@@ -27,7 +27,7 @@ module fi_ctrl_pages_sva #(
     for (p = 0; p < NPAGE; p = p + 1) begin : g_page
       wire [7:0] count = {4'd0, page_count[RCNT_W*p+:RCNT_W]};
       wire [7:0] increment = {6'd0, commit_amount[2*p+:2]} +
-          ((start_valid_reg && start_page_reg == p) ? {2'd0, start_amount_reg} : 8'd0);
+          ((start_valid_reg && start_page_reg == p) ? {2'd0, start_amount} : 8'd0);
       wire [7:0] decrement = {5'd0, decrement_reg[3*p+:3]};
 
       // counts never saturate or drop below zero

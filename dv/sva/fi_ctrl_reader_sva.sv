@@ -15,27 +15,27 @@ module fi_ctrl_reader_sva (
     input logic [ `FI_SYM_W-1:0] event_sym,
 
     // readers counted at a late commit
-    input logic                            accept,
-    input logic [           `FI_TAG_W-1:0] new_tag,
-    input logic [          `FI_SLOT_W-1:0] check_slot,
-    input logic [            `FI_NSYM-1:0] check_need_ls,
-    input logic [            `FI_NSYM-1:0] check_need_eq,
-    input logic [            `FI_NSYM-1:0] check_need_ssb,
-    input logic [            `FI_NSYM-1:0] check_need_hold,
-    input logic [            `FI_NSYM-1:0] new_started,
-    input logic [            `FI_NSYM-1:0] new_dropped,
+    input logic                           accept,
+    input logic [          `FI_TAG_W-1:0] new_tag,
+    input logic [         `FI_SLOT_W-1:0] check_slot,
+    input logic [           `FI_NSYM-1:0] check_need_ls,
+    input logic [           `FI_NSYM-1:0] check_need_eq,
+    input logic [           `FI_NSYM-1:0] check_need_ssb,
+    input logic [           `FI_NSYM-1:0] check_need_hold,
+    input logic [           `FI_NSYM-1:0] new_started,
+    input logic [           `FI_NSYM-1:0] new_dropped,
     input logic [`FI_NSYM*`FI_PAGE_W-1:0] new_page_map,
 
     // job table
-    input logic [                       `FI_NJOB-1:0] job_double,
-    input logic [    `FI_NJOB*`FI_MAX_RS*`FI_SYM_W-1:0] rs_sym_bus,
-    input logic [              `FI_NJOB*`FI_NSYM-1:0] need_ls_bus,
-    input logic [              `FI_NJOB*`FI_NSYM-1:0] need_eq_bus,
-    input logic [              `FI_NJOB*`FI_NSYM-1:0] need_ssb_bus,
-    input logic [              `FI_NJOB*`FI_NSYM-1:0] need_hold_bus,
-    input logic [              `FI_NJOB*`FI_NSYM-1:0] started_bus,
-    input logic [              `FI_NJOB*`FI_NSYM-1:0] dropped_bus,
-    input logic [   `FI_NJOB*`FI_NSYM*`FI_PAGE_W-1:0] page_bus,
+    input logic [                     `FI_NJOB-1:0] job_double,
+    input logic [`FI_NJOB*`FI_MAX_RS*`FI_SYM_W-1:0] rs_sym_bus,
+    input logic [            `FI_NJOB*`FI_NSYM-1:0] need_ls_bus,
+    input logic [            `FI_NJOB*`FI_NSYM-1:0] need_eq_bus,
+    input logic [            `FI_NJOB*`FI_NSYM-1:0] need_ssb_bus,
+    input logic [            `FI_NJOB*`FI_NSYM-1:0] need_hold_bus,
+    input logic [            `FI_NJOB*`FI_NSYM-1:0] started_bus,
+    input logic [            `FI_NJOB*`FI_NSYM-1:0] dropped_bus,
+    input logic [ `FI_NJOB*`FI_NSYM*`FI_PAGE_W-1:0] page_bus,
 
     // releases
     input logic                  ls_done_valid,
@@ -148,7 +148,9 @@ module fi_ctrl_reader_sva (
             (ssb_release[t][l] && !ssb_count[t][l]) || (hold_release[t][l] && !hold_count[t][l]))
           uncounted = 1'b1;
         if ((ls_release[t][l] || eq_release[t][l] || ssb_release[t][l] || hold_release[t][l]) &&
-            page_of(t, l) != count_page[t][l])
+            page_of(
+                t, l
+            ) != count_page[t][l])
           wrong_page = 1'b1;
       end
     end
@@ -183,8 +185,11 @@ module fi_ctrl_reader_sva (
       if (accept) begin
         for (int l = 0; l < NSYM; l++) begin
           automatic logic [PAGE_W-1:0] page = new_page_map[PAGE_W*l+:PAGE_W];
-          automatic logic real_page = new_started[l] && !new_dropped[l] &&
-              page_holds(page, check_slot, l);
+          automatic
+          logic
+          real_page = new_started[l] && !new_dropped[l] && page_holds(
+              page, check_slot, l
+          );
           ls_count[new_tag][l]   <= real_page && check_need_ls[l];
           eq_count[new_tag][l]   <= real_page && check_need_eq[l];
           ssb_count[new_tag][l]  <= real_page && check_need_ssb[l];
