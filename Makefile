@@ -50,3 +50,4 @@ clean:
 include $(UNIT_MK)
 include dv/pymodel/pymodel.mk
 -include dv/tb/top.mk
+include dv/formal/formal.mk

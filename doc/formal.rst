@@ -1,0 +1,157 @@
+Formal proofs
+=============
+
+The properties that simulation misses most easily are proved with SymbiYosys on small configurations of the blocks that carry them: the FIFO and register slice of rtl/lib, the read ports of the fi_fft page ring, and the job table and dispatcher of fi_ctrl. Each harness in dv/formal instantiates the RTL, read with the Yosys ``read_slang`` frontend, and states its properties as immediate assertions in clocked blocks. The same properties are written as concurrent assertions in dv/sva/\*_formal_sva.sv and bound to the same modules, so every simulation that compiles dv/sva runs them as well.
+
+``make formal`` runs every task four at a time (``FORMAL_JOBS`` sets another number) and closes with ``formal: N passed, M failed``. It is not part of CI. A proof that ends undecided, runs into its time limit or cannot start counts as failed. The run also builds every formal checker of dv/sva with Verilator, and each build counts as one check. The work folders are in build/formal, one per task, with the counterexample traces of failed tasks.
+
+Method
+------
+
+Prove tasks use the property-directed reachability engine of ABC and hold for every reachable state. Bounded tasks use ABC's BMC and hold for every trace of the stated depth from reset, counted in clock cycles. Cover tasks show that the interesting cases of a harness are reachable, so that the assertions of the matching proof are not vacuous.
+
+Each harness resets the design in its first cycle and then leaves aresetn free, so resets in mid-traffic are part of every proof. Data words are tracked by the usual method of one chosen word: the harness picks any one word as it enters, counts the words ahead of it, and checks it when it leaves. Together with the word count this shows order, and that nothing is lost or duplicated.
+
+Configurations that are too large for the engines are cut down by a small include file that redefines shared constants after rtl/include/fi_defs.vh is read (``read_slang --single-unit``). Undefined values from out-of-range selects are taken as zero in the fi_ctrl harnesses, as in simulation.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 12 44
+
+   * - Task
+     - Configuration
+     - Mode
+     - Properties
+   * - fi_fifo flop
+     - WIDTH 4, DEPTH_LOG2 3 (flops)
+     - prove
+     - count equals the words held, s_ready low exactly when full, m_valid high whenever a word is held, order with nothing lost or duplicated, ports closed in the cycle after reset
+   * - fi_fifo ram
+     - WIDTH 1100, DEPTH_LOG2 2 (fi_ram_1r1w on fakeregfile_32x46), data checked on bits 7:0
+     - prove
+     - as above, except that m_valid may be low for one cycle while a word is held and its read is in flight
+   * - fi_reg_slice
+     - WIDTH 4
+     - prove
+     - at most two words held, m_valid high exactly when a word is held, s_ready high exactly when there is room, order, ports closed after reset
+   * - fi_fft_ring
+     - 18 pages of 4 words of 4 bits, three readers
+     - prove
+     - a reader is served only on a real page that the writer does not hold, a reader alone on its page is served at once, a waiting reader is served within two cycles (round robin), each word returns exactly two cycles after its request and equals the word last written at that address
+   * - fi_ctrl_jobs invariants
+     - 2 jobs, 6 symbols, 6 pages, 3 entries of up to 2 RS estimates, 4-bit slot numbers
+     - prove
+     - a page is claimed only with a reader count of zero, page_free implies a count of zero, a job enters a free tag, the tags in use are exactly the committed jobs without a record, every record belongs to a job in the table
+   * - fi_ctrl_jobs bounded
+     - as above
+     - BMC, 10
+     - reader counts never wrap either way, a page is not claimed while a unit still reads it, every work item names written pages that hold its own slot and symbol, data symbols of a job in order and each once, the last flag, RS estimates and SSB jobs once each, a job that ends as done has sent all its data symbols
+   * - fi_ctrl_jobs order
+     - as above
+     - BMC, 12
+     - entries are reserved in the order in which jobs were triggered
+   * - fi_ctrl_jobs progress
+     - as above
+     - BMC, 10
+     - the head of the reservation queue is granted within four cycles once enough entries are free, an ended job has its record within one ready cycle per job
+   * - fi_ctrl_dispatch order
+     - fi_ctrl_dispatch alone, 2 jobs, 6 symbols, job table modeled
+     - BMC, 20
+     - data symbols of a job in symbol order, each once, only once written or dropped, only for reserved jobs, the last flag, RS estimates once each
+   * - fi_ctrl_dispatch progress
+     - as above
+     - prove
+     - with units that take and finish work at least every other cycle, a ready data symbol is sent within six cycles and a ready RS estimate within three
+
+The cover tasks reach: a full FIFO or slice passing the tracked word (depth 14 and 10), every reader of the ring served after the longest wait and a tracked word returned (depth 12), and two data symbols of one job and data symbols of both jobs dispatched (depth 24).
+
+Environment of the fi_ctrl harnesses
+------------------------------------
+
+fi_ctrl_jobs is driven as fi_ctrl drives it, with its page table and the event, release and record blocks inside it. Descriptors arrive as fi_ctrl_check passes them (RS symbols ascending inside the slot, single-port jobs without symbol pairs, four SSB symbols, a nonzero HOLD mask), with one commit outstanding at a time. fi_fft announces the symbols of the timeline one after another, claims the lowest free page or drops the symbol when none is free, and writes at most two pages at a time in the order it claimed them. The timeline is placed again only with no job active and no commit outstanding. fi_ls, fi_eq and fi_ssb take work items and finish them in order, two at most at a time (one for fi_ssb). HOLD releases come only for active HOLD jobs. Flush, reset, ready signals and completion times are free.
+
+fi_ctrl_dispatch is checked against a model of the job table that keeps the bookkeeping of fi_ctrl_jobs: jobs are committed to free tags, their symbols start, drop and are written in any order, the trigger follows the first RS page, the age matrix is kept as fi_ctrl_jobs keeps it, and a triggered job ends only once its work is back.
+
+Results
+-------
+
+Every task passes, and every formal checker of dv/sva builds in Verilator. The table gives the time of each task in one run of ``make formal`` with three tasks at a time on a loaded machine, 264 s in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 15 25
+
+   * - Task
+     - Mode
+     - Result
+     - Time
+   * - fi_fifo flop
+     - prove
+     - pass
+     - 47 s
+   * - fi_fifo ram
+     - prove
+     - pass
+     - 88 s
+   * - fi_fifo flop cover
+     - cover, 14
+     - pass
+     - 1 s
+   * - fi_fifo ram cover
+     - cover, 14
+     - pass
+     - 4 s
+   * - fi_reg_slice
+     - prove
+     - pass
+     - 1 s
+   * - fi_reg_slice cover
+     - cover, 10
+     - pass
+     - 1 s
+   * - fi_fft_ring
+     - prove
+     - pass
+     - 31 s
+   * - fi_fft_ring cover
+     - cover, 12
+     - pass
+     - 6 s
+   * - fi_ctrl_jobs invariants
+     - prove
+     - pass
+     - 40 s
+   * - fi_ctrl_jobs bounded
+     - BMC, 10
+     - pass
+     - 89 s
+   * - fi_ctrl_jobs order
+     - BMC, 12
+     - pass
+     - 37 s
+   * - fi_ctrl_jobs progress
+     - BMC, 10
+     - pass
+     - 35 s
+   * - fi_ctrl_dispatch order
+     - BMC, 20
+     - pass
+     - 127 s
+   * - fi_ctrl_dispatch progress
+     - prove
+     - pass
+     - 41 s
+   * - fi_ctrl_dispatch cover
+     - cover, 24
+     - pass
+     - 16 s
+
+The concurrent forms of the properties run in every simulation that compiles them. test_ctrl compiles the fi_ctrl checkers, and the top-level testbench compiles every file of dv/sva.
+
+Limits
+------
+
+The fi_ctrl proofs are bounded except for the invariants and the dispatch progress, and the job table is cut down to two jobs. The bounded depth of fi_ctrl_jobs reaches reservations, fi_ls and fi_ssb work items, claims, releases, drops and flushes, but no fi_eq work item, so data-symbol order is proved on fi_ctrl_dispatch against the model of the job table instead. Slot renumbering that repeats a slot number while its jobs are active, timeline placement with jobs in the queue, and the register path of fi_ctrl are outside the harnesses. The page ring is proved with 4-word pages, and the memory-backed FIFO with its data checked on eight bits, because every bit takes the same path. The remaining fi_fft paths, the arithmetic units and the fi_eq and fi_tinterp queues are covered by simulation only. The check that every page release belongs to a reader that was counted on that page (dv/sva/fi_ctrl_reader_sva.sv) runs in simulation only.
