@@ -78,7 +78,7 @@ fi_ctrl_dispatch is checked against a model of the job table that keeps the book
 Results
 -------
 
-Every task passes, and every formal checker of dv/sva builds in Verilator. The table gives the time of each task in one run of ``make formal`` with three tasks at a time on a loaded machine, 264 s in all.
+Every task passes, and every formal checker of dv/sva builds in Verilator. The table gives the time of each task in one run of ``make formal`` with two tasks at a time on a loaded machine, 644 s in all. The times depend on the load of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -91,19 +91,19 @@ Every task passes, and every formal checker of dv/sva builds in Verilator. The t
    * - fi_fifo flop
      - prove
      - pass
-     - 47 s
+     - 62 s
    * - fi_fifo ram
      - prove
      - pass
-     - 88 s
+     - 172 s
    * - fi_fifo flop cover
      - cover, 14
      - pass
-     - 1 s
+     - 3 s
    * - fi_fifo ram cover
      - cover, 14
      - pass
-     - 4 s
+     - 17 s
    * - fi_reg_slice
      - prove
      - pass
@@ -111,43 +111,43 @@ Every task passes, and every formal checker of dv/sva builds in Verilator. The t
    * - fi_reg_slice cover
      - cover, 10
      - pass
-     - 1 s
+     - 2 s
    * - fi_fft_ring
      - prove
      - pass
-     - 31 s
+     - 66 s
    * - fi_fft_ring cover
      - cover, 12
      - pass
-     - 6 s
+     - 11 s
    * - fi_ctrl_jobs invariants
      - prove
      - pass
-     - 40 s
+     - 80 s
    * - fi_ctrl_jobs bounded
      - BMC, 10
      - pass
-     - 89 s
+     - 144 s
    * - fi_ctrl_jobs order
      - BMC, 12
      - pass
-     - 37 s
+     - 54 s
    * - fi_ctrl_jobs progress
      - BMC, 10
      - pass
-     - 35 s
+     - 44 s
    * - fi_ctrl_dispatch order
      - BMC, 20
      - pass
-     - 127 s
+     - 309 s
    * - fi_ctrl_dispatch progress
      - prove
      - pass
-     - 41 s
+     - 253 s
    * - fi_ctrl_dispatch cover
      - cover, 24
      - pass
-     - 16 s
+     - 17 s
 
 The concurrent forms of the properties run in every simulation that compiles them. test_ctrl compiles the fi_ctrl checkers, and the top-level testbench compiles every file of dv/sva.
 
