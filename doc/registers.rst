@@ -62,7 +62,7 @@ address  name               type  contents
 0x0050   CNT_RETIRED        CLR   jobs retired before they started
 0x0054   SLIP_COUNT         RO    slips and inserts made by fi_ingress
 0x0058   NCO_PHASE          RO    NCO phase accumulator
-0x0060   MEAS_LIMIT         RW    m_meas hold-off limit for job records
+0x0060   MEAS_LIMIT         RW    wait limit of job status records
 0x0100   SH_NUMER           RW    shadow numerology
 0x0104   SH_BACKOFF         RW    shadow FFT window backoff
 0x0108   SH_LOOP_GAIN       RW    shadow AFC and timing loop gains
@@ -725,14 +725,16 @@ arbiter takes its record, and the arbiter takes a record whether or not the
 FIFO has room, so m_meas never stalls a unit. A report or error record that
 finds the FIFO full is dropped whole.
 
-Job status records wait for room while m_meas is held off briefly. The merge
-counts the hold-off, the number of consecutive cycles in which
-``m_meas_tvalid`` is high and ``m_meas_tready`` is low. The count is cleared
-in every cycle with ``m_meas_tready`` high and saturates at 65535. A job
-status record that finds the FIFO full is not taken while the count is below
-``MEAS_LIMIT``, and its tag stays ENDING. Once the count has reached
-``MEAS_LIMIT`` the record is taken and dropped whole like any other. The job
-queue therefore keeps retiring jobs during a long stall, and ``MEAS_LIMIT``
+Job status records wait for room for a limited time. The merge counts the
+wait, the number of consecutive earlier cycles in which at least one job
+status record was offered (some tag was ENDING outside a flush). The count
+is cleared in every cycle in which no job status record is offered and
+saturates at 65535. A job status record that finds the FIFO full is not
+taken while the count is below ``MEAS_LIMIT``, and its tag stays ENDING.
+Once the count has reached ``MEAS_LIMIT`` every job status record is taken
+in its turn, and one that finds the FIFO full is dropped whole like any
+other, until no job status record is offered. The job queue therefore keeps
+retiring jobs when m_meas is held off or drains slowly, and ``MEAS_LIMIT``
 of 0 treats job status records like every other record.
 
 Every dropped record, of any type, adds one to ``CNT_MEAS_DROP`` and sets

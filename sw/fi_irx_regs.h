@@ -93,7 +93,7 @@
 #define FI_SLIP_COUNT 0x0054u
 #define FI_NCO_PHASE 0x0058u
 
-/* m_meas hold-off, in cycles, after which job status records are dropped */
+/* cycles job status records may wait for room before they are dropped */
 #define FI_MEAS_LIMIT 0x0060u
 #define FI_MEAS_LIMIT_LIMIT_SHIFT 0
 #define FI_MEAS_LIMIT_LIMIT_WIDTH 16

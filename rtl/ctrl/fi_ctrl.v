@@ -564,7 +564,7 @@ module fi_ctrl (
       .err_arm_valid(err_arm_valid),
       .err_bus_valid(err_bus_valid),
       .err_bus_info(err_bus_info),
-      .hold_limit(meas_limit),
+      .keep_limit(meas_limit),
       .m_meas_tvalid(m_meas_tvalid),
       .m_meas_tready(m_meas_tready),
       .m_meas_tdata(m_meas_tdata),

@@ -23,8 +23,8 @@ module fi_ctrl_meas #(
     input wire        err_bus_valid,
     input wire [31:0] err_bus_info,
 
-    // cycles of m_meas hold-off after which records in KEEP are dropped too
-    input wire [15:0] hold_limit,
+    // cycles a record of a KEEP port may wait before it is dropped like any other
+    input wire [15:0] keep_limit,
 
     output wire        m_meas_tvalid,
     input  wire        m_meas_tready,
@@ -96,22 +96,23 @@ module fi_ctrl_meas #(
     err_record[63:32] = err_info_reg[err_index];
   end
 
-  // hold-off count, cleared by every ready cycle
-  reg [15:0] holdoff_reg;
-  wire held_off = (holdoff_reg >= hold_limit);
+  // cycles in which a KEEP port has offered a record without a break
+  reg [15:0] keep_wait_reg;
+  wire keep_offered = |(src_valid & KEEP);
+  wire keep_expired = (keep_wait_reg >= keep_limit);
 
   always @(posedge aclk) begin
-    if (!aresetn || m_meas_tready) begin
-      holdoff_reg <= 16'd0;
-    end else if (m_meas_tvalid && (holdoff_reg != 16'hffff)) begin
-      holdoff_reg <= holdoff_reg + 16'd1;
+    if (!aresetn || !keep_offered) begin
+      keep_wait_reg <= 16'd0;
+    end else if (keep_wait_reg != 16'hffff) begin
+      keep_wait_reg <= keep_wait_reg + 16'd1;
     end
   end
 
-  // round robin over the report ports and the error source; sources in KEEP
-  // wait for room until m_meas has been held off for hold_limit cycles
+  // round robin over the report ports and the error source; records of KEEP ports wait for
+  // room until the wait has lasted keep_limit cycles
   wire fifo_s_ready;
-  wire keep_waiting = !fifo_s_ready && !held_off;
+  wire keep_waiting = !fifo_s_ready && !keep_expired;
   wire [NALL-1:0] all_valid = {err_found, src_valid & ~(KEEP &{NSRC{keep_waiting}})};
   reg [SRC_W-1:0] pointer_reg;
   reg pick_found;

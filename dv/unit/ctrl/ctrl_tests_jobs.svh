@@ -904,7 +904,7 @@ task automatic t_random_traffic();
   vif.tl_running = 0;
 endtask
 
-// job records wait for a short m_meas hold-off and are dropped after a long one
+// job records wait for a short m_meas stall and are dropped after a long or slow one
 task automatic t_meas_holdoff();
   int tag;
   int received;
@@ -954,5 +954,33 @@ task automatic t_meas_holdoff();
   score.check(received > 0 && received < 24, $sformatf("%0d job records kept", received));
   expect_read(R_CNT_MEAS_DROP, 24 - received, "dropped records counted");
   expect_read(R_ERR_STATUS, 1 << 5, "meas drop status", 1 << 5);
+
+  // a slow sink that is ready now and then does not keep job records waiting past the limit
+  bus.wr(R_MEAS_LIMIT, 300);
+  bus.wr(R_CNT_MEAS_DROP, 0);
+  models.records.delete();
+  models.meas_ready_pct = 1;
+  served = 0;
+  for (int s = 124; s <= 126; s++) begin
+    models.ls_log.delete();
+    for (int k = 0; k < 12; k++) commit_ok(Desc::trs(s, 1 << k), tag, "trs with a slow sink");
+    models.slot_run(s, 0, 13, 6);
+    wait_cycles(1000);
+    bus.rd(R_QUEUE, value);
+    score.check(value[4:0] == 0, $sformatf("%0d jobs still wait with a slow sink", value[4:0]));
+    served += models.ls_log.size();
+  end
+  score.check(served == 36, $sformatf("%0d ls items with a slow sink, expected 36", served));
+  models.meas_ready_pct = 100;
+  wait_cycles(200);
+  received = 0;
+  foreach (models.records[i]) begin
+    score.check(models.records[i].words.size() == models.records[i].words[0][11:8],
+                "record leaves whole with a slow sink");
+    if (models.records[i].words[0][7:0] == 8'h01) received++;
+  end
+  score.check(received > 0 && received < 36, $sformatf("%0d job records kept with a slow sink",
+                                                       received));
+  expect_read(R_CNT_MEAS_DROP, 36 - received, "dropped records counted with a slow sink");
   vif.tl_running = 0;
 endtask
