@@ -693,6 +693,8 @@ module fi_ctrl_jobs_formal (
   assign trig_rise = dut.trig_reg & dut.valid_reg & ~trig_prev_reg;
 
   always @(posedge aclk) begin
+    // a freed tag leaves every commit record, so a job committed later into it is younger
+    for (int t = 0; t < NJOB; t++) committed_before_reg[t] <= committed_before_reg[t] & alive_reg;
     if (accept) committed_before_reg[new_tag] <= alive_reg;
     if (!aresetn || flush) begin
       trig_prev_reg <= '0;

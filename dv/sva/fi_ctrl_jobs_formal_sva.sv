@@ -181,8 +181,10 @@ module fi_ctrl_jobs_formal_sva (
 
   always_ff @(posedge aclk) begin
     valid_prev <= aresetn ? valid_reg : '0;
+    // a freed tag leaves every commit record, so a job committed later into it is younger
     for (int t = 0; t < NJOB; t++) begin
       if (valid_reg[t] && !valid_prev[t]) committed_before[t] <= valid_prev;
+      else committed_before[t] <= committed_before[t] & valid_reg;
     end
     if (!run) begin
       trig_prev <= '0;
