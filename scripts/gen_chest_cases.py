@@ -24,6 +24,9 @@ TIME_HOLD = 0
 TIME_LINEAR = 1
 TIME_WIENER = 2
 
+# idle cycles of fi_ls between the items of a streamed case, summed over the case
+IDLE_BOUND = 128
+
 
 def pattern_word(pair, spacing, offset, gstep, ngroup, double, fcc, nodata):
     return (pair | spacing << 1 | offset << 4 | gstep << 7 | ngroup << 9 |
@@ -105,15 +108,12 @@ class Channel:
         return np.einsum("lat,t,tk->lak", self.gain, rot, steer)
 
 
-def rs_page(rng, job, channel, est, symbol, s, noise_var, n_prb_carrier):
-    """received RS symbol over the whole carrier, antennas by subcarriers"""
+def pilot_field(job, h, est, s, y):
+    """adds the job's pilots through the channel h to y, returns the pilot positions"""
     pat = cm.Pattern(job["pattern"], job["ports"])
-    nsc = 12 * n_prb_carrier
-    time = symbol * (1 / SCS) * (1 + 288 / 4096)
-    h = channel.response(np.arange(nsc) - nsc / 2, time)
     beta = job["pscale"] / 64.0
-    y = np.zeros((cm.NANT, nsc), dtype=complex)
     first = 12 * job["prb_start"]
+    mask = np.zeros(y.shape[1], dtype=bool)
     start = ((job["prb_start"] - job["refoff"]) * pat.pilots_per_prb) & 0xffff
     cinit = job["cinit1"][est] if s else job["cinit"][est]
     for g in range(pat.ngroup):
@@ -125,12 +125,24 @@ def rs_page(rng, job, channel, est, symbol, s, noise_var, n_prb_carrier):
             c0, c1 = bits[count]
             kprime = (start + count) & 1 if pat.lf == 2 else 0
             count += 1
+            mask[first + i] = True
             r = ((1 - 2 * c0) + 1j * (1 - 2 * c1)) / np.sqrt(2)
             for l in range(cm.NLAYER):
                 if not pat.layer_on[l] or pat.layer_group[l] != g:
                     continue
                 w = -1 if pat.negate(l, kprime, s) else 1
                 y[:, first + i] += h[l, :, first + i] * beta * w * r
+    return mask
+
+
+def rs_page(rng, job, channel, est, symbol, s, noise_var, n_prb_carrier):
+    """received RS symbol over the whole carrier, antennas by subcarriers"""
+    nsc = 12 * n_prb_carrier
+    time = symbol * (1 / SCS) * (1 + 288 / 4096)
+    h = channel.response(np.arange(nsc) - nsc / 2, time)
+    y = np.zeros((cm.NANT, nsc), dtype=complex)
+    first = 12 * job["prb_start"]
+    pilot_field(job, h, est, s, y)
     # data elsewhere keeps the page's level realistic
     data = (rng.standard_normal(y.shape) + 1j * rng.standard_normal(y.shape)) * np.sqrt(0.5)
     mask = np.ones(nsc, dtype=bool)
@@ -381,6 +393,74 @@ def run_case(writer, rng, name, spec, checks):
     writer.line("end")
 
 
+def run_stream_case(writer, rng, name, spec):
+    """several jobs on one RS symbol of one page, sent to fi_ls back to back"""
+    writer.line("case %s" % name)
+    writer.line("stream %d" % spec["idle_bound"])
+    n_prb_carrier = spec["carrier"]
+    nsc = 12 * n_prb_carrier
+    symbol = spec["symbol"]
+    channel = Channel(rng, spec.get("delay_spread", 300e-9))
+    noise_var = 10 ** (-spec.get("snr", 20.0) / 10)
+    time = symbol * (1 / SCS) * (1 + 288 / 4096)
+    h = channel.response(np.arange(nsc) - nsc / 2, time)
+    jobs = []
+    for js in spec["jobs"]:
+        job = dict(js, pscale=64, refoff=0,
+                   cinit=[[int(rng.integers(0, 2**31)) for _ in range(3)]])
+        job["cinit1"] = job["cinit"]
+        jobs.append(job)
+
+    # every job's pilots on its own subcarriers, data on the rest
+    y = (rng.standard_normal((cm.NANT, nsc)) + 1j * rng.standard_normal((cm.NANT, nsc))) * np.sqrt(0.5)
+    pilots = np.zeros((cm.NANT, nsc), dtype=complex)
+    taken = np.zeros(nsc, dtype=bool)
+    for job in jobs:
+        mask = pilot_field(job, h, 0, 0, pilots)
+        assert not np.any(taken & mask), "pilots of two jobs overlap"
+        taken |= mask
+    y[:, taken] = pilots[:, taken]
+    y += (rng.standard_normal(y.shape) + 1j * rng.standard_normal(y.shape)) * np.sqrt(noise_var / 2)
+    words, exps = quantize(y, 13, False)
+    hdr = header_word(7, symbol, exps)
+    writer.line("page 0 %d" % len(words))
+    for w in words:
+        writer.line("%032x" % word128(w))
+    writer.line("hdr 0 %016x" % hdr)
+
+    state = cm.LsState()
+    meas_state = cm.MeasState()
+    for job in jobs:
+        first = 12 * job["prb_start"]
+        pages_sc = [words[first:first + 12 * job["prb_count"]]]
+        item = dict(tag=job["tag"], entry=job["entry"], page0=0, page1=0, sym=symbol, rsidx=0,
+                    type=job["type"], pattern=job["pattern"], ports=job["ports"],
+                    prb=prb_word(job["prb_start"], job["prb_count"], job["bundle"]),
+                    scale=scale_word(job["pscale"], job["refoff"]), kernel=job["kernel"],
+                    cinit=job["cinit"][0], cinit1=job["cinit1"][0])
+        front = cm.ls_symbol(item, pages_sc, [hdr], state)
+        trs = item["type"] == cm.JOB_TRS
+        frows = None if trs else cm.finterp_symbol(front)
+        resid = cm.resid_symbol(front, frows)
+        writer.line("lswi %077x" % cm.encode_lswi(item))
+        exp_word = 0
+        for l in range(cm.NLAYER):
+            exp_word |= (front["row_exp"] & 0x3f) << (6 * l)
+        if frows:
+            for i, row in enumerate(frows["rows"]):
+                writer.line("row %03x %06x %0128x" % (front["first_sc"] + i, exp_word, row_word(row)))
+        for b, rec in enumerate(resid["cov"]):
+            writer.line("cov %02x %070x" % (b, rec))
+        meas = cm.meas_symbol(front, resid, meas_state)
+        writer.line("rsrec " + " ".join("%08x" % w for w in meas["words"]))
+        if meas["cfo"] is not None:
+            writer.line("pilcfo %04x" % (meas["cfo"] & 0xffff))
+        if meas["fpt"] is not None:
+            writer.line("fpt %04x" % (meas["fpt"] & 0xffff))
+        writer.line("done %x %x" % (item["tag"], item["entry"]))
+    writer.line("end")
+
+
 T1 = dict(pair=0, spacing=2, offset=0, gstep=1, ngroup=2, fcc=1)
 T2 = dict(pair=1, spacing=6, offset=0, gstep=2, ngroup=3, fcc=1)
 
@@ -468,6 +548,20 @@ def cases():
     return result
 
 
+def stream_cases():
+    """jobs streamed through fi_ls, with the idle cycles between them bounded"""
+    pdsch = dict(pattern=pat(T1, nodata=0b1, ngroup=1), ports=ports_word([(0, 0, 0), (0, 1, 0)]), prb_start=0,
+                 prb_count=273, bundle=1, kernel=cm.KERN_CUBIC, type=0, tag=3, entry=0)
+    pdcch = dict(pattern=pat(dict(pair=0, spacing=4, offset=1, gstep=0, ngroup=1, fcc=0), nodata=1),
+                 ports=ports_word([(0, 0, 0)]), prb_start=0, prb_count=270, bundle=1,
+                 kernel=cm.KERN_LINEAR, type=1, tag=4, entry=1)
+    trs = dict(pattern=pat(dict(pair=0, spacing=4, offset=3, gstep=0, ngroup=1, fcc=0), nodata=1),
+               ports=ports_word([(0, 0, 0)]), prb_start=0, prb_count=273, bundle=0, kernel=0,
+               type=2, tag=5, entry=2)
+    return [("stream_pdsch_pdcch_trs_273", dict(carrier=273, symbol=2, jobs=[pdsch, pdcch, trs],
+                                                idle_bound=IDLE_BOUND))]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True, help="case file to write")
@@ -481,6 +575,10 @@ def main():
         if only and name not in only:
             continue
         run_case(writer, rng, name, spec, checks)
+    for name, spec in stream_cases():
+        if only and name not in only:
+            continue
+        run_stream_case(writer, rng, name, spec)
     writer.close()
     for name, ok, text in checks:
         print("TEST model_%s %s (%s)" % (name, "PASS" if ok else "FAIL", text))

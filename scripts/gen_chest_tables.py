@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Writes the constant tables of the channel-estimation units.
 
-rtl/ls/fi_chest_phasor_tbl.vh    quarter-wave sine for the mean-delay phasor
+rtl/lib/fi_chest_phasor_tbl.vh    quarter-wave sine for the mean-delay phasor
 rtl/ls/fi_ls_tbl.vh               LS scale per power scale, count reciprocal
 rtl/ls/fi_ls_meas_tbl.vh          measurement scale factors
 rtl/finterp/fi_finterp_tbl.vh     built-in kernel taps and residual bias scales
@@ -37,7 +37,7 @@ def phasor_table():
     for k, value in enumerate(table):
         lines.append("      9'd%d: phasor_sine = %s;" % (k, hex16(value)))
     lines += ["      default: phasor_sine = 16'h0000;", "    endcase", "  end", "endfunction", ""]
-    write("rtl/ls/fi_chest_phasor_tbl.vh", "\n".join(lines))
+    write("rtl/lib/fi_chest_phasor_tbl.vh", "\n".join(lines))
 
 
 def ls_tables():

@@ -11,3 +11,4 @@ rtl/lib/fi_cordic.v
 rtl/lib/fi_recip.v
 rtl/lib/fi_norm.v
 rtl/lib/fi_gold.v
+rtl/lib/fi_chest_phasor.v

@@ -53,6 +53,16 @@
 `define FI_RK_NONE 2'd0
 `define FI_RK_RE 2'd1
 `define FI_RK_UNIT 2'd2
+`define FI_RK_HEAD 2'd3
+
+// head record of an item, ahead of its other residual records
+`define FI_RH_PORTS_LSB 26
+`define FI_RH_LENGTH_LSB 50
+`define FI_RH_PSCALE_LSB 52
+`define FI_RH_EXP_LSB 60
+`define FI_RH_FIRST_LSB 66
+`define FI_RH_ENTRY_LSB 78
+`define FI_RH_TRS 81
 
 // comb beat: estimates, group, header flag
 `define FI_COMB_W 515

@@ -52,205 +52,166 @@ module fi_ls (
     output wire [           `FI_REP_W-1:0] rep_data
 );
 
-  `include "fi_ls_tbl.vh"
-
-  localparam NANT = `FI_NANT;
-  localparam NLAYER = `FI_NLAYER;
   localparam RET_LOG2 = 4;
   localparam COMB_LOG2 = 4;
   localparam REC_LOG2 = 7;
   localparam SPACE_W = 8;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_SETUP = 3'd1;
-  localparam [2:0] ST_ISSUE = 3'd2;
-  localparam [2:0] ST_RUN = 3'd3;
-  localparam [2:0] ST_WAIT = 3'd4;
-  localparam [2:0] ST_DONE = 3'd5;
+  // The cross sums take the last unit of an item six cycles after the front end reports done.
+  localparam [2:0] SETTLE = 3'd6;
 
   wire run;
 
   assign run = aresetn && !flush;
 
-  reg  [              2:0] state_reg;
+  // next item
+  wire                      item_valid;
+  wire                      pilots_sent;
+  wire [     `FI_TAG_W-1:0] item_tag;
+  wire [   `FI_ENTRY_W-1:0] item_entry;
+  wire [    `FI_PAGE_W-1:0] item_page0;
+  wire [    `FI_PAGE_W-1:0] item_page1;
+  wire [     `FI_SYM_W-1:0] item_symbol;
+  wire                      item_trs;
+  wire [              15:0] item_pattern;
+  wire [              23:0] item_ports;
+  wire [              20:0] item_prb;
+  wire [               7:0] item_pscale;
+  wire [               2:0] item_kernel;
+  wire [     `FI_EXP_W-1:0] item_common;
+  wire [              39:0] item_shifts;
+  wire [              15:0] item_scale_k;
+  wire [      `FI_SC_W-1:0] item_nsc;
+  wire [      `FI_SC_W-1:0] item_first_sc;
+  wire [      `FI_SC_W-1:0] item_first_seg;
+  wire [      `FI_SC_W-1:0] item_seg_sc;
+  wire [               2:0] item_loo;
+  wire [`FI_HDR_TREF_W-1:0] item_tref;
+  wire [    `FI_SLOT_W-1:0] item_slot;
+  wire [`FI_FFT_LOG2_W-1:0] item_fft_log2;
+  wire                      item_scs;
+  wire                      start;
 
-  // work item fields; the rs index and the scale word's spare bits are not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg  [   `FI_LSWI_W-1:0] wi_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [    `FI_TAG_W-1:0] tag;
-  wire [  `FI_ENTRY_W-1:0] entry;
-  wire [   `FI_PAGE_W-1:0] page0;
-  wire [   `FI_PAGE_W-1:0] page1;
-  wire [    `FI_SYM_W-1:0] symbol;
-  wire [              2:0] job_type;
-  wire [             15:0] pattern;
-  wire [             23:0] ports;
-  wire [             20:0] prb;
-  wire [              7:0] pscale;
-  wire [             12:0] refoff;
-  wire [              2:0] kernel;
-  wire [3*`FI_CINIT_W-1:0] cinit;
-  wire [3*`FI_CINIT_W-1:0] cinit1;
+  fi_ls_setup u_setup (
+      .aclk             (aclk),
+      .run              (run),
+      .wi_valid         (wi_valid),
+      .wi_ready         (wi_ready),
+      .wi               (wi),
+      .page_hdr         (page_hdr),
+      .take             (start),
+      .item_valid       (item_valid),
+      .pilots_sent      (pilots_sent),
+      .tag              (item_tag),
+      .entry            (item_entry),
+      .page0            (item_page0),
+      .page1            (item_page1),
+      .symbol           (item_symbol),
+      .trs              (item_trs),
+      .pattern          (item_pattern),
+      .ports            (item_ports),
+      .prb              (item_prb),
+      .pscale           (item_pscale),
+      .kernel           (item_kernel),
+      .common_exp       (item_common),
+      .shifts           (item_shifts),
+      .scale_k          (item_scale_k),
+      .nsc              (item_nsc),
+      .first_sc         (item_first_sc),
+      .first_seg_sc     (item_first_seg),
+      .seg_sc           (item_seg_sc),
+      .loo              (item_loo),
+      .tref             (item_tref),
+      .slot             (item_slot),
+      .fft_log2         (item_fft_log2),
+      .scs              (item_scs),
+      .pil_setup_valid  (pil_setup_valid),
+      .pil_setup_ready  (pil_setup_ready),
+      .pil_setup_cinit  (pil_setup_cinit),
+      .pil_setup_start  (pil_setup_start),
+      .pil_setup_pattern(pil_setup_pattern),
+      .pil_setup_ports  (pil_setup_ports),
+      .pil_setup_nsc    (pil_setup_nsc)
+  );
 
-  assign tag      = wi_reg[`FI_LSWI_TAG_LSB+:`FI_TAG_W];
-  assign entry    = wi_reg[`FI_LSWI_ENTRY_LSB+:`FI_ENTRY_W];
-  assign page0    = wi_reg[`FI_LSWI_PAGE0_LSB+:`FI_PAGE_W];
-  assign page1    = wi_reg[`FI_LSWI_PAGE1_LSB+:`FI_PAGE_W];
-  assign symbol   = wi_reg[`FI_LSWI_SYM_LSB+:`FI_SYM_W];
-  assign job_type = wi_reg[`FI_LSWI_TYPE_LSB+:3];
-  assign pattern  = wi_reg[`FI_LSWI_PATTERN_LSB+:16];
-  assign ports    = wi_reg[`FI_LSWI_PORTS_LSB+:24];
-  assign prb      = wi_reg[`FI_LSWI_PRB_LSB+:21];
-  assign pscale   = wi_reg[`FI_LSWI_SCALE_LSB+:8];
-  assign refoff   = wi_reg[`FI_LSWI_SCALE_LSB+16+:13];
-  assign kernel   = wi_reg[`FI_LSWI_KERNEL_LSB+:3];
-  assign cinit    = wi_reg[`FI_LSWI_CINIT_LSB+:3*`FI_CINIT_W];
-  assign cinit1   = wi_reg[`FI_LSWI_CINIT1_LSB+:3*`FI_CINIT_W];
+  wire       item_double;
+  wire       item_pair;
+  wire [1:0] item_length_log2;
+  wire [3:0] item_span;
 
-  // pattern
-  wire       pair;
-  wire [2:0] spacing;
-  wire       double_sym;
-  wire       fcc;
-  wire       unit_pair;
-  wire [3:0] span;
-  wire [1:0] length_log2;
-  wire [2:0] rank;
-  wire [8:0] prb_start;
-  wire [8:0] prb_count;
-  wire [2:0] bundle_code;
-  wire       trs;
+  assign item_double = item_pattern[`FI_PW_DOUBLE];
+  assign item_pair = item_pattern[`FI_PW_PAIR] || item_pattern[`FI_PW_FCC];
+  assign item_length_log2 = {1'b0, item_pair} + {1'b0, item_double};
+  assign item_span        = (item_pattern[`FI_PW_FCC] && !item_pattern[`FI_PW_PAIR]) ?
+      {item_pattern[`FI_PW_SPACING_LSB+:3], 1'b0} : {1'b0, item_pattern[`FI_PW_SPACING_LSB+:3]};
 
-  assign pair        = pattern[`FI_PW_PAIR];
-  assign spacing     = pattern[`FI_PW_SPACING_LSB+:3];
-  assign double_sym  = pattern[`FI_PW_DOUBLE];
-  assign fcc         = pattern[`FI_PW_FCC];
-  assign unit_pair   = pair || fcc;
-  assign span        = (fcc && !pair) ? {spacing, 1'b0} : {1'b0, spacing};
-  assign length_log2 = {1'b0, unit_pair} + {1'b0, double_sym};
-  assign rank        = ports[`FI_D_RANK_LSB+:`FI_D_RANK_W];
-  assign prb_start   = prb[`FI_D_PRBSTART_LSB+:9];
-  assign prb_count   = prb[`FI_D_PRBCOUNT_LSB+:9];
-  assign bundle_code = prb[`FI_D_BUNDLE_LSB+:3];
-  assign trs         = (job_type == `FI_JOB_TRS);
-
-  // page headers
-  wire [`FI_HDR_W-1:0] hdr0;
-  wire [`FI_HDR_W-1:0] hdr1;
-
-  assign hdr0 = page_hdr[page0*`FI_HDR_W+:`FI_HDR_W];
-  assign hdr1 = page_hdr[page1*`FI_HDR_W+:`FI_HDR_W];
-
-  // setup values
-  reg     [     `FI_EXP_W-1:0] common_reg;
-  reg     [              39:0] shifts_reg;
-  reg     [              15:0] scale_k_reg;
-  reg     [              15:0] start_reg;
-  reg     [      `FI_SC_W-1:0] nsc_reg;
-  reg     [      `FI_SC_W-1:0] first_sc_reg;
-  reg     [      `FI_SC_W-1:0] first_seg_reg;
-  reg     [      `FI_SC_W-1:0] seg_sc_reg;
-  reg     [               2:0] loo_reg;
-  reg     [   `FI_SLOPE_W-1:0] slope_use_reg;
-  reg     [`FI_HDR_TREF_W-1:0] tref_reg;
-  reg     [    `FI_SLOT_W-1:0] slot_reg;
-  reg     [`FI_FFT_LOG2_W-1:0] fft_log2_reg;
-  reg                          scs_reg;
-
-  // running mean delay
-  reg                          slope_valid_reg;
-  reg     [   `FI_SLOPE_W-1:0] slope_reg;
-  reg     [`FI_HDR_TREF_W-1:0] slope_tref_reg;
-
-  reg     [     `FI_EXP_W-1:0] exp_max;
-  reg     [     `FI_EXP_W-1:0] exp_value;
-  reg     [               2:0] loo_next;
-  reg     [               2:0] members         [0:2];
-  reg     [               3:0] per_prb;
-  reg     [              13:0] ref_diff;
-  /* verilator lint_off UNUSEDSIGNAL */  // the pilot index wraps at 16 bits
-  reg     [              17:0] start_wide;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg     [               8:0] first_seg_prb;
-  reg     [               8:0] bundle_prb;
-  reg     [               8:0] bundle_mask;
-  reg     [               9:0] tref_diff;
-  integer                      a;
-  integer                      a_1;
-  integer                      s_1;
-  integer                      g_1;
-  integer                      s;
-  integer                      g;
-  integer                      l;
-
-  always @(*) begin
-    exp_max = hdr0[`FI_HDR_EXP_LSB+:`FI_EXP_W];
-    for (s = 0; s < 2; s = s + 1) begin
-      for (a = 0; a < NANT; a = a + 1) begin
-        exp_value = (s == 0) ? hdr0[`FI_HDR_EXP_LSB+`FI_EXP_W*a+:`FI_EXP_W] :
-            hdr1[`FI_HDR_EXP_LSB+`FI_EXP_W*a+:`FI_EXP_W];
-        if (((s == 0) || double_sym) && ($signed(exp_value) > $signed(exp_max))) begin
-          exp_max = exp_value;
-        end
-      end
-    end
-
-    for (g = 0; g < 3; g = g + 1) begin
-      members[g] = 3'd0;
-      for (l = 0; l < NLAYER; l = l + 1) begin
-        if (({1'b0, rank} > l[3:0]) && (ports[`FI_D_LMAP_LSB+4*l+:2] == g[1:0])) begin
-          members[g] = members[g] + 3'd1;
-        end
-      end
-    end
-
-    // pilots of one group per prb
-    case ({
-      pair, spacing
-    })
-      4'b0_001: per_prb = 4'd12;
-      4'b0_010: per_prb = 4'd6;
-      4'b0_011: per_prb = 4'd4;
-      4'b0_100: per_prb = 4'd3;
-      4'b0_110: per_prb = 4'd2;
-      4'b1_010: per_prb = 4'd12;
-      4'b1_100: per_prb = 4'd6;
-      4'b1_110: per_prb = 4'd4;
-      default:  per_prb = 4'd0;
-    endcase
-    ref_diff = {5'd0, prb_start} - {refoff[12], refoff};
-    start_wide = $signed(ref_diff) * $signed({1'b0, per_prb});
-
-    // bundles
-    bundle_prb = 9'd1 << bundle_code;
-    bundle_mask = bundle_prb - 9'd1;
-    if (bundle_code == 3'd0) begin
-      first_seg_prb = prb_count;
-    end else if (bundle_prb - (prb_start & bundle_mask) < prb_count) begin
-      first_seg_prb = bundle_prb - (prb_start & bundle_mask);
-    end else begin
-      first_seg_prb = prb_count;
-    end
-
-    tref_diff = hdr0[`FI_HDR_TREF_LSB+:`FI_HDR_TREF_W] - slope_tref_reg;
-  end
-
-  // read sequencing
+  // page reads run ahead into the next item as soon as the last one is issued
+  reg                        rd_active_reg;
+  reg                        rd_claimed_reg;
+  reg  [     `FI_PAGE_W-1:0] rd_page0_reg;
+  reg  [     `FI_PAGE_W-1:0] rd_page1_reg;
+  reg  [       `FI_SC_W-1:0] rd_first_reg;
+  reg  [       `FI_SC_W-1:0] rd_last_reg;
+  reg                        rd_double_reg;
   reg  [       `FI_SC_W-1:0] rd_index_reg;
   reg                        rd_symbol_reg;
-  reg                        rd_active_reg;
   reg  [         RET_LOG2:0] outstanding_reg;
   wire [         RET_LOG2:0] ret_count;
   wire                       rd_fire;
+  wire                       rd_load;
   wire                       ret_valid;
   wire                       ret_ready;
   wire [`FI_PAGE_WORD_W-1:0] ret_data;
 
+  assign rd_load  = item_valid && !rd_claimed_reg && !rd_active_reg;
   assign rd_valid = run && rd_active_reg && ((outstanding_reg + ret_count) < (1 << RET_LOG2));
   assign rd_fire  = rd_valid && rd_ready;
-  assign rd_page  = rd_symbol_reg ? page1 : page0;
-  assign rd_addr  = first_sc_reg + rd_index_reg;
+  assign rd_page  = rd_symbol_reg ? rd_page1_reg : rd_page0_reg;
+  assign rd_addr  = rd_first_reg + rd_index_reg;
+
+  always @(posedge aclk) begin
+    if (rd_load) begin
+      rd_page0_reg  <= item_page0;
+      rd_page1_reg  <= item_page1;
+      rd_first_reg  <= item_first_sc;
+      rd_last_reg   <= item_nsc - 1'b1;
+      rd_double_reg <= item_double;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (!run) begin
+      rd_active_reg   <= 1'b0;
+      rd_claimed_reg  <= 1'b0;
+      rd_index_reg    <= {`FI_SC_W{1'b0}};
+      rd_symbol_reg   <= 1'b0;
+      outstanding_reg <= {(RET_LOG2 + 1) {1'b0}};
+    end else begin
+      outstanding_reg <= outstanding_reg + {{RET_LOG2{1'b0}}, rd_fire} -
+          {{RET_LOG2{1'b0}}, rd_rvalid};
+
+      if (rd_load) begin
+        rd_active_reg  <= 1'b1;
+        rd_claimed_reg <= 1'b1;
+        rd_index_reg   <= {`FI_SC_W{1'b0}};
+        rd_symbol_reg  <= 1'b0;
+      end else if (start) begin
+        rd_claimed_reg <= 1'b0;
+      end
+
+      if (rd_fire) begin
+        if (rd_double_reg && !rd_symbol_reg) begin
+          rd_symbol_reg <= 1'b1;
+        end else begin
+          rd_symbol_reg <= 1'b0;
+          rd_index_reg  <= rd_index_reg + 1'b1;
+          if (rd_index_reg == rd_last_reg) begin
+            rd_active_reg <= 1'b0;
+          end
+        end
+      end
+    end
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */  // the return fifo is sized by the read credits
   fi_fifo #(
@@ -269,7 +230,28 @@ module fi_ls (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // comb fifo, fed by the header and by the front end
+  // running mean delay
+  reg                       slope_valid_reg;
+  reg  [   `FI_SLOPE_W-1:0] slope_reg;
+  reg  [`FI_HDR_TREF_W-1:0] slope_tref_reg;
+  reg                       slope_wait_reg;
+  reg                       slope_ready_reg;
+  reg  [   `FI_SLOPE_W-1:0] slope_use_reg;
+  wire [`FI_HDR_TREF_W-1:0] tref_diff;
+  wire                      meas_slope_valid;
+  wire [   `FI_SLOPE_W-1:0] meas_slope;
+  wire [`FI_HDR_TREF_W-1:0] meas_slope_tref;
+
+  assign tref_diff = item_tref - slope_tref_reg;
+
+  // front end and tail occupancy
+  reg                   front_busy_reg;
+  reg  [           2:0] settle_reg;
+  wire                  tail_busy;
+  wire                  front_done;
+  wire                  meas_start;
+
+  // comb fifo, fed by the item header and by the front end
   wire                  comb_push;
   wire [`FI_COMB_W-1:0] comb_push_data;
   wire                  front_comb_push;
@@ -280,16 +262,72 @@ module fi_ls (
   wire                  comb_s_ready;
   wire                  comb_m_valid;
   wire [`FI_COMB_W-1:0] comb_m_data;
-  reg                   hdr_sent_reg;
-  reg                   pil_sent_reg;
-  reg                   pil_part_reg;
-
   wire [ `FI_EXP_W-1:0] row_exp;
 
-  assign row_exp = ($signed(common_reg) > 6'sd29) ? 6'sd31 : common_reg + 6'd2;
-  assign hdr_push = (state_reg == ST_ISSUE) && !hdr_sent_reg && !trs && comb_s_ready;
+  // residual records, led by a head record per item
+  wire                  rec_push;
+  wire [ `FI_REC_W-1:0] rec_push_data;
+  wire                  front_rec_push;
+  wire [ `FI_REC_W-1:0] front_rec_data;
+  wire [ `FI_REC_W-1:0] head_data;
+  wire                  rec_s_ready;
+  wire                  rec_valid;
+  wire                  rec_ready;
+  wire [ `FI_REC_W-1:0] rec_data;
+  wire [    REC_LOG2:0] rec_count;
+  wire [   SPACE_W-1:0] rec_space;
+  wire [   SPACE_W-1:0] comb_space;
+
+  // An item starts once its reads and pilots are under way and the slope of the item before it
+  // is known. Its comb header and head record enter their fifos in the same cycle.
+  assign start = run && item_valid && rd_claimed_reg && pilots_sent && slope_ready_reg &&
+      !front_busy_reg && comb_s_ready && rec_s_ready;
+
+  always @(posedge aclk) begin
+    if (!run) begin
+      slope_valid_reg <= 1'b0;
+      slope_reg       <= {`FI_SLOPE_W{1'b0}};
+      slope_tref_reg  <= {`FI_HDR_TREF_W{1'b0}};
+      slope_wait_reg  <= 1'b0;
+      slope_ready_reg <= 1'b0;
+    end else begin
+      if (start) begin
+        slope_wait_reg  <= 1'b1;
+        slope_ready_reg <= 1'b0;
+      end else if (item_valid && !slope_wait_reg && !slope_ready_reg) begin
+        slope_ready_reg <= 1'b1;
+      end
+      if (meas_slope_valid) begin
+        slope_wait_reg  <= 1'b0;
+        slope_valid_reg <= 1'b1;
+        slope_reg       <= meas_slope;
+        slope_tref_reg  <= meas_slope_tref;
+      end
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (slope_valid_reg) begin
+      slope_use_reg <= slope_reg - {tref_diff, 10'd0};
+    end else begin
+      slope_use_reg <= {`FI_SLOPE_W{1'b0}};
+    end
+  end
+
+  assign row_exp = ($signed(item_common) > 6'sd29) ? 6'sd31 : item_common + 6'd2;
+  assign hdr_push = start && !item_trs;
   assign hdr_data = {
-    1'b1, 2'b00, 418'd0, trs, slope_use_reg, row_exp, entry, kernel, prb, ports, pattern
+    1'b1,
+    2'b00,
+    418'd0,
+    item_trs,
+    slope_use_reg,
+    row_exp,
+    item_entry,
+    item_kernel,
+    item_prb,
+    item_ports,
+    item_pattern
   };
   assign comb_push = hdr_push || front_comb_push;
   assign comb_push_data = hdr_push ? hdr_data : front_comb_data;
@@ -310,21 +348,25 @@ module fi_ls (
   );
 
   assign comb_valid = run && comb_m_valid;
-  assign comb_data  = comb_m_data[`FI_NLINK*`FI_CPLX_W-1:0];
+  assign comb_data = comb_m_data[`FI_NLINK*`FI_CPLX_W-1:0];
   assign comb_first = comb_m_data[`FI_CB_HDR];
-  assign comb_ctrl  = {30'd0, comb_m_data[`FI_CB_GROUP_LSB+:2]};
+  assign comb_ctrl = {30'd0, comb_m_data[`FI_CB_GROUP_LSB+:2]};
 
-  // residual records
-  wire                 rec_push;
-  wire [`FI_REC_W-1:0] rec_push_data;
-  wire                 rec_valid;
-  wire                 rec_ready;
-  wire [`FI_REC_W-1:0] rec_data;
-  wire [   REC_LOG2:0] rec_count;
-  wire [  SPACE_W-1:0] rec_space;
-  wire [  SPACE_W-1:0] comb_space;
+  assign head_data = {
+    {(`FI_REC_W - `FI_RH_TRS - 1) {1'b0}},
+    item_trs,
+    item_entry,
+    item_first_sc,
+    item_common,
+    item_pscale,
+    item_length_log2,
+    item_ports,
+    {(`FI_RH_PORTS_LSB - 2) {1'b0}},
+    `FI_RK_HEAD
+  };
+  assign rec_push = start || front_rec_push;
+  assign rec_push_data = start ? head_data : front_rec_data;
 
-  /* verilator lint_off PINCONNECTEMPTY */  // pushes are limited by the front end's credits
   fi_fifo #(
       .WIDTH     (`FI_REC_W),
       .DEPTH_LOG2(REC_LOG2)
@@ -332,155 +374,82 @@ module fi_ls (
       .aclk   (aclk),
       .aresetn(run),
       .s_valid(rec_push),
-      .s_ready(),
+      .s_ready(rec_s_ready),
       .s_data (rec_push_data),
       .m_valid(rec_valid),
       .m_ready(rec_ready),
       .m_data (rec_data),
       .count  (rec_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign rec_space  = (1 << REC_LOG2) - {{(SPACE_W - REC_LOG2 - 1) {1'b0}}, rec_count};
   assign comb_space = (1 << COMB_LOG2) - {{(SPACE_W - COMB_LOG2 - 1) {1'b0}}, comb_count};
 
   // front end
-  wire                start;
-  wire [`FI_SC_W-1:0] pushed;
-  wire                front_done;
-  wire [        47:0] corr_re;
-  wire [        47:0] corr_im;
-  wire [        47:0] corr2_re;
-  wire [        47:0] corr2_im;
-  wire [        47:0] cross0_re;
-  wire [        47:0] cross0_im;
-  wire [        47:0] cross1_re;
-  wire [        47:0] cross1_im;
-  wire [        47:0] power;
-  wire [        11:0] unit_count;
-
-  assign start = (state_reg == ST_ISSUE) && (hdr_sent_reg || trs) && pil_sent_reg;
+  wire                       layer0_valid;
+  wire                       layer0_first;
+  wire [`FI_PAGE_WORD_W-1:0] layer0_data;
+  wire [               31:0] layer0_phasor;
+  wire [       `FI_SC_W-1:0] pushed;
 
   fi_ls_front #(
       .REC_W  (`FI_REC_W),
       .COMB_W (`FI_COMB_W),
       .SPACE_W(SPACE_W)
   ) u_front (
-      .aclk        (aclk),
-      .run         (run),
-      .start       (start),
-      .pattern     (pattern),
-      .ports       (ports),
-      .shifts      (shifts_reg),
-      .scale_k     (scale_k_reg),
-      .slope       (slope_use_reg),
-      .nsc         (nsc_reg),
-      .first_seg_sc(first_seg_reg),
-      .seg_sc      (seg_sc_reg),
-      .loo         (loo_reg),
-      .trs         (trs),
-      .ret_valid   (ret_valid),
-      .ret_ready   (ret_ready),
-      .ret_data    (ret_data),
-      .pil_valid   (pil_valid),
-      .pil_ready   (pil_ready),
-      .pil_data    (pil_data),
-      .rec_space   (rec_space),
-      .comb_space  (comb_space),
-      .rec_push    (rec_push),
-      .rec_data    (rec_push_data),
-      .comb_push   (front_comb_push),
-      .comb_data   (front_comb_data),
-      .pushed      (pushed),
-      .done        (front_done),
-      .corr_re     (corr_re),
-      .corr_im     (corr_im),
-      .corr2_re    (corr2_re),
-      .corr2_im    (corr2_im),
-      .cross0_re   (cross0_re),
-      .cross0_im   (cross0_im),
-      .cross1_re   (cross1_re),
-      .cross1_im   (cross1_im),
-      .power       (power),
-      .unit_count  (unit_count)
+      .aclk         (aclk),
+      .run          (run),
+      .start        (start),
+      .pattern      (item_pattern),
+      .ports        (item_ports),
+      .shifts       (item_shifts),
+      .scale_k      (item_scale_k),
+      .slope        (slope_use_reg),
+      .nsc          (item_nsc),
+      .first_seg_sc (item_first_seg),
+      .seg_sc       (item_seg_sc),
+      .loo          (item_loo),
+      .trs          (item_trs),
+      .ret_valid    (ret_valid),
+      .ret_ready    (ret_ready),
+      .ret_data     (ret_data),
+      .pil_valid    (pil_valid),
+      .pil_ready    (pil_ready),
+      .pil_data     (pil_data),
+      .rec_space    (rec_space),
+      .comb_space   (comb_space),
+      .rec_push     (front_rec_push),
+      .rec_data     (front_rec_data),
+      .comb_push    (front_comb_push),
+      .comb_data    (front_comb_data),
+      .layer0_valid (layer0_valid),
+      .layer0_first (layer0_first),
+      .layer0_data  (layer0_data),
+      .layer0_phasor(layer0_phasor),
+      .pushed       (pushed),
+      .done         (front_done)
   );
 
-  // residuals and covariance
-  wire                     total_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // the report carries only the noise variance of the symbol
-  wire [`FI_COV_REC_W-1:0] total_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                     cov_out_valid;
-  wire                     resid_row_ready;
+  // layer-0 sums for the measurements
+  wire [47:0] corr_re;
+  wire [47:0] corr_im;
+  wire [47:0] corr2_re;
+  wire [47:0] corr2_im;
+  wire [47:0] cross0_re;
+  wire [47:0] cross0_im;
+  wire [47:0] cross1_re;
+  wire [47:0] cross1_im;
+  wire [47:0] power;
+  wire [11:0] unit_count;
 
-  fi_ls_resid u_resid (
+  fi_ls_corr u_corr (
       .aclk       (aclk),
       .run        (run),
       .start      (start),
-      .ports      (ports),
-      .length_log2(length_log2),
-      .pscale     (pscale),
-      .common_exp (common_reg),
-      .first_sc   (first_sc_reg),
-      .rec_valid  (rec_valid),
-      .rec_ready  (rec_ready),
-      .rec_data   (rec_data),
-      .pushed     (pushed),
-      .row_valid  (row_valid),
-      .row_ready  (resid_row_ready),
-      .row_sc     (row_sc),
-      .row_h      (row_h),
-      .row_rscale (row_rscale),
-      .cov_valid  (cov_out_valid),
-      .cov_bundle (cov_bundle),
-      .cov_rec    (cov_rec),
-      .total_valid(total_valid),
-      .total_rec  (total_rec)
-  );
-
-  assign cov_valid = run && cov_out_valid;
-  assign row_ready = run && resid_row_ready;
-  assign cov_entry = entry;
-
-  // measurements
-  wire                   meas_done;
-  wire [`FI_SLOPE_W-1:0] slope_new;
-  wire [           15:0] mean_delay;
-  wire [           15:0] spread;
-  wire [           15:0] first_path;
-  wire [           21:0] rsrp;
-  wire                   cfo_valid;
-  wire [           15:0] cfo;
-  wire [           15:0] doppler;
-  reg  [            3:0] settle_reg;
-  wire                   meas_start;
-
-  // the previous rs symbol whose layer-0 units the front end keeps
-  reg                    kept_valid_reg;
-  reg  [  `FI_TAG_W-1:0] kept_tag_reg;
-  reg  [ `FI_SLOT_W-1:0] kept_slot_reg;
-  reg  [  `FI_SYM_W-1:0] kept_symbol_reg;
-  reg  [           10:0] kept_count_reg;
-  wire [           10:0] stored_count;
-  wire [  `FI_SYM_W-1:0] distance;
-  wire                   cross_valid;
-
-  assign stored_count = (unit_count > 12'd1024) ? 11'd1024 : unit_count[10:0];
-  assign distance = symbol - kept_symbol_reg;
-  assign cross_valid = kept_valid_reg && (kept_tag_reg == tag) && (kept_slot_reg == slot_reg) &&
-      (kept_count_reg == stored_count) && (symbol > kept_symbol_reg);
-
-  assign meas_start = (state_reg == ST_RUN) && front_done && (settle_reg == 4'd10);
-
-  fi_ls_meas u_meas (
-      .aclk       (aclk),
-      .run        (run),
-      .start      (meas_start),
-      .span       (span),
-      .fft_log2   (fft_log2_reg),
-      .scs        (scs_reg),
-      .common_exp (common_reg),
-      .slope      (slope_use_reg),
+      .unit_valid (layer0_valid),
+      .unit_first (layer0_first),
+      .unit_data  (layer0_data),
+      .unit_phasor(layer0_phasor),
       .corr_re    (corr_re),
       .corr_im    (corr_im),
       .corr2_re   (corr2_re),
@@ -490,250 +459,143 @@ module fi_ls (
       .cross1_re  (cross1_re),
       .cross1_im  (cross1_im),
       .power      (power),
-      .count      (unit_count),
-      .cross_valid(cross_valid),
-      .distance   (distance),
-      .done       (meas_done),
-      .slope_new  (slope_new),
-      .mean_delay (mean_delay),
-      .spread     (spread),
-      .first_path (first_path),
-      .rsrp       (rsrp),
-      .cfo_valid  (cfo_valid),
-      .cfo        (cfo),
-      .doppler    (doppler)
+      .unit_count (unit_count)
   );
 
-  // completion
-  reg                 total_seen_reg;
-  reg [         21:0] total_keep_reg;
-  reg                 rows_seen_reg;
-  reg                 meas_seen_reg;
-  reg                 done_reg;
-  reg                 rep_valid_reg;
-  reg [`FI_REP_W-1:0] rep_data_reg;
-  reg                 cfo_pulse_reg;
-  reg                 fpt_pulse_reg;
-  reg [         15:0] cfo_out_reg;
-  reg [         15:0] fpt_out_reg;
+  // residuals and covariance, one item after another from the record stream
+  reg                 front_seq_reg;
+  reg                 resid_seq_reg;
+  wire [`FI_SC_W-1:0] resid_pushed;
+  wire                head_taken;
+  wire                cov_out_valid;
+  wire                resid_row_ready;
+  wire                resid_done;
+  wire [        21:0] resid_noise;
 
-  assign wi_ready = run && (state_reg == ST_IDLE) && !rep_valid_reg;
+  // rows of an item that the front end has finished can all be matched
+  assign resid_pushed = (front_seq_reg == resid_seq_reg) ? pushed : {`FI_SC_W{1'b1}};
+  assign head_taken   = rec_valid && rec_ready && (rec_data[`FI_RK_KIND_LSB+:2] == `FI_RK_HEAD);
+
+  fi_ls_resid u_resid (
+      .aclk      (aclk),
+      .run       (run),
+      .rec_valid (rec_valid),
+      .rec_ready (rec_ready),
+      .rec_data  (rec_data),
+      .pushed    (resid_pushed),
+      .row_valid (row_valid),
+      .row_ready (resid_row_ready),
+      .row_sc    (row_sc),
+      .row_h     (row_h),
+      .row_last  (row_last),
+      .row_rscale(row_rscale),
+      .cov_valid (cov_out_valid),
+      .cov_entry (cov_entry),
+      .cov_bundle(cov_bundle),
+      .cov_rec   (cov_rec),
+      .item_done (resid_done),
+      .item_noise(resid_noise)
+  );
+
+  assign cov_valid = run && cov_out_valid;
+  assign row_ready = run && resid_row_ready;
+
+  // item in the front end
+  reg [     `FI_TAG_W-1:0] front_tag_reg;
+  reg [   `FI_ENTRY_W-1:0] front_entry_reg;
+  reg [     `FI_SYM_W-1:0] front_symbol_reg;
+  reg [    `FI_SLOT_W-1:0] front_slot_reg;
+  reg [`FI_HDR_TREF_W-1:0] front_tref_reg;
+  reg                      front_trs_reg;
+  reg [               3:0] front_span_reg;
+  reg [`FI_FFT_LOG2_W-1:0] front_fft_log2_reg;
+  reg                      front_scs_reg;
+  reg [     `FI_EXP_W-1:0] front_common_reg;
+  reg [   `FI_SLOPE_W-1:0] front_slope_reg;
 
   always @(posedge aclk) begin
-    if (wi_valid && wi_ready) begin
-      wi_reg <= wi;
+    if (start) begin
+      front_tag_reg      <= item_tag;
+      front_entry_reg    <= item_entry;
+      front_symbol_reg   <= item_symbol;
+      front_slot_reg     <= item_slot;
+      front_tref_reg     <= item_tref;
+      front_trs_reg      <= item_trs;
+      front_span_reg     <= item_span;
+      front_fft_log2_reg <= item_fft_log2;
+      front_scs_reg      <= item_scs;
+      front_common_reg   <= item_common;
+      front_slope_reg    <= slope_use_reg;
     end
   end
 
-  reg [         39:0] shifts_next;
-  reg [`FI_EXP_W-1:0] shift_exp;
-  reg [          6:0] shift_diff;
-
-  always @(*) begin
-    for (s_1 = 0; s_1 < 2; s_1 = s_1 + 1) begin
-      for (a_1 = 0; a_1 < NANT; a_1 = a_1 + 1) begin
-        shift_exp = (s_1 == 0) ? hdr0[`FI_HDR_EXP_LSB+`FI_EXP_W*a_1+:`FI_EXP_W] :
-            hdr1[`FI_HDR_EXP_LSB+`FI_EXP_W*a_1+:`FI_EXP_W];
-        shift_diff = {exp_max[`FI_EXP_W-1], exp_max} - {shift_exp[`FI_EXP_W-1], shift_exp};
-        shifts_next[20*s_1+5*a_1+:5] = (shift_diff > 7'd17) ? 5'd17 : shift_diff[4:0];
-      end
-    end
-    for (g_1 = 0; g_1 < 3; g_1 = g_1 + 1) begin
-      loo_next[g_1] = (members[g_1] == (3'd1 << length_log2));
-    end
-  end
-
-  always @(posedge aclk) begin
-    if (state_reg == ST_SETUP) begin
-      common_reg    <= exp_max;
-      shifts_reg    <= shifts_next;
-      scale_k_reg   <= ls_scale_k(pscale);
-      start_reg     <= start_wide[15:0];
-      nsc_reg       <= {prb_count, 3'b000} + {1'b0, prb_count, 2'b00};
-      first_sc_reg  <= {prb_start, 3'b000} + {1'b0, prb_start, 2'b00};
-      first_seg_reg <= {first_seg_prb, 3'b000} + {1'b0, first_seg_prb, 2'b00};
-      if (bundle_code == 3'd0) begin
-        seg_sc_reg <= {prb_count, 3'b000} + {1'b0, prb_count, 2'b00};
-      end else begin
-        seg_sc_reg <= {bundle_prb, 3'b000} + {1'b0, bundle_prb, 2'b00};
-      end
-      loo_reg <= loo_next;
-      if (slope_valid_reg) begin
-        slope_use_reg <= slope_reg - {tref_diff, 10'd0};
-      end else begin
-        slope_use_reg <= {`FI_SLOPE_W{1'b0}};
-      end
-      tref_reg     <= hdr0[`FI_HDR_TREF_LSB+:`FI_HDR_TREF_W];
-      slot_reg     <= hdr0[`FI_HDR_SLOT_LSB+:`FI_SLOT_W];
-      fft_log2_reg <= hdr0[`FI_HDR_LOG2_LSB+:`FI_FFT_LOG2_W];
-      scs_reg      <= hdr0[`FI_HDR_SCS_LSB];
-    end
-    if (total_valid) begin
-      total_keep_reg <= total_rec[`FI_COV_REC_W-1:256];
-    end
-  end
+  assign meas_start = front_busy_reg && front_done && (settle_reg == SETTLE) && !tail_busy;
 
   always @(posedge aclk) begin
     if (!run) begin
-      state_reg       <= ST_IDLE;
-      rd_active_reg   <= 1'b0;
-      rd_index_reg    <= {`FI_SC_W{1'b0}};
-      rd_symbol_reg   <= 1'b0;
-      outstanding_reg <= {(RET_LOG2 + 1) {1'b0}};
-      hdr_sent_reg    <= 1'b0;
-      pil_sent_reg    <= 1'b0;
-      pil_part_reg    <= 1'b0;
-      settle_reg      <= 4'd0;
-      total_seen_reg  <= 1'b0;
-      rows_seen_reg   <= 1'b0;
-      meas_seen_reg   <= 1'b0;
-      done_reg        <= 1'b0;
-      rep_valid_reg   <= 1'b0;
-      cfo_pulse_reg   <= 1'b0;
-      fpt_pulse_reg   <= 1'b0;
-      kept_valid_reg  <= 1'b0;
-      slope_valid_reg <= 1'b0;
-      slope_reg       <= {`FI_SLOPE_W{1'b0}};
-      slope_tref_reg  <= {`FI_HDR_TREF_W{1'b0}};
+      front_busy_reg <= 1'b0;
+      settle_reg     <= 3'd0;
+      front_seq_reg  <= 1'b0;
+      resid_seq_reg  <= 1'b0;
     end else begin
-      done_reg <= 1'b0;
-      cfo_pulse_reg <= 1'b0;
-      fpt_pulse_reg <= 1'b0;
-      outstanding_reg <= outstanding_reg + {{RET_LOG2{1'b0}}, rd_fire} -
-          {{RET_LOG2{1'b0}}, rd_rvalid};
-
-      if (rep_valid_reg && rep_ready) begin
-        rep_valid_reg <= 1'b0;
+      if (start) begin
+        front_busy_reg <= 1'b1;
+        settle_reg     <= 3'd0;
+        front_seq_reg  <= !front_seq_reg;
+      end else if (meas_start) begin
+        front_busy_reg <= 1'b0;
+      end else if (front_busy_reg && front_done && (settle_reg != SETTLE)) begin
+        settle_reg <= settle_reg + 3'd1;
       end
 
-      case (state_reg)
-        ST_IDLE: begin
-          if (wi_valid && wi_ready) begin
-            state_reg <= ST_SETUP;
-          end
-        end
-        ST_SETUP: begin
-          state_reg      <= ST_ISSUE;
-          hdr_sent_reg   <= 1'b0;
-          pil_sent_reg   <= 1'b0;
-          pil_part_reg   <= 1'b0;
-          total_seen_reg <= 1'b0;
-          rows_seen_reg  <= trs;
-          meas_seen_reg  <= 1'b0;
-          settle_reg     <= 4'd0;
-        end
-        ST_ISSUE: begin
-          if (hdr_push) begin
-            hdr_sent_reg <= 1'b1;
-          end
-          // a double-symbol pair sends a second setup with the second symbol's c_init
-          if (pil_setup_valid && pil_setup_ready) begin
-            if (double_sym && !pil_part_reg) begin
-              pil_part_reg <= 1'b1;
-            end else begin
-              pil_sent_reg <= 1'b1;
-            end
-          end
-          if (start) begin
-            state_reg     <= ST_RUN;
-            rd_active_reg <= 1'b1;
-            rd_index_reg  <= {`FI_SC_W{1'b0}};
-            rd_symbol_reg <= 1'b0;
-          end
-        end
-        ST_RUN: begin
-          if (front_done && (settle_reg != 4'd10)) begin
-            settle_reg <= settle_reg + 4'd1;
-          end
-          if (meas_start) begin
-            state_reg <= ST_WAIT;
-          end
-        end
-        ST_WAIT: begin
-          if (meas_done) begin
-            meas_seen_reg   <= 1'b1;
-            slope_valid_reg <= 1'b1;
-            slope_reg       <= slope_new;
-            slope_tref_reg  <= tref_reg;
-            kept_valid_reg  <= 1'b1;
-            kept_tag_reg    <= tag;
-            kept_slot_reg   <= slot_reg;
-            kept_symbol_reg <= symbol;
-            kept_count_reg  <= stored_count;
-            cfo_pulse_reg   <= cfo_valid;
-            fpt_pulse_reg   <= trs;
-            cfo_out_reg     <= cfo;
-            fpt_out_reg     <= first_path;
-          end
-          if (total_seen_reg && rows_seen_reg && meas_seen_reg && !rep_valid_reg) begin
-            state_reg <= ST_DONE;
-            done_reg <= 1'b1;
-            rep_valid_reg <= 1'b1;
-            rep_data_reg <= {
-              64'd0,
-              doppler,
-              cfo_valid ? cfo : 16'd0,
-              spread,
-              mean_delay,
-              10'd0,
-              rsrp,
-              10'd0,
-              total_keep_reg[5:0],
-              total_keep_reg[21:6],
-              13'd0,
-              entry,
-              slot_reg,
-              12'd0,
-              symbol,
-              tag,
-              4'd6,
-              `FI_REC_RS
-            };
-          end
-        end
-        default: begin
-          state_reg <= ST_IDLE;
-        end
-      endcase
-
-      if (rd_fire) begin
-        if (double_sym && !rd_symbol_reg) begin
-          rd_symbol_reg <= 1'b1;
-        end else begin
-          rd_symbol_reg <= 1'b0;
-          rd_index_reg  <= rd_index_reg + 1'b1;
-          if (rd_index_reg == nsc_reg - 1'b1) begin
-            rd_active_reg <= 1'b0;
-          end
-        end
-      end
-
-      if (total_valid) begin
-        total_seen_reg <= 1'b1;
-      end
-      if (row_valid && row_ready && row_last) begin
-        rows_seen_reg <= 1'b1;
+      if (head_taken) begin
+        resid_seq_reg <= !resid_seq_reg;
       end
     end
   end
 
-  assign pil_setup_valid   = run && (state_reg == ST_ISSUE) && !pil_sent_reg;
-  assign pil_setup_cinit   = pil_part_reg ? cinit1 : cinit;
-  assign pil_setup_start   = start_reg;
-  assign pil_setup_pattern = pattern;
-  assign pil_setup_ports   = ports;
-  assign pil_setup_nsc     = nsc_reg;
-
-  assign done_valid        = run && done_reg;
-  assign done_tag          = tag;
-  assign done_entry        = entry;
-
-  assign rep_valid         = run && rep_valid_reg;
-  assign rep_data          = rep_data_reg;
-
-  assign pil_cfo_valid     = run && cfo_pulse_reg;
-  assign pil_cfo           = cfo_out_reg;
-  assign fpt_valid         = run && fpt_pulse_reg;
-  assign fpt_timing        = fpt_out_reg;
+  // measurements and report
+  fi_ls_tail u_tail (
+      .aclk         (aclk),
+      .run          (run),
+      .start        (meas_start),
+      .tag          (front_tag_reg),
+      .entry        (front_entry_reg),
+      .symbol       (front_symbol_reg),
+      .slot         (front_slot_reg),
+      .tref         (front_tref_reg),
+      .trs          (front_trs_reg),
+      .span         (front_span_reg),
+      .fft_log2     (front_fft_log2_reg),
+      .scs          (front_scs_reg),
+      .common_exp   (front_common_reg),
+      .slope        (front_slope_reg),
+      .corr_re      (corr_re),
+      .corr_im      (corr_im),
+      .corr2_re     (corr2_re),
+      .corr2_im     (corr2_im),
+      .cross0_re    (cross0_re),
+      .cross0_im    (cross0_im),
+      .cross1_re    (cross1_re),
+      .cross1_im    (cross1_im),
+      .power        (power),
+      .unit_count   (unit_count),
+      .noise_valid  (resid_done),
+      .noise        (resid_noise),
+      .busy         (tail_busy),
+      .slope_valid  (meas_slope_valid),
+      .slope_new    (meas_slope),
+      .slope_tref   (meas_slope_tref),
+      .done_valid   (done_valid),
+      .done_tag     (done_tag),
+      .done_entry   (done_entry),
+      .rep_valid    (rep_valid),
+      .rep_ready    (rep_ready),
+      .rep_data     (rep_data),
+      .pil_cfo_valid(pil_cfo_valid),
+      .pil_cfo      (pil_cfo),
+      .fpt_valid    (fpt_valid),
+      .fpt_timing   (fpt_timing)
+  );
 
 endmodule

@@ -9,9 +9,7 @@ module fi_ls_front #(
     input  wire                       aclk,
     input  wire                       run,
     input  wire                       start,
-    /* verilator lint_off UNUSEDSIGNAL */  // offsets and group fields shape only the pilot stream
     input  wire [               15:0] pattern,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [               23:0] ports,
     input  wire [               39:0] shifts,
     input  wire [               15:0] scale_k,
@@ -35,18 +33,12 @@ module fi_ls_front #(
     output wire [          REC_W-1:0] rec_data,
     output wire                       comb_push,
     output wire [         COMB_W-1:0] comb_data,
+    output wire                       layer0_valid,
+    output wire                       layer0_first,
+    output wire [`FI_PAGE_WORD_W-1:0] layer0_data,
+    output wire [               31:0] layer0_phasor,
     output wire [       `FI_SC_W-1:0] pushed,
-    output wire                       done,
-    output wire [               47:0] corr_re,
-    output wire [               47:0] corr_im,
-    output wire [               47:0] corr2_re,
-    output wire [               47:0] corr2_im,
-    output wire [               47:0] cross0_re,
-    output wire [               47:0] cross0_im,
-    output wire [               47:0] cross1_re,
-    output wire [               47:0] cross1_im,
-    output wire [               47:0] power,
-    output wire [               11:0] unit_count
+    output wire                       done
 );
 
   localparam NANT = `FI_NANT;
@@ -56,13 +48,37 @@ module fi_ls_front #(
   localparam WORD_W = `FI_PAGE_WORD_W;
   localparam UNIT_W = NLAYER * WORD_W;
   localparam ACC_W = 19;
-  localparam SUM_W = 48;
   localparam DEPTH = 8;
   localparam OUT = 7;
 
   localparam [1:0] KIND_NONE = 2'd0;
   localparam [1:0] KIND_RE = 2'd1;
   localparam [1:0] KIND_UNIT = 2'd2;
+
+  // the item, held from its start to the next
+  /* verilator lint_off UNUSEDSIGNAL */  // offsets and group fields shape only the pilot stream
+  reg [           15:0] pattern_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [           23:0] ports_reg;
+  reg [           39:0] shifts_reg;
+  reg [           15:0] scale_k_reg;
+  reg [`FI_SLOPE_W-1:0] slope_reg;
+  reg [   `FI_SC_W-1:0] seg_sc_reg;
+  reg [            2:0] loo_reg;
+  reg                   trs_reg;
+
+  always @(posedge aclk) begin
+    if (start) begin
+      pattern_reg <= pattern;
+      ports_reg   <= ports;
+      shifts_reg  <= shifts;
+      scale_k_reg <= scale_k;
+      slope_reg   <= slope;
+      seg_sc_reg  <= seg_sc;
+      loo_reg     <= loo;
+      trs_reg     <= trs;
+    end
+  end
 
   // pattern
   wire       pair;
@@ -75,14 +91,14 @@ module fi_ls_front #(
   wire [1:0] layer0_group;
   wire [1:0] length_log2;
 
-  assign pair         = pattern[`FI_PW_PAIR];
-  assign spacing      = pattern[`FI_PW_SPACING_LSB+:3];
-  assign double_sym   = pattern[`FI_PW_DOUBLE];
-  assign fcc          = pattern[`FI_PW_FCC];
+  assign pair         = pattern_reg[`FI_PW_PAIR];
+  assign spacing      = pattern_reg[`FI_PW_SPACING_LSB+:3];
+  assign double_sym   = pattern_reg[`FI_PW_DOUBLE];
+  assign fcc          = pattern_reg[`FI_PW_FCC];
   assign unit_pair    = pair || fcc;
   assign span         = (fcc && !pair) ? {spacing, 1'b0} : {1'b0, spacing};
-  assign rank         = ports[`FI_D_RANK_LSB+:`FI_D_RANK_W];
-  assign layer0_group = ports[`FI_D_LMAP_LSB+:2];
+  assign rank         = ports_reg[`FI_D_RANK_LSB+:`FI_D_RANK_W];
+  assign layer0_group = ports_reg[`FI_D_LMAP_LSB+:2];
   assign length_log2  = {1'b0, unit_pair} + {1'b0, double_sym};
 
   // layers of each group
@@ -98,16 +114,14 @@ module fi_ls_front #(
   integer                     c_5;
   integer                     c_6;
   integer                     c_7;
-  integer                     c_8;
-  integer                     c_9;
-  integer                     c_10;
   integer                     g;
   integer                     c;
 
   always @(*) begin
     for (g = 0; g < NGROUP; g = g + 1) begin
       for (l = 0; l < NLAYER; l = l + 1) begin
-        in_group[NLAYER*g+l] = ({1'b0, rank} > l[3:0]) && (ports[`FI_D_LMAP_LSB+4*l+:2] == g[1:0]);
+        in_group[NLAYER*g+l] = ({1'b0, rank} > l[3:0]) &&
+            (ports_reg[`FI_D_LMAP_LSB+4*l+:2] == g[1:0]);
       end
       used[g] = |in_group[NLAYER*g+:NLAYER];
     end
@@ -146,14 +160,14 @@ module fi_ls_front #(
   assign pil_kprime = pil_data[`FI_PIL_KPRIME];
   assign pil_qpsk = symbol_reg ? pil_data[`FI_PIL_QPSK1_LSB+:2] : pil_data[`FI_PIL_QPSK_LSB+:2];
   assign useful = pil_pilot && used[pil_group];
-  assign group_loo = loo[pil_group];
+  assign group_loo = loo_reg[pil_group];
   assign beat_last_sym = (symbol_reg == double_sym);
   assign unit_first = useful && !pil_kprime && !symbol_reg;
   assign unit_done = useful && (pil_kprime == unit_pair) && beat_last_sym;
   assign seg_end = (seg_left_reg == 1) && beat_last_sym;
   assign sym_end = (left_reg == 1) && beat_last_sym;
   assign will_rec = (useful && !group_loo) || (unit_done && group_loo) || seg_end;
-  assign will_comb = unit_done && !trs;
+  assign will_comb = unit_done && !trs_reg;
 
   // every beat may push one record and one comb beat
   assign fire = active_reg && ret_valid && pil_valid && (rec_space > rec_flight_reg) &&
@@ -267,7 +281,7 @@ module fi_ls_front #(
 
   always @(*) begin
     for (c = 0; c < NCOMP; c = c + 1) begin
-      align_shift = shifts[20*b0_symbol_reg+5*(c/2)+:5];
+      align_shift = shifts_reg[20*b0_symbol_reg+5*(c/2)+:5];
       align_wide = {b0_word_reg[16*c+15], b0_word_reg[16*c+:16], 1'b0};
       align_round = $signed(align_wide) >>> align_shift;
       align_round = align_round + 18'd1;
@@ -318,7 +332,7 @@ module fi_ls_front #(
 
   always @(*) begin
     for (c_2 = 0; c_2 < NCOMP; c_2 = c_2 + 1) begin
-      p_next[35*c_2+:35] = $signed(b2_z_reg[18*c_2+:18]) * $signed({1'b0, scale_k});
+      p_next[35*c_2+:35] = $signed(b2_z_reg[18*c_2+:18]) * $signed({1'b0, scale_k_reg});
     end
   end
 
@@ -512,331 +526,23 @@ module fi_ls_front #(
   assign comb_push = out_valid && comb_pipe_reg[OUT];
   assign comb_data = {1'b0, out_group, b8_h_reg};
 
-  // layer-0 measurements: lag-1 and lag-2 correlations along frequency and
-  // the products with the same units of the previous rs symbol
-  localparam STORE_W = 10;
-
-  // control of the measurement stages and the sums
-  reg               m1_valid_reg;
-  reg               m2_valid_reg;
-  reg               m3_valid_reg;
-  reg               m4_valid_reg;
-  reg               m5_valid_reg;
-  reg               m1_pair1_reg;
-  reg               m1_pair2_reg;
-  reg               m2_pair1_reg;
-  reg               m2_pair2_reg;
-  reg               m4_lag_reg;
-  reg               m5_lag_reg;
-
-  reg  [WORD_W-1:0] prev1_reg;
-  reg  [WORD_W-1:0] prev2_reg;
-  reg  [       1:0] run0_reg;
-  reg  [      10:0] number_reg;
-  reg  [      11:0] total_reg;
-  reg  [      31:0] phasor_pipe_reg;
-  reg  [      31:0] b6_phasor_reg;
-  reg  [      31:0] b7_phasor_reg;
-  reg  [      31:0] b8_phasor_reg;
-
-  wire              layer0_unit;
-  wire [WORD_W-1:0] cur0;
-  wire              stored;
-
-  assign layer0_unit = out_valid && done_pipe_reg[OUT] && (out_group == layer0_group);
-  assign cur0        = b8_h_reg[WORD_W-1:0];
-  assign stored      = !number_reg[10];
+  // layer-0 units with the phasor of their last pilot
+  reg [31:0] b5_phasor_reg;
+  reg [31:0] b6_phasor_reg;
+  reg [31:0] b7_phasor_reg;
+  reg [31:0] b8_phasor_reg;
 
   always @(posedge aclk) begin
-    phasor_pipe_reg <= {b4_sin_reg, b4_cos_reg};
-    b6_phasor_reg   <= phasor_pipe_reg;
-    b7_phasor_reg   <= b6_phasor_reg;
-    b8_phasor_reg   <= b7_phasor_reg;
+    b5_phasor_reg <= {b4_sin_reg, b4_cos_reg};
+    b6_phasor_reg <= b5_phasor_reg;
+    b7_phasor_reg <= b6_phasor_reg;
+    b8_phasor_reg <= b7_phasor_reg;
   end
 
-  // m1: products
-  reg                  m1_first_reg;
-  reg  [         10:0] m1_number_reg;
-  reg  [4*NANT*32-1:0] m1_lag1_prod_reg;
-  reg  [4*NANT*32-1:0] m1_lag2_prod_reg;
-  reg  [4*NANT*32-1:0] m1_orig_prod_reg;
-  reg  [NANT*2*32-1:0] m1_pow_reg;
-  reg  [4*NANT*32-1:0] lag1_next;
-  reg  [4*NANT*32-1:0] lag2_next;
-  reg  [4*NANT*32-1:0] orig_next;
-  reg  [NANT*2*32-1:0] pow_next;
-  wire [         15:0] unit_cos;
-  wire [         15:0] unit_sin;
-
-  assign unit_cos = b8_phasor_reg[15:0];
-  assign unit_sin = b8_phasor_reg[31:16];
-
-  function automatic [4*32-1:0] conj_product;
-    input [31:0] first;
-    input [31:0] second;
-    begin
-      conj_product[31:0]   = $signed(first[15:0]) * $signed(second[15:0]);
-      conj_product[63:32]  = $signed(first[31:16]) * $signed(second[31:16]);
-      conj_product[95:64]  = $signed(first[31:16]) * $signed(second[15:0]);
-      conj_product[127:96] = $signed(first[15:0]) * $signed(second[31:16]);
-    end
-  endfunction
-
-  always @(*) begin
-    for (c_8 = 0; c_8 < NANT; c_8 = c_8 + 1) begin
-      lag1_next[128*c_8+:128] = conj_product(cur0[32*c_8+:32], prev1_reg[32*c_8+:32]);
-      lag2_next[128*c_8+:128] = conj_product(cur0[32*c_8+:32], prev2_reg[32*c_8+:32]);
-      orig_next[128*c_8+:32] = $signed(cur0[32*c_8+:16]) * $signed(unit_cos);
-      orig_next[128*c_8+32+:32] = $signed(cur0[32*c_8+16+:16]) * $signed(unit_sin);
-      orig_next[128*c_8+64+:32] = $signed(cur0[32*c_8+16+:16]) * $signed(unit_cos);
-      orig_next[128*c_8+96+:32] = $signed(cur0[32*c_8+:16]) * $signed(unit_sin);
-      pow_next[64*c_8+:32] = $signed(cur0[32*c_8+:16]) * $signed(cur0[32*c_8+:16]);
-      pow_next[64*c_8+32+:32] = $signed(cur0[32*c_8+16+:16]) * $signed(cur0[32*c_8+16+:16]);
-    end
-  end
-
-  always @(posedge aclk) begin
-    m1_lag1_prod_reg <= lag1_next;
-    m1_lag2_prod_reg <= lag2_next;
-    m1_orig_prod_reg <= orig_next;
-    m1_pow_reg       <= pow_next;
-    m1_number_reg    <= number_reg;
-    m1_first_reg     <= seg_first_pipe_reg[OUT];
-    if (layer0_unit) begin
-      prev1_reg <= cur0;
-      prev2_reg <= prev1_reg;
-    end
-  end
-
-  // m2: sums and the original-domain unit
-  reg [      35:0] m2_lag1_re_reg;
-  reg [      35:0] m2_lag1_im_reg;
-  reg [      35:0] m2_lag2_re_reg;
-  reg [      35:0] m2_lag2_im_reg;
-  reg [      35:0] m2_pow_reg;
-  reg [WORD_W-1:0] m2_orig_reg;
-  reg [      10:0] m2_number_reg;
-  reg              m2_first_reg;
-  reg [      35:0] lag1_re;
-  reg [      35:0] lag1_im;
-  reg [      35:0] lag2_re;
-  reg [      35:0] lag2_im;
-  reg [      35:0] pow_sum;
-  reg [WORD_W-1:0] orig_value;
-  reg [      32:0] orig_sum;
-  reg [      32:0] orig_round;
-
-  function automatic [35:0] widen32;
-    input [31:0] value;
-    begin
-      widen32 = {{4{value[31]}}, value};
-    end
-  endfunction
-
-  always @(*) begin
-    lag1_re = 36'd0;
-    lag1_im = 36'd0;
-    lag2_re = 36'd0;
-    lag2_im = 36'd0;
-    pow_sum = 36'd0;
-    for (c_9 = 0; c_9 < NANT; c_9 = c_9 + 1) begin
-      lag1_re = lag1_re + widen32(m1_lag1_prod_reg[128*c_9+:32]) +
-          widen32(m1_lag1_prod_reg[128*c_9+32+:32]);
-      lag1_im = lag1_im + widen32(m1_lag1_prod_reg[128*c_9+64+:32]) -
-          widen32(m1_lag1_prod_reg[128*c_9+96+:32]);
-      lag2_re = lag2_re + widen32(m1_lag2_prod_reg[128*c_9+:32]) +
-          widen32(m1_lag2_prod_reg[128*c_9+32+:32]);
-      lag2_im = lag2_im + widen32(m1_lag2_prod_reg[128*c_9+64+:32]) -
-          widen32(m1_lag2_prod_reg[128*c_9+96+:32]);
-      pow_sum = pow_sum + {4'd0, m1_pow_reg[64*c_9+:32]} + {4'd0, m1_pow_reg[64*c_9+32+:32]};
-      orig_sum = {m1_orig_prod_reg[128*c_9+31], m1_orig_prod_reg[128*c_9+:32]} +
-          {m1_orig_prod_reg[128*c_9+63], m1_orig_prod_reg[128*c_9+32+:32]};
-      orig_round = $signed(orig_sum + 33'd8192) >>> 14;
-      orig_value[32*c_9+:16] = clip16(orig_round);
-      orig_sum = {m1_orig_prod_reg[128*c_9+95], m1_orig_prod_reg[128*c_9+64+:32]} -
-          {m1_orig_prod_reg[128*c_9+127], m1_orig_prod_reg[128*c_9+96+:32]};
-      orig_round = $signed(orig_sum + 33'd8192) >>> 14;
-      orig_value[32*c_9+16+:16] = clip16(orig_round);
-    end
-  end
-
-  always @(posedge aclk) begin
-    m2_lag1_re_reg <= lag1_re;
-    m2_lag1_im_reg <= lag1_im;
-    m2_lag2_re_reg <= lag2_re;
-    m2_lag2_im_reg <= lag2_im;
-    m2_pow_reg     <= pow_sum;
-    m2_orig_reg    <= orig_value;
-    m2_number_reg  <= m1_number_reg;
-    m2_first_reg   <= m1_first_reg;
-  end
-
-  // m3: unit store, read before written, so the previous symbol's unit returns
-  wire [WORD_W-1:0] prev_unit;
-  reg  [WORD_W-1:0] m3_orig_reg;
-  reg               m3_first_reg;
-
-  fi_ram_1r1w #(
-      .WIDTH (WORD_W),
-      .DEPTH (1 << STORE_W),
-      .ADDR_W(STORE_W)
-  ) u_store (
-      .aclk   (aclk),
-      .wr_en  (m2_valid_reg && !m2_number_reg[10]),
-      .wr_addr(m2_number_reg[STORE_W-1:0]),
-      .wr_data(m2_orig_reg),
-      .rd_en  (m2_valid_reg && !m2_number_reg[10]),
-      .rd_addr(m2_number_reg[STORE_W-1:0]),
-      .rd_data(prev_unit)
-  );
-
-  always @(posedge aclk) begin
-    m3_orig_reg  <= m2_orig_reg;
-    m3_first_reg <= m2_first_reg;
-  end
-
-  // m4: products with the previous symbol, m5: sums
-  reg [   WORD_W-1:0] before_reg;
-  reg [4*NANT*32-1:0] m4_x0_reg;
-  reg [4*NANT*32-1:0] m4_x1_reg;
-  reg [4*NANT*32-1:0] x0_next;
-  reg [4*NANT*32-1:0] x1_next;
-  reg [         35:0] m5_x0_re_reg;
-  reg [         35:0] m5_x0_im_reg;
-  reg [         35:0] m5_x1_re_reg;
-  reg [         35:0] m5_x1_im_reg;
-  reg [         35:0] x0_re;
-  reg [         35:0] x0_im;
-  reg [         35:0] x1_re;
-  reg [         35:0] x1_im;
-
-  always @(*) begin
-    for (c_10 = 0; c_10 < NANT; c_10 = c_10 + 1) begin
-      x0_next[128*c_10+:128] = conj_product(m3_orig_reg[32*c_10+:32], prev_unit[32*c_10+:32]);
-      x1_next[128*c_10+:128] = conj_product(m3_orig_reg[32*c_10+:32], before_reg[32*c_10+:32]);
-    end
-    x0_re = 36'd0;
-    x0_im = 36'd0;
-    x1_re = 36'd0;
-    x1_im = 36'd0;
-    for (c_10 = 0; c_10 < NANT; c_10 = c_10 + 1) begin
-      x0_re = x0_re + widen32(m4_x0_reg[128*c_10+:32]) + widen32(m4_x0_reg[128*c_10+32+:32]);
-      x0_im = x0_im + widen32(m4_x0_reg[128*c_10+64+:32]) - widen32(m4_x0_reg[128*c_10+96+:32]);
-      x1_re = x1_re + widen32(m4_x1_reg[128*c_10+:32]) + widen32(m4_x1_reg[128*c_10+32+:32]);
-      x1_im = x1_im + widen32(m4_x1_reg[128*c_10+64+:32]) - widen32(m4_x1_reg[128*c_10+96+:32]);
-    end
-  end
-
-  always @(posedge aclk) begin
-    m4_x0_reg    <= x0_next;
-    m4_x1_reg    <= x1_next;
-    m5_x0_re_reg <= x0_re;
-    m5_x0_im_reg <= x0_im;
-    m5_x1_re_reg <= x1_re;
-    m5_x1_im_reg <= x1_im;
-    if (m3_valid_reg) begin
-      before_reg <= prev_unit;
-    end
-  end
-
-  always @(posedge aclk) begin
-    if (!run || start) begin
-      m1_valid_reg <= 1'b0;
-      m2_valid_reg <= 1'b0;
-      m3_valid_reg <= 1'b0;
-      m4_valid_reg <= 1'b0;
-      m5_valid_reg <= 1'b0;
-      m1_pair1_reg <= 1'b0;
-      m1_pair2_reg <= 1'b0;
-      m2_pair1_reg <= 1'b0;
-      m2_pair2_reg <= 1'b0;
-      m4_lag_reg   <= 1'b0;
-      m5_lag_reg   <= 1'b0;
-      run0_reg     <= 2'd0;
-      number_reg   <= 11'd0;
-      total_reg    <= 12'd0;
-    end else begin
-      m1_valid_reg <= layer0_unit;
-      m1_pair1_reg <= layer0_unit && stored && !seg_first_pipe_reg[OUT];
-      m1_pair2_reg <= layer0_unit && stored && !seg_first_pipe_reg[OUT] && (run0_reg == 2'd2);
-      m2_valid_reg <= m1_valid_reg;
-      m2_pair1_reg <= m1_pair1_reg;
-      m2_pair2_reg <= m1_pair2_reg;
-      m3_valid_reg <= m2_valid_reg && !m2_number_reg[10];
-      m4_valid_reg <= m3_valid_reg;
-      m4_lag_reg   <= m3_valid_reg && !m3_first_reg;
-      m5_valid_reg <= m4_valid_reg;
-      m5_lag_reg   <= m4_lag_reg;
-
-      if (layer0_unit) begin
-        number_reg <= stored ? number_reg + 11'd1 : number_reg;
-        total_reg  <= total_reg + 12'd1;
-        if (seg_first_pipe_reg[OUT]) begin
-          run0_reg <= 2'd1;
-        end else if (run0_reg != 2'd2) begin
-          run0_reg <= run0_reg + 2'd1;
-        end
-      end
-    end
-  end
-
-  // measurement sums, settled well before the measurements read them
-  wire [9*SUM_W-1:0] sum_terms;
-  wire [        8:0] sum_enable;
-  wire [9*SUM_W-1:0] sums;
-  wire               sum_clear;
-
-  assign sum_clear = !run || start;
-  assign sum_terms = {
-    {{(SUM_W - 36) {1'b0}}, m2_pow_reg},
-    {{(SUM_W - 36) {m5_x1_im_reg[35]}}, m5_x1_im_reg},
-    {{(SUM_W - 36) {m5_x1_re_reg[35]}}, m5_x1_re_reg},
-    {{(SUM_W - 36) {m5_x0_im_reg[35]}}, m5_x0_im_reg},
-    {{(SUM_W - 36) {m5_x0_re_reg[35]}}, m5_x0_re_reg},
-    {{(SUM_W - 36) {m2_lag2_im_reg[35]}}, m2_lag2_im_reg},
-    {{(SUM_W - 36) {m2_lag2_re_reg[35]}}, m2_lag2_re_reg},
-    {{(SUM_W - 36) {m2_lag1_im_reg[35]}}, m2_lag1_im_reg},
-    {{(SUM_W - 36) {m2_lag1_re_reg[35]}}, m2_lag1_re_reg}
-  };
-  assign sum_enable = {
-    m2_valid_reg,
-    m5_lag_reg,
-    m5_lag_reg,
-    m5_valid_reg,
-    m5_valid_reg,
-    m2_pair2_reg,
-    m2_pair2_reg,
-    m2_pair1_reg,
-    m2_pair1_reg
-  };
-
-  genvar k;
-  generate
-    for (k = 0; k < 9; k = k + 1) begin : g_sum
-      fi_ls_acc #(
-          .WIDTH(SUM_W),
-          .LOW_W(SUM_W / 2)
-      ) u_acc (
-          .aclk   (aclk),
-          .clear  (sum_clear),
-          .restart(1'b0),
-          .enable (sum_enable[k]),
-          .addend (sum_terms[SUM_W*k+:SUM_W]),
-          .sum    (sums[SUM_W*k+:SUM_W])
-      );
-    end
-  endgenerate
-
-  assign corr_re    = sums[0+:SUM_W];
-  assign corr_im    = sums[SUM_W+:SUM_W];
-  assign corr2_re   = sums[2*SUM_W+:SUM_W];
-  assign corr2_im   = sums[3*SUM_W+:SUM_W];
-  assign cross0_re  = sums[4*SUM_W+:SUM_W];
-  assign cross0_im  = sums[5*SUM_W+:SUM_W];
-  assign cross1_re  = sums[6*SUM_W+:SUM_W];
-  assign cross1_im  = sums[7*SUM_W+:SUM_W];
-  assign power      = sums[8*SUM_W+:SUM_W];
-  assign unit_count = total_reg;
+  assign layer0_valid  = out_valid && done_pipe_reg[OUT] && (out_group == layer0_group);
+  assign layer0_first  = seg_first_pipe_reg[OUT];
+  assign layer0_data   = b8_h_reg[WORD_W-1:0];
+  assign layer0_phasor = b8_phasor_reg;
 
   // beat position and credits
   always @(posedge aclk) begin
@@ -879,14 +585,14 @@ module fi_ls_front #(
         end else begin
           symbol_reg <= 1'b0;
           index_reg  <= index_reg + 1'b1;
-          phase_reg  <= phase_reg + slope;
+          phase_reg  <= phase_reg + slope_reg;
           left_reg   <= left_reg - 1'b1;
           if (seg_left_reg == 1) begin
             seg_pos_reg <= {`FI_SC_W{1'b0}};
-            if (left_reg - 1'b1 < seg_sc) begin
+            if (left_reg - 1'b1 < seg_sc_reg) begin
               seg_left_reg <= left_reg - 1'b1;
             end else begin
-              seg_left_reg <= seg_sc;
+              seg_left_reg <= seg_sc_reg;
             end
           end else begin
             seg_pos_reg  <= seg_pos_reg + 1'b1;

@@ -23,6 +23,7 @@ module fi_ls_meas (
     input  wire                   cross_valid,
     input  wire [            3:0] distance,
     output wire                   done,
+    output wire                   slope_valid,
     output wire [`FI_SLOPE_W-1:0] slope_new,
     output wire [           15:0] mean_delay,
     output wire [           15:0] spread,
@@ -41,7 +42,7 @@ module fi_ls_meas (
   localparam SUM_W = 48;
   localparam HALF_W = SUM_W / 2;
   localparam PREP = 6;
-  localparam SETTLE = 3'd4;
+  localparam SETTLE = 3'd6;
 
   localparam [4:0] ST_IDLE = 5'd0;
   localparam [4:0] ST_C1 = 5'd1;
@@ -70,9 +71,46 @@ module fi_ls_meas (
   localparam [4:0] ST_DOPPLER_OUT = 5'd24;
   localparam [4:0] ST_DONE = 5'd25;
 
-  reg  [4:0] state_reg;
-  reg  [2:0] settle_reg;
-  wire       settled;
+  reg  [            4:0] state_reg;
+  reg  [            2:0] settle_reg;
+  wire                   settled;
+
+  // the item's inputs, taken at start because the front end moves on to the next item
+  reg  [            3:0] span_reg;
+  reg  [            3:0] fft_log2_reg;
+  reg                    scs_reg;
+  reg  [  `FI_EXP_W-1:0] common_exp_reg;
+  reg  [`FI_SLOPE_W-1:0] slope_reg;
+  reg  [           47:0] corr2_re_reg;
+  reg  [           47:0] corr2_im_reg;
+  reg  [           47:0] cross0_re_reg;
+  reg  [           47:0] cross0_im_reg;
+  reg  [           47:0] cross1_re_reg;
+  reg  [           47:0] cross1_im_reg;
+  reg  [           47:0] power_reg;
+  reg  [           11:0] count_reg;
+  reg                    cross_valid_reg;
+  reg  [            3:0] distance_reg;
+
+  always @(posedge aclk) begin
+    if (start && (state_reg == ST_IDLE)) begin
+      span_reg        <= span;
+      fft_log2_reg    <= fft_log2;
+      scs_reg         <= scs;
+      common_exp_reg  <= common_exp;
+      slope_reg       <= slope;
+      corr2_re_reg    <= corr2_re;
+      corr2_im_reg    <= corr2_im;
+      cross0_re_reg   <= cross0_re;
+      cross0_im_reg   <= cross0_im;
+      cross1_re_reg   <= cross1_re;
+      cross1_im_reg   <= cross1_im;
+      power_reg       <= power;
+      count_reg       <= count;
+      cross_valid_reg <= cross_valid;
+      distance_reg    <= distance;
+    end
+  end
 
   // The arithmetic below runs freely on registers that the sequencer holds still, and a state
   // that reads a result waits until its pipeline has settled.
@@ -268,10 +306,10 @@ module fi_ls_meas (
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge aclk) begin
-    recip_reg         <= span_recip(span);
-    delay_scale_reg   <= delay_scale(span);
-    cfo_scale_reg     <= cfo_scale(distance);
-    doppler_scale_reg <= doppler_scale(distance, scs);
+    recip_reg         <= span_recip(span_reg);
+    delay_scale_reg   <= delay_scale(span_reg);
+    cfo_scale_reg     <= cfo_scale(distance_reg);
+    doppler_scale_reg <= doppler_scale(distance_reg, scs_reg);
   end
 
   // mean delay and slope from the lag-1 angle
@@ -290,12 +328,12 @@ module fi_ls_meas (
     residual_prod_reg <= $signed(angle1_reg) * $signed({1'b0, recip_reg});
     residual_round_reg <= residual_prod_reg + 34'd2048;
     residual_reg <= -residual_round_reg[12+:`FI_SLOPE_W];
-    measured_reg <= slope + residual_reg;
+    measured_reg <= slope_reg + residual_reg;
     half_reg <= residual_reg + {{(`FI_SLOPE_W - 1) {1'b0}}, 1'b1};
-    slope_next_reg <= slope + {half_reg[`FI_SLOPE_W-1], half_reg[`FI_SLOPE_W-1:1]};
+    slope_next_reg <= slope_reg + {half_reg[`FI_SLOPE_W-1], half_reg[`FI_SLOPE_W-1:1]};
     mean_shift_reg <= $signed(
         {{5{measured_reg[`FI_SLOPE_W-1]}}, measured_reg}
-    ) >>> (4'd12 - fft_log2);
+    ) >>> (4'd12 - fft_log2_reg);
     mean_next_reg <= clamp16(
         {{(38 - `FI_SLOPE_W - 5) {mean_shift_reg[`FI_SLOPE_W+4]}}, mean_shift_reg}
     );
@@ -308,12 +346,12 @@ module fi_ls_meas (
   reg [37:0] spread_round;
 
   always @(*) begin
-    spread_round = {1'b0, spread_prod_reg} + (38'd1 << (5'd23 - {1'b0, fft_log2}));
+    spread_round = {1'b0, spread_prod_reg} + (38'd1 << (5'd23 - {1'b0, fft_log2_reg}));
   end
 
   always @(posedge aclk) begin
     spread_prod_reg  <= sqrt_root[23:0] * delay_scale_reg;
-    spread_shift_reg <= spread_round >> (5'd24 - {1'b0, fft_log2});
+    spread_shift_reg <= spread_round >> (5'd24 - {1'b0, fft_log2_reg});
     spread_next_reg  <= clamp16(spread_shift_reg);
   end
 
@@ -326,8 +364,8 @@ module fi_ls_meas (
 
   always @(*) begin
     rsrp_length = join_lengths(rsrp_lengths_reg);
-    rsrp_exp = {common_exp[`FI_EXP_W-1], common_exp[`FI_EXP_W-1], common_exp} +
-        {common_exp[`FI_EXP_W-1], common_exp[`FI_EXP_W-1], common_exp} + 8'd4 +
+    rsrp_exp = {common_exp_reg[`FI_EXP_W-1], common_exp_reg[`FI_EXP_W-1], common_exp_reg} +
+        {common_exp_reg[`FI_EXP_W-1], common_exp_reg[`FI_EXP_W-1], common_exp_reg} + 8'd4 +
         {2'd0, rsrp_shift_reg};
   end
 
@@ -402,6 +440,7 @@ module fi_ls_meas (
   reg [           15:0] cfo_reg;
   reg [           15:0] doppler_reg;
   reg                   done_reg;
+  reg                   slope_valid_reg;
 
   always @(*) begin
     first_wide = {mean_reg[15], mean_reg} - {spread_reg[15], spread_reg};
@@ -409,18 +448,20 @@ module fi_ls_meas (
 
   always @(posedge aclk) begin
     if (!run) begin
-      state_reg      <= ST_IDLE;
-      settle_reg     <= 3'd0;
-      vec_go_reg     <= 1'b0;
-      div_start_reg  <= 1'b0;
-      sqrt_start_reg <= 1'b0;
-      done_reg       <= 1'b0;
-      cfo_valid_reg  <= 1'b0;
+      state_reg       <= ST_IDLE;
+      settle_reg      <= 3'd0;
+      vec_go_reg      <= 1'b0;
+      div_start_reg   <= 1'b0;
+      sqrt_start_reg  <= 1'b0;
+      done_reg        <= 1'b0;
+      slope_valid_reg <= 1'b0;
+      cfo_valid_reg   <= 1'b0;
     end else begin
-      vec_go_reg     <= 1'b0;
-      div_start_reg  <= 1'b0;
-      sqrt_start_reg <= 1'b0;
-      done_reg       <= 1'b0;
+      vec_go_reg      <= 1'b0;
+      div_start_reg   <= 1'b0;
+      sqrt_start_reg  <= 1'b0;
+      done_reg        <= 1'b0;
+      slope_valid_reg <= 1'b0;
       if (!settled) begin
         settle_reg <= settle_reg + 3'd1;
       end
@@ -444,9 +485,19 @@ module fi_ls_meas (
             angle1_reg <= zero_reg ? {ANGLE_W{1'b0}} : cordic_angle;
             mag1_reg   <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
             norm1_reg  <= vec_norm_reg;
-            vec_re_reg <= corr2_re;
-            vec_im_reg <= corr2_im;
-            state_reg  <= ST_C2;
+            vec_re_reg <= corr2_re_reg;
+            vec_im_reg <= corr2_im_reg;
+            settle_reg <= 3'd0;
+            state_reg  <= ST_SLOPE;
+          end
+        end
+        // the next item waits for this slope, so it is taken before the lag-2 vectoring
+        ST_SLOPE: begin
+          if (settled) begin
+            slope_new_reg   <= slope_next_reg;
+            mean_reg        <= mean_next_reg;
+            slope_valid_reg <= 1'b1;
+            state_reg       <= ST_C2;
           end
         end
         ST_C2: begin
@@ -455,17 +506,9 @@ module fi_ls_meas (
         end
         ST_C2_WAIT: begin
           if (cordic_valid) begin
-            mag2_reg   <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
-            norm2_reg  <= vec_norm_reg;
-            settle_reg <= 3'd0;
-            state_reg  <= ST_SLOPE;
-          end
-        end
-        ST_SLOPE: begin
-          if (settled) begin
-            slope_new_reg <= slope_next_reg;
-            mean_reg      <= mean_next_reg;
-            state_reg     <= ST_RATIO;
+            mag2_reg  <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
+            norm2_reg <= vec_norm_reg;
+            state_reg <= ST_RATIO;
           end
         end
         ST_RATIO: begin
@@ -526,8 +569,8 @@ module fi_ls_meas (
         end
         ST_RSRP: begin
           first_path_reg <= clamp16({{21{first_wide[16]}}, first_wide});
-          div_num_reg    <= {16'd0, power};
-          div_den_reg    <= {50'd0, count, 2'b00};
+          div_num_reg    <= {16'd0, power_reg};
+          div_den_reg    <= {50'd0, count_reg, 2'b00};
           div_start_reg  <= 1'b1;
           state_reg      <= ST_RSRP_WAIT;
         end
@@ -539,10 +582,10 @@ module fi_ls_meas (
         end
         ST_RSRP_OUT: begin
           if (settled) begin
-            rsrp_reg   <= (count == 12'd0) ? 22'd0 : rsrp_next_reg;
-            vec_re_reg <= cross0_re;
-            vec_im_reg <= cross0_im;
-            state_reg  <= cross_valid ? ST_X0 : ST_DONE;
+            rsrp_reg   <= (count_reg == 12'd0) ? 22'd0 : rsrp_next_reg;
+            vec_re_reg <= cross0_re_reg;
+            vec_im_reg <= cross0_im_reg;
+            state_reg  <= cross_valid_reg ? ST_X0 : ST_DONE;
           end
         end
         ST_X0: begin
@@ -552,8 +595,8 @@ module fi_ls_meas (
         ST_X0_WAIT: begin
           if (cordic_valid) begin
             angle_x0_reg <= zero_reg ? {ANGLE_W{1'b0}} : cordic_angle;
-            vec_re_reg   <= cross1_re;
-            vec_im_reg   <= cross1_im;
+            vec_re_reg   <= cross1_re_reg;
+            vec_im_reg   <= cross1_im_reg;
             state_reg    <= ST_X1;
           end
         end
@@ -618,14 +661,15 @@ module fi_ls_meas (
     end
   end
 
-  assign done       = done_reg;
-  assign slope_new  = slope_new_reg;
-  assign mean_delay = mean_reg;
-  assign spread     = spread_reg;
-  assign first_path = first_path_reg;
-  assign rsrp       = rsrp_reg;
-  assign cfo_valid  = cfo_valid_reg;
-  assign cfo        = cfo_reg;
-  assign doppler    = doppler_reg;
+  assign done        = done_reg;
+  assign slope_valid = slope_valid_reg;
+  assign slope_new   = slope_new_reg;
+  assign mean_delay  = mean_reg;
+  assign spread      = spread_reg;
+  assign first_path  = first_path_reg;
+  assign rsrp        = rsrp_reg;
+  assign cfo_valid   = cfo_valid_reg;
+  assign cfo         = cfo_reg;
+  assign doppler     = doppler_reg;
 
 endmodule

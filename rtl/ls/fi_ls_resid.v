@@ -4,12 +4,6 @@
 module fi_ls_resid (
     input  wire                            aclk,
     input  wire                            run,
-    input  wire                            start,
-    input  wire [                    23:0] ports,
-    input  wire [                     1:0] length_log2,
-    input  wire [                     7:0] pscale,
-    input  wire [           `FI_EXP_W-1:0] common_exp,
-    input  wire [            `FI_SC_W-1:0] first_sc,
     input  wire                            rec_valid,
     output wire                            rec_ready,
     /* verilator lint_off UNUSEDSIGNAL */  // the symbol bit is folded into the sign bits
@@ -20,12 +14,14 @@ module fi_ls_resid (
     output wire                            row_ready,
     input  wire [            `FI_SC_W-1:0] row_sc,
     input  wire [`FI_NLINK*`FI_CPLX_W-1:0] row_h,
+    input  wire                            row_last,
     input  wire [        `FI_RSCALE_W-1:0] row_rscale,
     output wire                            cov_valid,
+    output wire [         `FI_ENTRY_W-1:0] cov_entry,
     output wire [                     7:0] cov_bundle,
     output wire [       `FI_COV_REC_W-1:0] cov_rec,
-    output wire                            total_valid,
-    output wire [       `FI_COV_REC_W-1:0] total_rec
+    output wire                            item_done,
+    output wire [                    21:0] item_noise
 );
 
   `include "fi_ls_tbl.vh"
@@ -46,11 +42,25 @@ module fi_ls_resid (
   localparam [15:0] LOO_EDGE_2 = 16'd16384;
   localparam [15:0] LOO_EDGE_4 = 16'd23170;
 
-  wire [ 2:0] rank;
-  wire [15:0] loo_interior;
-  wire [15:0] loo_edge;
+  // the item, from its head record
+  reg                    active_reg;
+  reg                    total_seen_reg;
+  reg                    rows_seen_reg;
+  reg  [           23:0] ports_reg;
+  reg  [            1:0] length_log2_reg;
+  reg  [            7:0] pscale_reg;
+  reg  [  `FI_EXP_W-1:0] common_exp_reg;
+  reg  [   `FI_SC_W-1:0] first_sc_reg;
+  reg  [`FI_ENTRY_W-1:0] entry_reg;
+  reg  [           21:0] noise_reg;
 
-  assign rank = ports[`FI_D_RANK_LSB+:`FI_D_RANK_W];
+  wire [            2:0] rank;
+  wire [            1:0] length_log2;
+  wire [           15:0] loo_interior;
+  wire [           15:0] loo_edge;
+
+  assign rank = ports_reg[`FI_D_RANK_LSB+:`FI_D_RANK_W];
+  assign length_log2 = length_log2_reg;
   assign loo_interior = (length_log2 == 2'd0) ? LOO_INT_1 :
       (length_log2 == 2'd1) ? LOO_INT_2 : LOO_INT_4;
   assign loo_edge = (length_log2 == 2'd0) ? LOO_EDGE_1 :
@@ -75,7 +85,7 @@ module fi_ls_resid (
   assign head_neg = rec_data[`FI_RK_NEG_LSB+:4];
   assign head_index = rec_data[`FI_RK_INDEX_LSB+:`FI_SC_W];
   assign head_data = rec_data[`FI_RK_DATA_LSB+:4*VEC_W];
-  assign row_index = row_sc - first_sc;
+  assign row_index = row_sc - first_sc_reg;
 
   // layers of each group
   reg     [NLAYER-1:0] group_layers[0:NGROUP-1];
@@ -93,7 +103,8 @@ module fi_ls_resid (
   always @(*) begin
     for (g = 0; g < NGROUP; g = g + 1) begin
       for (l = 0; l < NLAYER; l = l + 1) begin
-        group_layers[g][l] = ({1'b0, rank} > l[3:0]) && (ports[`FI_D_LMAP_LSB+4*l+:2] == g[1:0]);
+        group_layers[g][l] = ({1'b0, rank} > l[3:0]) &&
+            (ports_reg[`FI_D_LMAP_LSB+4*l+:2] == g[1:0]);
       end
     end
   end
@@ -158,6 +169,7 @@ module fi_ls_resid (
   reg                take_row;
   reg                latch_unit;
   reg                unit_finish;
+  reg                load_item;
 
   function automatic [TERM_W-1:0] widen;
     input [VEC_W-1:0] value;
@@ -187,6 +199,7 @@ module fi_ls_resid (
     take_row     = 1'b0;
     latch_unit   = 1'b0;
     unit_finish  = 1'b0;
+    load_item    = 1'b0;
 
     if (unit_busy_reg) begin
       // one leave-one-out sample a cycle
@@ -245,6 +258,15 @@ module fi_ls_resid (
             end
           end
         end
+        // the next item starts once this one has its total and all its rows
+        `FI_RK_HEAD: begin
+          if (!active_reg) begin
+            pop       = 1'b1;
+            load_item = 1'b1;
+          end else begin
+            take_row = row_valid && !rows_seen_reg;
+          end
+        end
         default: begin
           pop         = 1'b1;
           issue_valid = head_seg_end;
@@ -252,7 +274,7 @@ module fi_ls_resid (
           issue_last  = head_sym_end;
         end
       endcase
-    end else if (row_valid && (row_index < pushed)) begin
+    end else if (active_reg && !rows_seen_reg && row_valid && (row_index < pushed)) begin
       take_row = 1'b1;
     end
   end
@@ -272,7 +294,7 @@ module fi_ls_resid (
   end
 
   always @(posedge aclk) begin
-    if (!run || start) begin
+    if (!run || load_item) begin
       unit_busy_reg    <= 1'b0;
       unit_pending_reg <= {2 * NLAYER{1'b0}};
       seen_reg         <= 6'd0;
@@ -477,7 +499,7 @@ module fi_ls_resid (
   reg [6:0] s_last_reg;
 
   always @(posedge aclk) begin
-    if (!run || start) begin
+    if (!run || load_item) begin
       s_valid_reg <= 7'd0;
     end else begin
       s_valid_reg <= {s_valid_reg[5:0], issue_valid};
@@ -508,7 +530,7 @@ module fi_ls_resid (
   wire                    p3_end;
   wire                    p3_last;
 
-  assign clear     = !run || start;
+  assign clear     = !run || load_item;
   assign p3_valid  = s_valid_reg[6];
   assign p3_sample = p3_valid && s_sample_reg[6];
   assign p3_end    = p3_valid && s_end_reg[6];
@@ -589,6 +611,11 @@ module fi_ls_resid (
     end
   end
 
+  wire                     total_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the item keeps only the noise variance of the symbol
+  wire [`FI_COV_REC_W-1:0] total_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   fi_ls_cov u_cov (
       .aclk       (aclk),
       .run        (run),
@@ -597,13 +624,58 @@ module fi_ls_resid (
       .in_bundle  (bundle_index_reg),
       .in_sums    (fin_sums),
       .in_count   (fin_count_reg),
-      .pscale     (pscale),
-      .common_exp (common_exp),
+      .pscale     (pscale_reg),
+      .common_exp (common_exp_reg),
       .cov_valid  (cov_valid),
       .cov_bundle (cov_bundle),
       .cov_rec    (cov_rec),
       .total_valid(total_valid),
       .total_rec  (total_rec)
   );
+
+  // item state
+  wire row_end;
+
+  assign row_end = row_valid && take_row && row_last;
+
+  always @(posedge aclk) begin
+    if (load_item) begin
+      ports_reg       <= rec_data[`FI_RH_PORTS_LSB+:24];
+      length_log2_reg <= rec_data[`FI_RH_LENGTH_LSB+:2];
+      pscale_reg      <= rec_data[`FI_RH_PSCALE_LSB+:8];
+      common_exp_reg  <= rec_data[`FI_RH_EXP_LSB+:`FI_EXP_W];
+      first_sc_reg    <= rec_data[`FI_RH_FIRST_LSB+:`FI_SC_W];
+      entry_reg       <= rec_data[`FI_RH_ENTRY_LSB+:`FI_ENTRY_W];
+    end
+    if (total_valid) begin
+      noise_reg <= total_rec[`FI_COV_REC_W-1:256];
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (!run) begin
+      active_reg     <= 1'b0;
+      total_seen_reg <= 1'b0;
+      rows_seen_reg  <= 1'b0;
+    end else if (load_item) begin
+      active_reg     <= 1'b1;
+      total_seen_reg <= 1'b0;
+      rows_seen_reg  <= rec_data[`FI_RH_TRS];
+    end else begin
+      if (total_valid) begin
+        total_seen_reg <= 1'b1;
+      end
+      if (row_end) begin
+        rows_seen_reg <= 1'b1;
+      end
+      if (item_done) begin
+        active_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign item_done  = active_reg && total_seen_reg && rows_seen_reg;
+  assign item_noise = noise_reg;
+  assign cov_entry  = entry_reg;
 
 endmodule

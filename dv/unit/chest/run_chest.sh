@@ -88,7 +88,8 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -j 8 --output-split 20000 -CFLAGS -O0 \
     -f rtl/lib/lib.f -f rtl/lib/macros/macros.f \
     -f rtl/pilot/pilot.f -f rtl/ls/ls.f -f rtl/finterp/finterp.f -f rtl/tinterp/tinterp.f \
-    dv/sva/fi_pilot_sva.sv dv/sva/fi_ls_sva.sv dv/sva/fi_finterp_sva.sv dv/sva/fi_tinterp_sva.sv \
+    dv/sva/fi_pilot_sva.sv dv/sva/fi_ls_sva.sv dv/sva/fi_finterp_sva.sv dv/sva/fi_finterp_plan_sva.sv \
+    dv/sva/fi_finterp_filter_sva.sv dv/sva/fi_tinterp_sva.sv \
     dv/unit/chest/tb_chest.sv --top-module tb_chest -Mdir "$build/obj" -o tb_chest \
     >"$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"

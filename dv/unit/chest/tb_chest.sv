@@ -18,6 +18,28 @@ class ls_item;
   logic [15:0] fpt;
   int unsigned tag;
   int unsigned entry;
+  bit done_seen;
+  bit rep_seen;
+  int cfo_seen;
+  int fpt_seen;
+
+  function automatic ls_item copy();
+    ls_item item = new();
+    item.wi = wi;
+    item.row_sc = row_sc;
+    item.row_exp = row_exp;
+    item.row_h = row_h;
+    item.cov_bundle = cov_bundle;
+    item.cov_rec = cov_rec;
+    item.record = record;
+    item.has_cfo = has_cfo;
+    item.cfo = cfo;
+    item.has_fpt = has_fpt;
+    item.fpt = fpt;
+    item.tag = tag;
+    item.entry = entry;
+    return item;
+  endfunction
 endclass
 
 // one time-interpolation read setup and its reads
@@ -32,6 +54,7 @@ endclass
 
 class chest_case;
   string name;
+  int stream_bound = -1;
   int unsigned page_id[$];
   int unsigned page_len[$];
   logic [127:0] page_words[$];
@@ -74,6 +97,9 @@ class case_reader;
           current = new();
           void'($sscanf(line, "case %s", current.name));
           cases.push_back(current);
+        end
+        "stream": begin
+          void'($sscanf(line, "stream %d", current.stream_bound));
         end
         "page": begin
           void'($sscanf(line, "page %d %d", a, count));
@@ -384,34 +410,59 @@ module tb_chest;
     end
   end
 
-  // scoreboard state
-  ls_item active_item;
+  // scoreboard state: the items sent and not yet checked off, oldest first
+  ls_item pending[$];
   bit ignore_outputs = 0;
   int errors = 0;
   int case_errors = 0;
   int reports = 0;
   int max_print = 8;
+  string case_note = "";
 
   task automatic fail(string text);
     case_errors++;
     if (case_errors <= max_print) $display("  error: %s", text);
   endtask
 
+  // rows and covariance records come in item order, so they belong to the oldest item that
+  // still expects some
+  function automatic ls_item row_owner();
+    foreach (pending[i]) if (pending[i].row_sc.size() != 0) return pending[i];
+    return null;
+  endfunction
+
+  function automatic ls_item cov_owner();
+    foreach (pending[i]) if (pending[i].cov_rec.size() != 0) return pending[i];
+    return null;
+  endfunction
+
+  function automatic ls_item report_owner();
+    foreach (pending[i]) if (!pending[i].rep_seen) return pending[i];
+    return null;
+  endfunction
+
+  // the measurement pulses of an item come after the done pulse of the item before it
+  function automatic ls_item done_owner();
+    foreach (pending[i]) if (!pending[i].done_seen) return pending[i];
+    return null;
+  endfunction
+
   // rows as fi_finterp hands them over
   always @(posedge aclk) begin
     if (aresetn && !flush && !ignore_outputs && row_valid && row_ready) begin
-      if (active_item == null || active_item.row_sc.size() == 0) begin
+      ls_item item;
+      item = row_owner();
+      if (item == null) begin
         fail($sformatf("unexpected row at subcarrier %0d", row_sc));
       end else begin
         int unsigned sc;
         logic [23:0] exp;
         logic [511:0] h;
-        sc  = active_item.row_sc.pop_front();
-        exp = active_item.row_exp.pop_front();
-        h   = active_item.row_h.pop_front();
+        sc  = item.row_sc.pop_front();
+        exp = item.row_exp.pop_front();
+        h   = item.row_h.pop_front();
         if (row_sc !== sc[11:0] || row_h !== h || row_exp !== exp ||
-            row_entry !== active_item.entry[2:0] ||
-            row_last !== (active_item.row_sc.size() == 0)) begin
+            row_entry !== item.entry[2:0] || row_last !== (item.row_sc.size() == 0)) begin
           fail($sformatf(
                "row %0d: got sc %0d exp %h h %h, expected sc %0d exp %h h %h",
                sc,
@@ -430,14 +481,16 @@ module tb_chest;
   // covariance records
   always @(posedge aclk) begin
     if (aresetn && !flush && !ignore_outputs && cov_valid) begin
-      if (active_item == null || active_item.cov_rec.size() == 0) begin
+      ls_item item;
+      item = cov_owner();
+      if (item == null) begin
         fail("unexpected covariance record");
       end else begin
         int unsigned bundle;
         logic [`FI_COV_REC_W-1:0] rec;
-        bundle = active_item.cov_bundle.pop_front();
-        rec = active_item.cov_rec.pop_front();
-        if (cov_bundle !== bundle[7:0] || cov_rec !== rec || cov_entry !== active_item.entry[2:0]) begin
+        bundle = item.cov_bundle.pop_front();
+        rec = item.cov_rec.pop_front();
+        if (cov_bundle !== bundle[7:0] || cov_rec !== rec || cov_entry !== item.entry[2:0]) begin
           fail($sformatf("bundle %0d: got %h, expected %h", bundle, cov_rec, rec));
         end
       end
@@ -448,31 +501,64 @@ module tb_chest;
   always @(posedge aclk) begin
     rep_ready <= $urandom_range(3) != 0;
     if (aresetn && !flush && !ignore_outputs && rep_valid && rep_ready) begin
+      ls_item item;
+      item = report_owner();
       reports++;
-      if (active_item != null) begin
-        if (rep_data[191:0] !== active_item.record || rep_data[255:192] !== 64'd0) begin
-          fail($sformatf("rs record %h, expected %h", rep_data[191:0], active_item.record));
+      if (item != null) begin
+        item.rep_seen = 1;
+        if (rep_data[191:0] !== item.record || rep_data[255:192] !== 64'd0) begin
+          fail($sformatf("rs record %h, expected %h", rep_data[191:0], item.record));
         end
       end
     end
   end
 
-  // pilot phase and first-path timing to the loops
-  int cfo_seen = 0;
-  int fpt_seen = 0;
-
+  // done pulses, pilot phase and first-path timing to the loops
   always @(posedge aclk) begin
     if (aresetn && !flush && !ignore_outputs && pil_cfo_valid) begin
-      cfo_seen++;
-      if (active_item == null || !active_item.has_cfo || pil_cfo !== active_item.cfo) begin
+      ls_item item;
+      item = done_owner();
+      if (item == null || !item.has_cfo || pil_cfo !== item.cfo) begin
         fail($sformatf("pilot cfo %h unexpected", pil_cfo));
       end
+      if (item != null) item.cfo_seen++;
     end
     if (aresetn && !flush && !ignore_outputs && fpt_valid) begin
-      fpt_seen++;
-      if (active_item == null || !active_item.has_fpt || fpt_timing !== active_item.fpt) begin
+      ls_item item;
+      item = done_owner();
+      if (item == null || !item.has_fpt || fpt_timing !== item.fpt) begin
         fail($sformatf("first-path timing %h unexpected", fpt_timing));
       end
+      if (item != null) item.fpt_seen++;
+    end
+    if (aresetn && !flush && !ignore_outputs && done_valid) begin
+      ls_item item;
+      item = done_owner();
+      if (item == null) begin
+        fail("unexpected done");
+      end else begin
+        item.done_seen = 1;
+        if (done_tag !== item.tag[3:0] || done_entry !== item.entry[2:0]) fail("done tag or entry");
+      end
+    end
+  end
+
+  // idle cycles of the front end between the items of a stream, from the pilot handshakes
+  bit measure_idle = 0;
+  int unsigned stream_beats[$];
+  longint unsigned beats_seen = 0;
+  longint unsigned last_beat_at = 0;
+  longint unsigned idle_cycles = 0;
+  int boundary = 0;
+
+  always @(posedge aclk) begin
+    if (measure_idle && pil_valid && pil_ready) begin
+      if (boundary < stream_beats.size() && beats_seen == stream_beats[boundary]) begin
+        idle_cycles += cycle - last_beat_at - 1;
+        boundary++;
+      end
+      beats_seen++;
+      last_beat_at = cycle;
     end
   end
 
@@ -504,17 +590,19 @@ module tb_chest;
     coef_valid <= 1'b0;
   endtask
 
-  task automatic run_item(ls_item item, output bit ok);
+  task automatic check_item(ls_item item);
+    if (item.cfo_seen != int'(item.has_cfo)) fail("pilot cfo count");
+    if (item.fpt_seen != int'(item.has_fpt)) fail("first-path timing count");
+    if (!item.rep_seen) fail("rs record missing");
+    if (item.row_sc.size() != 0) fail($sformatf("%0d rows missing", item.row_sc.size()));
+    if (item.cov_rec.size() != 0)
+      fail($sformatf("%0d covariance records missing", item.cov_rec.size()));
+  endtask
+
+  task automatic wait_done(ls_item item, output bit ok);
     int waited = 0;
-    int cfo_before = cfo_seen;
-    int fpt_before = fpt_seen;
-    active_item = item;
-    repeat ($urandom_range(20)) @(posedge aclk);
-    wi_valid <= 1'b1;
-    wi <= item.wi;
-    do @(posedge aclk); while (!(wi_valid && wi_ready));
-    wi_valid <= 1'b0;
-    while (!done_valid) begin
+    ok = 1;
+    while (!item.done_seen) begin
       @(posedge aclk);
       if (++waited > WATCHDOG) begin
         fail("watchdog: work item never done");
@@ -522,20 +610,65 @@ module tb_chest;
         return;
       end
     end
-    if (done_tag !== item.tag[3:0] || done_entry !== item.entry[2:0]) fail("done tag or entry");
     // the report follows the done pulse
     waited = 0;
-    while (rep_valid && waited < 100) begin
+    while (!item.rep_seen && waited < 100) begin
       @(posedge aclk);
       waited++;
     end
     repeat (2) @(posedge aclk);
-    if (cfo_seen - cfo_before != int'(item.has_cfo)) fail("pilot cfo count");
-    if (fpt_seen - fpt_before != int'(item.has_fpt)) fail("first-path timing count");
-    if (item.row_sc.size() != 0) fail($sformatf("%0d rows missing", item.row_sc.size()));
-    if (item.cov_rec.size() != 0)
-      fail($sformatf("%0d covariance records missing", item.cov_rec.size()));
+  endtask
+
+  task automatic run_item(ls_item item, output bit ok);
+    pending.push_back(item);
+    repeat ($urandom_range(20)) @(posedge aclk);
+    wi_valid <= 1'b1;
+    wi <= item.wi;
+    do @(posedge aclk); while (!(wi_valid && wi_ready));
+    wi_valid <= 1'b0;
+    wait_done(item, ok);
+    if (ok) check_item(item);
+    pending.delete();
+  endtask
+
+  // every item of the case back to back, with the idle cycles between them measured
+  task automatic run_stream(chest_case c, output bit ok);
+    int unsigned total = 0;
+    ls_item items[$];
     ok = 1;
+    stream_beats.delete();
+    foreach (c.items[i]) begin
+      items.push_back(c.items[i].copy());
+      pending.push_back(items[i]);
+      total += 12 * ((c.items[i].wi >> (`FI_LSWI_PRB_LSB + 9)) & 9'h1ff);
+      stream_beats.push_back(total);
+    end
+    void'(stream_beats.pop_back());
+    beats_seen = 0;
+    idle_cycles = 0;
+    boundary = 0;
+    measure_idle = 1;
+    rd_accept_pct = 100;
+    foreach (items[i]) begin
+      wi_valid <= 1'b1;
+      wi <= items[i].wi;
+      do @(posedge aclk); while (!(wi_valid && wi_ready));
+    end
+    wi_valid <= 1'b0;
+    foreach (items[i]) begin
+      wait_done(items[i], ok);
+      if (!ok) break;
+    end
+    measure_idle = 0;
+    rd_accept_pct = 70;
+    if (ok) begin
+      foreach (items[i]) check_item(items[i]);
+      if (boundary != stream_beats.size()) fail("pilot handshakes of the stream missing");
+      case_note = $sformatf(" (%0d idle cycles between %0d items, bound %0d)", idle_cycles,
+                            items.size(), c.stream_bound);
+      if (idle_cycles > c.stream_bound) fail("front end idle too long between items");
+    end
+    pending.delete();
   endtask
 
   task automatic run_reads(ti_item read);
@@ -596,7 +729,6 @@ module tb_chest;
   task automatic flush_mid_item(chest_case c);
     wi_valid <= 1'b1;
     wi <= c.items[0].wi;
-    active_item = null;
     ignore_outputs = 1;
     do @(posedge aclk); while (!(wi_valid && wi_ready));
     wi_valid <= 1'b0;
@@ -615,33 +747,23 @@ module tb_chest;
   task automatic run_case(chest_case c, bit with_reset, string label);
     bit ok;
     case_errors = 0;
+    case_note = "";
     if (with_reset) reset_block();
     load_case(c);
-    foreach (c.items[i]) begin
-      ls_item copy = new();
-      copy.wi = c.items[i].wi;
-      copy.row_sc = c.items[i].row_sc;
-      copy.row_exp = c.items[i].row_exp;
-      copy.row_h = c.items[i].row_h;
-      copy.cov_bundle = c.items[i].cov_bundle;
-      copy.cov_rec = c.items[i].cov_rec;
-      copy.record = c.items[i].record;
-      copy.has_cfo = c.items[i].has_cfo;
-      copy.cfo = c.items[i].cfo;
-      copy.has_fpt = c.items[i].has_fpt;
-      copy.fpt = c.items[i].fpt;
-      copy.tag = c.items[i].tag;
-      copy.entry = c.items[i].entry;
-      run_item(copy, ok);
-      if (!ok) break;
+    if (c.stream_bound >= 0) begin
+      run_stream(c, ok);
+    end else begin
+      foreach (c.items[i]) begin
+        run_item(c.items[i].copy(), ok);
+        if (!ok) break;
+      end
     end
-    active_item = null;
     foreach (c.reads[i]) run_reads(c.reads[i]);
     if (case_errors == 0) begin
-      $display("TEST %s PASS", label);
+      $display("TEST %s PASS%s", label, case_note);
       passed++;
     end else begin
-      $display("TEST %s FAIL (%0d errors)", label, case_errors);
+      $display("TEST %s FAIL (%0d errors)%s", label, case_errors, case_note);
       failed++;
     end
   endtask
@@ -706,4 +828,6 @@ endmodule
 bind fi_pilot fi_pilot_sva u_pilot_sva (.*);
 bind fi_ls fi_ls_sva u_ls_sva (.*);
 bind fi_finterp fi_finterp_sva u_finterp_sva (.*);
+bind fi_finterp_plan fi_finterp_plan_sva u_finterp_plan_sva (.*);
+bind fi_finterp_filter fi_finterp_filter_sva u_finterp_filter_sva (.*);
 bind fi_tinterp fi_tinterp_sva u_tinterp_sva (.*);
