@@ -321,7 +321,7 @@ fi_ls is the only unit that talks to fi_ctrl, fi_fft and fi_loops. The other por
      - Handshake
    * - comb_first
      - 1
-     - Header beat. It starts every RS symbol that is interpolated (not TRS).
+     - Header beat. It starts every RS symbol that is interpolated (not TRS), and fi_finterp takes it only after the last row of the previous symbol has been taken.
    * - comb_data
      - 512
      - Header: pattern word [15:0], port word [39:16], PRB word [60:40], kernel [63:61], entry [66:64], row exponent [72:67], slope [92:73]. Unit beat: the unit estimates of the layers of its group, link i at [32i+31:32i], zero for other layers.
@@ -359,4 +359,6 @@ The covariance port (cov_valid, cov_entry, cov_bundle, cov_rec) carries one reco
 fi_ls throughput
 ~~~~~~~~~~~~~~~~
 
-fi_ls reads the PRB range one subcarrier per cycle (both symbols of a double-symbol pair, so two reads per subcarrier), with up to 16 reads outstanding, and handles one work item at a time. A work item takes about one cycle per read, plus a tail of about 60 cycles for the frequency filter and the residuals and up to about 480 cycles for the measurements, which run one after another on the shared CORDIC, divider and square root. A new work item is accepted once the RS record of the previous one has been taken.
+fi_ls reads the PRB range one subcarrier per cycle (both symbols of a double-symbol pair, so two reads per subcarrier), with up to 16 reads outstanding. Work items overlap. The next item is accepted while the current one is in the front end, and its page headers, exponent shifts and pilot setups are prepared and its first page reads are issued before the current item's front end has finished. The frequency filter, the residuals and the measurements of an item (up to about 480 cycles on the shared CORDIC, divider and square root) run while the next item is in the front end.
+
+The front end of an item starts only when the item before it has produced its mean-delay slope, because every subcarrier is derotated with that slope. Between two items the front end therefore waits for its own pipeline to drain, for the lag-1 sum to settle and for one vectoring, about 53 cycles whatever the size of the items. The front end must not be idle for more than 64 cycles at any boundary between two items when pages, pilots and the report port do not stall it. Done pulses and RS records leave in item order, and a held report port stalls the next item's measurements and, one item later, its front end.

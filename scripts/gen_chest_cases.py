@@ -24,8 +24,8 @@ TIME_HOLD = 0
 TIME_LINEAR = 1
 TIME_WIENER = 2
 
-# idle cycles of fi_ls between the items of a streamed case, summed over the case
-IDLE_BOUND = 128
+# idle cycles of the fi_ls front end at each boundary between two streamed items
+IDLE_PER_BOUNDARY = 64
 
 
 def pattern_word(pair, spacing, offset, gstep, ngroup, double, fcc, nodata):
@@ -559,7 +559,7 @@ def stream_cases():
                ports=ports_word([(0, 0, 0)]), prb_start=0, prb_count=273, bundle=0, kernel=0,
                type=2, tag=5, entry=2)
     return [("stream_pdsch_pdcch_trs_273", dict(carrier=273, symbol=2, jobs=[pdsch, pdcch, trs],
-                                                idle_bound=IDLE_BOUND))]
+                                                idle_bound=IDLE_PER_BOUNDARY))]
 
 
 def main():

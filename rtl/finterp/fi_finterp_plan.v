@@ -198,7 +198,7 @@ module fi_finterp_plan #(
   assign unit_space = space;
   assign unit_slot  = recv_reg[UNIT_W*unit_group+:3];
 
-  // header and sequencer state
+  // sequencer state
   reg [NGROUP*12-1:0] m_next;
   reg [ NGROUP*5-1:0] t_next;
   reg [          4:0] t_step;

@@ -290,7 +290,7 @@ module fi_ls_corr (
     end
   end
 
-  // measurement sums, settled well before the measurements read them
+  // measurement sums
   wire [9*SUM_W-1:0] sum_terms;
   wire [        8:0] sum_enable;
   wire [9*SUM_W-1:0] sums;

@@ -170,6 +170,7 @@ module fi_ls_resid (
   reg                latch_unit;
   reg                unit_finish;
   reg                load_item;
+  reg                row_free;
 
   function automatic [TERM_W-1:0] widen;
     input [VEC_W-1:0] value;
@@ -201,6 +202,17 @@ module fi_ls_resid (
     unit_finish  = 1'b0;
     load_item    = 1'b0;
 
+    // A row that no record still to come can use is dropped at once. Records arrive in subcarrier
+    // order, so that is every row below the head record, or below the pushed count while the
+    // record fifo is empty.
+    if (rec_valid) begin
+      row_free = (head_kind == `FI_RK_HEAD) || (row_index < head_index);
+    end else begin
+      row_free = (row_index < pushed);
+    end
+    row_free = row_free && active_reg && !rows_seen_reg && row_valid;
+    take_row = row_free;
+
     if (unit_busy_reg) begin
       // one leave-one-out sample a cycle
       issue_valid  = 1'b1;
@@ -225,6 +237,13 @@ module fi_ls_resid (
         unit_finish = 1'b1;
         issue_end   = unit_end_reg;
         issue_last  = unit_last_reg;
+
+        // a unit of the other group shares no history with this one, so it is taken at once
+        if (rec_valid && (head_kind == `FI_RK_UNIT) && (head_group != unit_group_reg) &&
+            ((head_mask != {2 * NLAYER{1'b0}}) || !head_seg_end)) begin
+          pop        = 1'b1;
+          latch_unit = 1'b1;
+        end
       end
     end else if (rec_valid) begin
       case (head_kind)
@@ -238,24 +257,20 @@ module fi_ls_resid (
           end
         end
         `FI_RK_RE: begin
-          if (row_valid) begin
-            if (row_index < head_index) begin
-              take_row = 1'b1;
-            end else begin
-              pop          = 1'b1;
-              take_row     = head_re_last;
-              issue_valid  = 1'b1;
-              issue_sample = 1'b1;
-              issue_end    = head_seg_end;
-              issue_last   = head_sym_end;
-              issue_t1     = widen(head_data[VEC_W-1:0], 1'b0);
-              for (l_3 = 0; l_3 < NLAYER; l_3 = l_3 + 1) begin
-                if (group_layers[head_group][l_3]) begin
-                  issue_terms[TERM_W*l_3+:TERM_W] = widen(row_h[VEC_W*l_3+:VEC_W], head_neg[l_3]);
-                end
+          if (row_valid && (row_index >= head_index)) begin
+            pop          = 1'b1;
+            take_row     = head_re_last;
+            issue_valid  = 1'b1;
+            issue_sample = 1'b1;
+            issue_end    = head_seg_end;
+            issue_last   = head_sym_end;
+            issue_t1     = widen(head_data[VEC_W-1:0], 1'b0);
+            for (l_3 = 0; l_3 < NLAYER; l_3 = l_3 + 1) begin
+              if (group_layers[head_group][l_3]) begin
+                issue_terms[TERM_W*l_3+:TERM_W] = widen(row_h[VEC_W*l_3+:VEC_W], head_neg[l_3]);
               end
-              issue_scale = row_rscale[16*head_group+:16];
             end
+            issue_scale = row_rscale[16*head_group+:16];
           end
         end
         // the next item starts once this one has its total and all its rows
@@ -263,8 +278,6 @@ module fi_ls_resid (
           if (!active_reg) begin
             pop       = 1'b1;
             load_item = 1'b1;
-          end else begin
-            take_row = row_valid && !rows_seen_reg;
           end
         end
         default: begin
@@ -274,8 +287,6 @@ module fi_ls_resid (
           issue_last  = head_sym_end;
         end
       endcase
-    end else if (active_reg && !rows_seen_reg && row_valid && (row_index < pushed)) begin
-      take_row = 1'b1;
     end
   end
 
@@ -299,17 +310,18 @@ module fi_ls_resid (
       unit_pending_reg <= {2 * NLAYER{1'b0}};
       seen_reg         <= 6'd0;
     end else begin
+      if (unit_busy_reg) begin
+        unit_pending_reg <= pending_after;
+        if (unit_finish) begin
+          unit_busy_reg <= 1'b0;
+          seen_reg[2*unit_group_reg+:2] <= (unit_seen_reg == 2'd2) ? 2'd2 : unit_seen_reg + 2'd1;
+        end
+      end
       if (latch_unit) begin
         unit_pending_reg <= head_mask;
         unit_busy_reg    <= (head_mask != {2 * NLAYER{1'b0}});
         if (head_mask == {2 * NLAYER{1'b0}}) begin
           seen_reg[2*head_group+:2] <= (head_seen == 2'd2) ? 2'd2 : head_seen + 2'd1;
-        end
-      end else if (unit_busy_reg) begin
-        unit_pending_reg <= pending_after;
-        if (unit_finish) begin
-          unit_busy_reg <= 1'b0;
-          seen_reg[2*unit_group_reg+:2] <= (unit_seen_reg == 2'd2) ? 2'd2 : unit_seen_reg + 2'd1;
         end
       end
     end

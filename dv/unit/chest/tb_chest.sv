@@ -549,12 +549,14 @@ module tb_chest;
   longint unsigned beats_seen = 0;
   longint unsigned last_beat_at = 0;
   longint unsigned idle_cycles = 0;
+  longint unsigned idle_most = 0;
   int boundary = 0;
 
   always @(posedge aclk) begin
     if (measure_idle && pil_valid && pil_ready) begin
       if (boundary < stream_beats.size() && beats_seen == stream_beats[boundary]) begin
         idle_cycles += cycle - last_beat_at - 1;
+        if (cycle - last_beat_at - 1 > idle_most) idle_most = cycle - last_beat_at - 1;
         boundary++;
       end
       beats_seen++;
@@ -646,6 +648,7 @@ module tb_chest;
     void'(stream_beats.pop_back());
     beats_seen = 0;
     idle_cycles = 0;
+    idle_most = 0;
     boundary = 0;
     measure_idle = 1;
     rd_accept_pct = 100;
@@ -664,9 +667,9 @@ module tb_chest;
     if (ok) begin
       foreach (items[i]) check_item(items[i]);
       if (boundary != stream_beats.size()) fail("pilot handshakes of the stream missing");
-      case_note = $sformatf(" (%0d idle cycles between %0d items, bound %0d)", idle_cycles,
-                            items.size(), c.stream_bound);
-      if (idle_cycles > c.stream_bound) fail("front end idle too long between items");
+      case_note = $sformatf(" (%0d idle cycles between %0d items, at most %0d a boundary, bound %0d)",
+                            idle_cycles, items.size(), idle_most, c.stream_bound);
+      if (idle_most > c.stream_bound) fail("front end idle too long between items");
     end
     pending.delete();
   endtask
@@ -810,6 +813,37 @@ module tb_chest;
     @(posedge aclk);
     ignore_outputs = 0;
     run_case(reader.cases[1], 1'b1, "reset_then_rerun");
+
+    // flush with one item in the tail and the next in the front end, then the stream again
+    foreach (reader.cases[i]) begin
+      if (reader.cases[i].stream_bound >= 0) begin
+        chest_case c;
+        c = reader.cases[i];
+        case_errors = 0;
+        reset_block();
+        load_case(c);
+        ignore_outputs = 1;
+        for (int k = 0; k < 2; k++) begin
+          wi_valid <= 1'b1;
+          wi <= c.items[k].wi;
+          do @(posedge aclk); while (!(wi_valid && wi_ready));
+        end
+        wi_valid <= 1'b0;
+        repeat (4900 + $urandom_range(300)) @(posedge aclk);
+        flush <= 1'b1;
+        repeat (6) @(posedge aclk);
+        flush <= 1'b0;
+        @(posedge aclk);
+        ignore_outputs = 0;
+        if (!wi_ready) fail("not idle after flush");
+        if (case_errors == 0) run_case(c, 1'b0, "flush_mid_stream");
+        else begin
+          $display("TEST flush_mid_stream FAIL");
+          failed++;
+        end
+        break;
+      end
+    end
 
     $display("chest: %0d passed, %0d failed", passed, failed);
     $finish;
