@@ -361,4 +361,6 @@ fi_ls throughput
 
 fi_ls reads the PRB range one subcarrier per cycle (both symbols of a double-symbol pair, so two reads per subcarrier), with up to 16 reads outstanding. Work items overlap. The next item is accepted while the current one is in the front end, and its page headers, exponent shifts and pilot setups are prepared and its first page reads are issued before the current item's front end has finished. The frequency filter, the residuals and the measurements of an item (up to about 480 cycles on the shared CORDIC, divider and square root) run while the next item is in the front end.
 
+Within an item the residual unit issues one sample a cycle and drops the rows that no later record can use while it works, so fi_finterp is never held by rows that are not needed. A leave-one-out unit of one CDM group is taken in the cycle the last sample of a unit of the other group issues, and after a unit of its own group one cycle later.
+
 The front end of an item starts only when the item before it has produced its mean-delay slope, because every subcarrier is derotated with that slope. Between two items the front end therefore waits for its own pipeline to drain, for the lag-1 sum to settle and for one vectoring, about 53 cycles whatever the size of the items. The front end must not be idle for more than 64 cycles at any boundary between two items when pages, pilots and the report port do not stall it. Done pulses and RS records leave in item order, and a held report port stalls the next item's measurements and, one item later, its front end.

@@ -159,13 +159,6 @@ module fi_ls_setup (
     seg_prb = (bundle_code == 3'd0) ? prb_count : bundle_prb;
   end
 
-  function automatic [`FI_SC_W-1:0] subcarriers;
-    input [8:0] prbs;
-    begin
-      subcarriers = {prbs, 3'b000} + {1'b0, prbs, 2'b00};
-    end
-  endfunction
-
   reg [         15:0] scale_k_reg;
   reg [         15:0] start_reg;
   reg [ `FI_SC_W-1:0] nsc_reg;
@@ -184,10 +177,10 @@ module fi_ls_setup (
       hdr1_reg      <= page_hdr[page1*`FI_HDR_W+:`FI_HDR_W];
       scale_k_reg   <= ls_scale_k(pscale);
       start_reg     <= start_wide[15:0];
-      nsc_reg       <= subcarriers(prb_count);
-      first_sc_reg  <= subcarriers(prb_start);
-      first_seg_reg <= subcarriers(first_seg_prb);
-      seg_sc_reg    <= subcarriers(seg_prb);
+      nsc_reg       <= {prb_count, 3'b000} + {1'b0, prb_count, 2'b00};
+      first_sc_reg  <= {prb_start, 3'b000} + {1'b0, prb_start, 2'b00};
+      first_seg_reg <= {first_seg_prb, 3'b000} + {1'b0, first_seg_prb, 2'b00};
+      seg_sc_reg    <= {seg_prb, 3'b000} + {1'b0, seg_prb, 2'b00};
       loo_reg       <= loo_next;
     end
   end
