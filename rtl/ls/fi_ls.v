@@ -47,6 +47,8 @@ module fi_ls (
     output wire [                    15:0] pil_cfo,
     output wire                            fpt_valid,
     output wire [                    15:0] fpt_timing,
+    output wire [           `FI_SYM_W-1:0] pil_sym,
+    output wire [          `FI_SLOT_W-1:0] pil_slot,
     output wire                            rep_valid,
     input  wire                            rep_ready,
     output wire [           `FI_REP_W-1:0] rep_data
@@ -595,7 +597,9 @@ module fi_ls (
       .pil_cfo_valid(pil_cfo_valid),
       .pil_cfo      (pil_cfo),
       .fpt_valid    (fpt_valid),
-      .fpt_timing   (fpt_timing)
+      .fpt_timing   (fpt_timing),
+      .pil_sym      (pil_sym),
+      .pil_slot     (pil_slot)
   );
 
 endmodule

@@ -41,7 +41,9 @@ module fi_ls_tail (
     output wire                      pil_cfo_valid,
     output wire [              15:0] pil_cfo,
     output wire                      fpt_valid,
-    output wire [              15:0] fpt_timing
+    output wire [              15:0] fpt_timing,
+    output wire [     `FI_SYM_W-1:0] pil_sym,
+    output wire [    `FI_SLOT_W-1:0] pil_slot
 );
 
   // item in the tail, from the measurements to its report
@@ -242,5 +244,7 @@ module fi_ls_tail (
   assign pil_cfo       = cfo_out_reg;
   assign fpt_valid     = run && fpt_pulse_reg;
   assign fpt_timing    = fpt_out_reg;
+  assign pil_sym       = kept_symbol_reg;
+  assign pil_slot      = kept_slot_reg;
 
 endmodule

@@ -241,6 +241,8 @@ module tb_chest;
   logic [                    15:0] pil_cfo;
   logic                            fpt_valid;
   logic [                    15:0] fpt_timing;
+  logic [           `FI_SYM_W-1:0] pil_sym;
+  logic [          `FI_SLOT_W-1:0] pil_slot;
   logic                            rep_valid;
   logic                            rep_ready;
   logic [           `FI_REP_W-1:0] rep_data;
@@ -323,6 +325,8 @@ module tb_chest;
       .pil_cfo          (pil_cfo),
       .fpt_valid        (fpt_valid),
       .fpt_timing       (fpt_timing),
+      .pil_sym          (pil_sym),
+      .pil_slot         (pil_slot),
       .rep_valid        (rep_valid),
       .rep_ready        (rep_ready),
       .rep_data         (rep_data)
@@ -513,6 +517,13 @@ module tb_chest;
     end
   end
 
+  // the loops get the symbol and slot of the page a measurement was taken on
+  task automatic check_symbol(ls_item item);
+    if (pil_sym !== item.wi[`FI_LSWI_SYM_LSB+:`FI_SYM_W] || pil_slot !== item.record[47:32]) begin
+      fail($sformatf("measurement symbol %0d slot %0d unexpected", pil_sym, pil_slot));
+    end
+  endtask
+
   // done pulses, pilot phase and first-path timing to the loops
   always @(posedge aclk) begin
     if (aresetn && !flush && !ignore_outputs && pil_cfo_valid) begin
@@ -521,7 +532,10 @@ module tb_chest;
       if (item == null || !item.has_cfo || pil_cfo !== item.cfo) begin
         fail($sformatf("pilot cfo %h unexpected", pil_cfo));
       end
-      if (item != null) item.cfo_seen++;
+      if (item != null) begin
+        item.cfo_seen++;
+        check_symbol(item);
+      end
     end
     if (aresetn && !flush && !ignore_outputs && fpt_valid) begin
       ls_item item;
@@ -529,7 +543,10 @@ module tb_chest;
       if (item == null || !item.has_fpt || fpt_timing !== item.fpt) begin
         fail($sformatf("first-path timing %h unexpected", fpt_timing));
       end
-      if (item != null) item.fpt_seen++;
+      if (item != null) begin
+        item.fpt_seen++;
+        check_symbol(item);
+      end
     end
     if (aresetn && !flush && !ignore_outputs && done_valid) begin
       ls_item item;
