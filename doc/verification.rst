@@ -56,7 +56,7 @@ The C++ side is in ``dv/model``.
    * - ``model_top.cpp``, ``model_dpi.cpp``
      - The block as one transaction-level model and its DPI-C entry points
 
-The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them.
+The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set, and the model then computes pages and channel estimates as the samples arrive.
 
 Running
 -------
@@ -123,11 +123,17 @@ Tests
    * - ``meas_drop``
      - m_meas held off: every record arrives whole or is counted in CNT_MEAS_DROP
      -
+   * - ``meas_hold``
+     - m_meas held off through two slots of twelve PDSCH jobs each: every commit accepted as job records are dropped at MEAS_LIMIT, m_eq and every received record against the model, CNT_MEAS_DROP equal to the records lost
+     -
    * - ``trs_meas``
      - Two TRS jobs in a delay-spread channel with CFO: every RS record word (noise variance, RSRP, mean delay, delay spread, residual CFO, Doppler) against the model
      -
    * - ``flush_front``
      - Flush under sample traffic with the timeline and both loops running, s_rx held off, a new placement afterwards
+     - DR6
+   * - ``flush_page``, ``flush_boundary``, ``flush_slip``
+     - Eight flushes swept across the cycle of a page start, of the slot-boundary event or of a slip (its command and the slipped sample), each followed by a placement on the waveform's own symbol 0: the sample index, slips and NCO phase across every flush, the front-end registers and LOOPS records against the model
      - DR6
    * - ``pdsch_r1`` .. ``pdsch_r4_perre``
      - Ranks 1 to 4 in MMSE-IRC, MMSE and ZF, DMRS types 1 and 2, per-pair and per-element weights, all built-in kernels, bundles
@@ -153,8 +159,17 @@ Tests
    * - ``acq_ssb``
      - Search, coarse NCO from the best peak, placement on the peak, SSB job
      -
+   * - ``acq_pdsch``
+     - The acquisition of ``acq_ssb``, then a PDSCH job two slots later whose DMRS c_init uses the cell identity of the SSB record, m_eq and its records against the model
+     -
    * - ``loops_cfo``, ``loops_timing``
      - Frequency and timing loops with CFO, SCO and delay, slips, and the front-end registers after the run
+     -
+   * - ``loops_fusion``
+     - Both loops on CP estimates, pilot CFO and first-path timing of a TRS job in every slot, through a step of 700 Hz and 1.5 samples at slot 4: the front-end registers, LOOPS, RS and JOB records against the model
+     -
+   * - ``loops_fading``
+     - The same inputs at 0 dB SNR in a 300 ns exponential profile with 100 Hz Doppler and a 2 kHz offset: the residual CFO of the second half of the run, printed in its log, at most 2% of the spacing
      -
    * - ``slip_dmrs``
      - A drift chosen on the model so that a slip or insert falls at a DMRS symbol's CP
@@ -197,6 +212,12 @@ Tests
      -
    * - ``sib1_coreset0``
      - A DMRS sequence counted from a reference PRB other than carrier PRB 0
+     -
+   * - ``pdsch_2048``
+     - DMRS type 2 rank 2 at N = 2048, an odd FFT size with its own input shift
+     -
+   * - ``pdsch_4096``
+     - A short rank-1 PDSCH job at N = 4096 and 273 PRBs, the main configuration, in about a minute
      -
    * - ``throughput_4096``
      - 273 PRBs, rank 4, N = 4096 at 2.9 cycles a sample, DMRS in symbol 2: no s_rx backpressure and the last beat within 120 us of the slot's last sample
@@ -269,8 +290,11 @@ Targets
    * - EVM floor -40 dB, 256QAM without noise
      - ``model_self`` on the model, ``pdsch_r1`` on the RTL against it
      - ``make test_top``
+   * - Residual CFO of the loops at most 2% of the spacing after convergence, 0 dB in fading
+     - ``loops_fading``, figure in its log
+     - ``make test_top``
 
-The CFO estimator's bound, the loop accuracy in fading and the implementation loss are measured by the unit tests and the double-precision model and are not repeated here.
+The CFO estimator's bound and the implementation loss are measured by the unit tests and the double-precision model and are not repeated here.
 
 Results
 -------

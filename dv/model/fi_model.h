@@ -169,6 +169,7 @@ class Ingress {
   static Cplx16 rotate(Cplx16 x, int32_t cs, int32_t sn);
 
   void reset(int window);
+  void flush();
   void nco_now(uint32_t w) { word = w; }
   void nco_at(uint32_t index, uint32_t w);
   void slip_at(uint32_t index, bool insert);
@@ -220,6 +221,7 @@ struct Estimate {
   int drift = 0;
   int64_t gamma_re = 0;
   int64_t gamma_im = 0;
+  int event = 0;
 };
 
 // fi_cpml drift tracker and the fi_loops state
@@ -227,7 +229,11 @@ class Front {
  public:
   struct EventRec {
     int sym, slot, s;
-    uint32_t fn;
+    uint32_t fp;
+  };
+  struct SlotRec {
+    int slot;
+    uint32_t fs, ts;
   };
   TopConfig cfg;
   uint32_t base = 0;
@@ -242,14 +248,23 @@ class Front {
   uint32_t issued = 0;
   bool nco_pending = false;
   std::vector<EventRec> table;
-  std::vector<std::vector<uint32_t>> loops_records;  // FI_REC_LOOPS words 1 to 6 per slot
+  std::vector<SlotRec> slots;
+  int drops[3] = {0, 0, 0};  // estimates, pilot CFO, first-path timing
+  std::vector<std::vector<uint32_t>> loops_records;  // FI_REC_LOOPS words 1 to 7, then the slot
   int pos = 0;
   int32_t sco = 0;
   int slips_total = 0, inserts_total = 0;
 
   void reset(const TopConfig& c);
+  void flush();
+  void place();
   TlEvent next_event(bool first_event, uint32_t start, int sym, int slot);
   void apply(const Estimate& est);
+  void apply_pilot(int32_t cfo, int sym, int slot);
+  void apply_fpt(int32_t timing, int sym, int slot);
+  const EventRec* find(int sym, int slot) const;
+  const SlotRec* find_slot(int slot) const;
+  void dropped(int kind);
   int drift(const Estimate& est, int command);
   int32_t rounded_f() const;
   static int64_t shift_term(int64_t e, int sh);
@@ -308,6 +323,23 @@ int cp_of(int scs, int sym);
 std::vector<TlEvent> timeline_open_loop(const TopConfig& cfg, uint32_t place_index, int place_sym,
                                         int place_slot, uint32_t end_index);
 
+// a pilot cfo (kind 1) or first-path timing (kind 2) that fi_ls hands fi_loops
+struct PilotInput {
+  int kind = 1;
+  int sym = 0;
+  int slot = 0;
+  int32_t value = 0;
+};
+
+// firmware step at a vector count: a flush, or a placement of the timeline
+struct FwAction {
+  int at = 0;
+  bool flush = false;
+  uint32_t index = 0;
+  int sym = 0;
+  int slot = 0;
+};
+
 struct Packet {
   int job = 0;
   int tag = 0;
@@ -345,6 +377,11 @@ class Top {
   std::vector<int> unfit;                 // tags retired before they started
   std::vector<int> job_log2, job_scs;     // active numerology at commit
   std::vector<int> ssb_tag;
+  std::vector<FwAction> actions;  // in vector order
+  std::vector<uint32_t> in_index;  // target index of every input vector
+  std::vector<PilotInput> pilots;  // in fi_ls order
+  std::vector<std::pair<int, int>> seen;  // (vector, kind 0 estimate, 1 or 2 pilot) as taken
+  int order_error = 0;
 
   void reset();
   void add_job(const uint32_t w[24], int tag);

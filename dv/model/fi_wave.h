@@ -106,6 +106,9 @@ struct Channel {
   double cfo_hz = 0;
   double sco_ppm = 0;
   double delay = 0;  // samples, may be fractional
+  int step_at = -1;  // sample from which the steps below are added
+  double step_cfo_hz = 0;
+  double step_delay = 0;
   double level_db = 12;  // rms below full scale
   uint32_t carrier_step = 0;
   int clip_start = -1;

@@ -196,6 +196,49 @@ void fm_top_fw_at(int vectors, int load_nco) {
   top.fw_nco = load_nco != 0;
 }
 
+void fm_top_flush_at(int vectors) {
+  fim::FwAction a;
+  a.at = vectors;
+  a.flush = true;
+  top.actions.push_back(a);
+}
+
+void fm_top_place_at(int vectors, int index, int sym, int slot) {
+  fim::FwAction a;
+  a.at = vectors;
+  a.index = (uint32_t)index;
+  a.sym = sym;
+  a.slot = slot;
+  top.actions.push_back(a);
+}
+
+// an estimate (kind 0) or a pilot input (kind 1) that the block took before this input vector
+void fm_top_seen(int vectors, int kind) { top.seen.push_back({vectors, kind}); }
+
+int fm_top_npilots() { return (int)top.pilots.size(); }
+
+int fm_top_order_error() { return top.order_error; }
+
+int fm_top_nevents() { return (int)top.events.size(); }
+
+// event k: 0 start index, 1 symbol, 2 slot, 3 slip
+int fm_top_event(int k, int what) {
+  const fim::TlEvent& e = top.events[k];
+  switch (what) {
+    case 0: return (int)e.start;
+    case 1: return e.sym;
+    case 2: return e.slot;
+    default: return e.slip;
+  }
+}
+
+// first input vector whose target index is at or after the index, -1 past the run
+int fm_top_input_of(int index) {
+  for (size_t n = 0; n < top.in_index.size(); n++)
+    if ((int32_t)(top.in_index[n] - (uint32_t)index) >= 0) return (int)n;
+  return -1;
+}
+
 void fm_top_drop(int slot, int sym) { top.dropped.insert({slot, sym}); }
 
 void fm_top_clip_thr(int thr) { top.cfg.clip_thr = thr; }
@@ -226,8 +269,8 @@ int fm_top_entry_nv(int job, int est) {
 
 int fm_top_nloops() { return (int)top.front.loops_records.size(); }
 
-// word w (1 to 6) of the k-th loops record, 7 gives its slot
-int fm_top_loops_word(int k, int w) { return (int)top.front.loops_records[k][(w - 1) % 7]; }
+// word w (1 to 7) of the k-th loops record, 8 gives its slot
+int fm_top_loops_word(int k, int w) { return (int)top.front.loops_records[k][(w - 1) % 8]; }
 
 // estimate k: 0 symbol, 1 slot, 2 time, 3 cfo, 4 metric, 5 gate
 int fm_top_est(int k, int what) {

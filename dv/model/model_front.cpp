@@ -90,6 +90,28 @@ void Front::reset(const TopConfig& c) {
   cfg = keep;
 }
 
+// flush: the loop state goes, the base word and the record history stay
+void Front::flush() {
+  Front keep = *this;
+  *this = Front();
+  cfg = keep.cfg;
+  base = keep.base;
+  loops_records = keep.loops_records;
+}
+
+// a new placement keeps the frequency state and clears the timing state
+void Front::place() {
+  t = 0;
+  r_acc = 0;
+  s = 0;
+  slips_total = 0;
+  inserts_total = 0;
+  table.clear();
+  slots.clear();
+  for (int& d : drops) d = 0;
+  acquired = false;
+}
+
 TlEvent Front::next_event(bool first_event, uint32_t start, int sym, int slot) {
   TlEvent e;
   int h = cfg.log2 - 8;
@@ -128,6 +150,7 @@ TlEvent Front::next_event(bool first_event, uint32_t start, int sym, int slot) {
     }
   }
   e.slip = slip;
+  uint32_t fp = f;
 
   // slot reference and residual phase
   int32_t d = (int32_t)(f - fn);
@@ -150,14 +173,16 @@ TlEvent Front::next_event(bool first_event, uint32_t start, int sym, int slot) {
   dp = d;
   c_prev = c;
 
-  // event table for the estimates
-  EventRec rec;
-  rec.sym = sym;
-  rec.slot = slot;
-  rec.s = s;
-  rec.fn = fn;
-  table.push_back(rec);
-  if (table.size() > 4) table.erase(table.begin());
+  // symbol table of the latest slot and the one before
+  if (!slots.empty() && slots.back().slot != slot) {
+    int latest = slots.back().slot;
+    table.erase(std::remove_if(table.begin(), table.end(),
+                               [&](const EventRec& r) { return r.slot != latest; }),
+                table.end());
+    slots.erase(slots.begin(), slots.end() - 1);
+  }
+  if (slots.empty() || slots.back().slot != slot) slots.push_back({slot, fn, tref});
+  table.push_back({sym, slot, s, fp});
 
   // nco word at the end of the slot
   if (sym == 13) {
@@ -166,29 +191,48 @@ TlEvent Front::next_event(bool first_event, uint32_t start, int sym, int slot) {
     fn_next = (uint32_t)rf << h;
     fn_next_valid = true;
     nco_pending = true;
+    uint32_t counts = (uint32_t)drops[0] | ((uint32_t)drops[1] << 8) | ((uint32_t)drops[2] << 16);
     loops_records.push_back({issued, f, t - (uint32_t)s * 65536u, (uint32_t)(uint16_t)slips_total |
-                             ((uint32_t)(uint16_t)inserts_total << 16), i_acc, r_acc, (uint32_t)slot});
+                             ((uint32_t)(uint16_t)inserts_total << 16), i_acc, r_acc, counts,
+                             (uint32_t)slot});
   }
   return e;
 }
 
+const Front::EventRec* Front::find(int sym, int slot) const {
+  for (const EventRec& r : table)
+    if (r.sym == sym && r.slot == slot) return &r;
+  return nullptr;
+}
+
+const Front::SlotRec* Front::find_slot(int slot) const {
+  for (const SlotRec& r : slots)
+    if (r.slot == slot) return &r;
+  return nullptr;
+}
+
+void Front::dropped(int kind) { drops[kind] = std::min(255, drops[kind] + 1); }
+
 void Front::apply(const Estimate& est) {
   bool afc = cfg.loop_en & 1;
   bool tim = (cfg.loop_en >> 1) & 1;
-  const EventRec* rec = nullptr;
-  for (const EventRec& r : table)
-    if (r.sym == est.sym && r.slot == est.slot) rec = &r;
-  if (!rec || !est.gate) return;
+  if (!est.gate || (!afc && !tim)) return;
+  const EventRec* rec = find(est.sym, est.slot);
+  if (!rec) {
+    dropped(0);
+    return;
+  }
+  uint32_t fs = find_slot(est.slot)->fs;
   int32_t cfo = sext(est.cfo, 16);
   if (afc) {
     if (!acquired) {
-      int64_t v = (int64_t)(int32_t)rec->fn + (int64_t)cfo * 256;
+      int64_t v = (int64_t)(int32_t)fs + (int64_t)cfo * 256;
       int64_t k = -((v + (1 << 23)) >> 24);
       f = (uint32_t)(v + k * (int64_t(1) << 24));
       i_acc = 0;
       acquired = true;
     } else {
-      int64_t e = (int64_t)cfo * 256 - (int64_t)(int32_t)(f - rec->fn);
+      int64_t e = (int64_t)cfo * 256 - (int64_t)(int32_t)(f - fs);
       f += (uint32_t)shift_term(e, cfg.afc_gain & 31);
       i_acc += (uint32_t)shift_term(e, (cfg.afc_gain >> 8) & 31);
     }
@@ -198,6 +242,31 @@ void Front::apply(const Estimate& est) {
     t += (uint32_t)shift_term(e, cfg.tim_gain & 31);
     r_acc += (uint32_t)shift_term(e, (cfg.tim_gain >> 8) & 31);
   }
+}
+
+// pilot cfo of fi_ls, a residual against the frequency in force for its symbol
+void Front::apply_pilot(int32_t cfo, int sym, int slot) {
+  if (!(cfg.loop_en & 1)) return;
+  const EventRec* rec = find(sym, slot);
+  if (!rec) {
+    dropped(1);
+    return;
+  }
+  int64_t e = (int64_t)cfo * 256 - (int64_t)(int32_t)(f - rec->fp);
+  f += (uint32_t)shift_term(e, cfg.afc_gain & 31);
+  i_acc += (uint32_t)shift_term(e, (cfg.afc_gain >> 8) & 31);
+}
+
+// first-path timing of a trs symbol, a residual against the slot reference
+void Front::apply_fpt(int32_t timing, int sym, int slot) {
+  if (!((cfg.loop_en >> 1) & 1)) return;
+  if (!find(sym, slot)) {
+    dropped(2);
+    return;
+  }
+  int64_t e = (int64_t)timing * 256 - (int64_t)(int32_t)(t - find_slot(slot)->ts);
+  t += (uint32_t)shift_term(e, cfg.tim_gain & 31);
+  r_acc += (uint32_t)shift_term(e, (cfg.tim_gain >> 8) & 31);
 }
 
 int64_t Front::shift_term(int64_t e, int sh) { return sh >= 31 ? 0 : e >> sh; }

@@ -57,6 +57,15 @@ void Ingress::reset(int window) {
   log2win = window;
 }
 
+// held commands, the insert copy and the power window do not survive a flush
+void Ingress::flush() {
+  nco_pending = false;
+  slip_pending = false;
+  last = Vector();
+  for (int a = 0; a < 4; a++) pwr_sum[a] = 0;
+  pwr_fill = 0;
+}
+
 void Ingress::nco_at(uint32_t index, uint32_t w) {
   nco_pending = true;
   nco_index = index;

@@ -79,139 +79,16 @@ void Top::run(int vectors) {
   front.base = cfg.nco_word;
   estimates.clear();
   events.clear();
+  in_index.clear();
+  pages.clear();
+  pilots.clear();
+  order_error = 0;
   search.reset(cfg.log2, cfg.scs, ssb_mix);
   size_t searched = 0;
   if (search_at == 0) search.start(search_window);
   const std::vector<Vector>& vec = ingress.out;
 
-  // the placement event is announced before the first sample after it
-  bool placed = false;
-  auto place = [&]() {
-    if (fw_nco) ingress.nco_now(cfg.nco_word);
-    if (place_valid) {
-      events.push_back(front.next_event(true, place_index, place_sym, place_slot));
-      placed = true;
-    }
-  };
-  if (fw_at == 0) place();
-  size_t applied = 0;
-  size_t next_est = 0;
-  uint32_t rho = 0x8000;
-  int w = cfg.cpml_win;
-  for (int n = 0; n < vectors; n++) {
-    if (fw_at > 0 && n == fw_at) place();
-    uint32_t raw[4];
-    for (int a = 0; a < 4; a++) raw[a] = wave.sample(a, n);
-    ingress.input(raw);
-    while (searched < vec.size()) {
-      search.input(vec[searched++]);
-      if (search_at > 0 && (int)searched == search_at) search.start(search_window);
-    }
-    if (vec.empty() || !placed) continue;
-    uint32_t last = vec.back().index;
-
-    // next event once the start of the last announced symbol is seen
-    while ((int32_t)(last - events.back().start) >= 0) {
-      size_t k = events.size();
-      while (applied < estimates.size() && applied + 3 <= k) front.apply(estimates[applied++]);
-      const TlEvent& p = events.back();
-      int sym = p.sym + 1, slot = p.slot;
-      if (sym == 14) {
-        sym = 0;
-        slot = (slot + 1) & 0xffff;
-      }
-      uint32_t start = p.start + (uint32_t)((1 << p.log2) + p.cp);
-      if (sym == 0) {
-        auto it = cfg_at_slot.find(slot);
-        if (it != cfg_at_slot.end()) {
-          TopConfig c = it->second;
-          front.cfg = c;
-          w = c.cpml_win;
-        }
-      }
-      TlEvent e = front.next_event(false, start, sym, slot);
-      if (e.slip) ingress.slip_at(e.start, e.slip < 0);
-      if (front.nco_pending) {
-        ingress.nco_at(e.start + (uint32_t)((1 << e.log2) + e.cp), front.issued);
-        front.nco_pending = false;
-      }
-      events.push_back(e);
-    }
-
-    // estimates whose window is complete
-    while (next_est < events.size()) {
-      const TlEvent& e = events[next_est];
-      uint32_t end = e.start + (uint32_t)(e.cp + w - 1 + (1 << e.log2));
-      if ((int32_t)(last - end) < 0) break;
-      Estimate est = cpml_estimate(vec, e, w, rho, cfg.gate);
-      rho = est.metric;
-      est.drift = front.drift(est, e.slip);
-      estimates.push_back(est);
-      next_est++;
-    }
-  }
-  uint32_t end = vec.empty() ? 0 : vec.back().index + 1;
-
-  // estimates that arrive after the last event still update the loops
-  while (applied < estimates.size()) front.apply(estimates[applied++]);
-
-  // pages of every symbol whose window is complete, clip flags from the symbol's own vectors
-  pages.clear();
-  std::map<std::pair<int, int>, int> page_of;
-  for (size_t k = 0; k < events.size(); k++) {
-    const TlEvent& e = events[k];
-    uint32_t w0 = e.start + (uint32_t)e.cp - (uint32_t)e.backoff;
-    int n = 1 << e.log2;
-    if ((uint64_t)w0 + n > end) break;
-    Page p;
-    p.slot = e.slot;
-    p.sym = e.sym;
-    p.scs = e.scs;
-    p.log2 = e.log2;
-    p.n_prb = e.n_prb;
-    int thr = k < events.size() ? front_clip_thr(e.slot) : 0;
-    if (thr > 0) {
-      int count[4] = {0, 0, 0, 0};
-      for (uint32_t i = e.start; i != e.start + (uint32_t)(e.cp + n) && i < end; i++)
-        for (int a = 0; a < 4; a++)
-          if ((vec[i].clip >> a) & 1) count[a]++;
-      for (int a = 0; a < 4; a++)
-        if (count[a] >= thr) p.clip |= 1 << a;
-    }
-    if (dropped.count({e.slot, e.sym})) {
-      p.dropped = true;
-    } else {
-      std::vector<Cplx16> x[4];
-      for (int a = 0; a < 4; a++) {
-        x[a].resize(n);
-        for (int i = 0; i < n; i++) x[a][i] = vec[w0 + i].s[a];
-      }
-      fft_page(x, e.log2, e.ramp, e.cpe, e.n_prb, p);
-    }
-    page_of[{e.slot, e.sym}] = (int)pages.size();
-    pages.push_back(p);
-  }
-
-  // jobs that no longer fit the numerology of their slot
-  unfit.clear();
-  std::vector<bool> fits(jobs.size(), true);
-  for (size_t j = 0; j < jobs.size(); j++) {
-    const Job& job = jobs[j];
-    for (const TlEvent& e : events) {
-      if (e.slot != job.slot) continue;
-      bool ok = true;
-      if (job.type <= 2) ok = job.prb_start + job.prb_count <= e.n_prb;
-      if (job.type == 3) ok = job.kssb + 240 <= 12 * e.n_prb;
-      if (e.log2 != job_log2[j] || e.scs != job_scs[j]) ok = false;
-      if (!ok) {
-        fits[j] = false;
-        unfit.push_back(job.tag);
-      }
-      break;
-    }
-  }
-
-  // rs estimates in page order, jobs in commit order
+  // chest state, advanced page by page
   chest.reset();
   for (auto& c : coefs) {
     if ((c.first >> 11) & 1) chest.tcoef(c.first & 2047, c.second);
@@ -219,32 +96,50 @@ void Top::run(int vectors) {
   }
   entries.assign(jobs.size(), std::vector<Entry>());
   for (size_t j = 0; j < jobs.size(); j++) entries[j].resize(jobs[j].estimates());
+  std::map<std::pair<int, int>, int> page_of;
+  std::vector<bool> fits(jobs.size(), true), fit_checked(jobs.size(), false);
+  unfit.clear();
+
   // fi_ls order: a job reserves all its entries at once, in the order its first rs page is
   // written (commit order on one page), only the oldest triggered job can reserve, and the oldest
   // reserved job with a written estimate goes first. A data symbol is taken as done when its page
   // is written and its entries are complete, which frees the entries no later symbol lists.
-  std::vector<long> first_page(jobs.size(), -1);
   std::vector<int> state(jobs.size(), 0);  // 0 waiting, 1 triggered, 2 reserved, 3 ended
   std::vector<std::vector<bool>> est_done(jobs.size()), entry_held(jobs.size());
   std::vector<uint16_t> data_done(jobs.size(), 0);
+  for (size_t j = 0; j < jobs.size(); j++) {
+    est_done[j].assign(jobs[j].estimates(), false);
+    entry_held[j].assign(jobs[j].estimates(), false);
+  }
   auto page_index = [&](int slot, int sym) -> long {
     auto it = page_of.find({slot, sym});
     return it == page_of.end() ? -1 : it->second;
   };
-  for (size_t j = 0; j < jobs.size(); j++) {
-    est_done[j].assign(jobs[j].estimates(), false);
-    entry_held[j].assign(jobs[j].estimates(), false);
-    if (jobs[j].type > 2 || jobs[j].estimates() == 0 || !fits[j]) continue;
-    first_page[j] = page_index(jobs[j].slot, jobs[j].rs_symbol(0));
-  }
   std::vector<size_t> waiting, reserved;
   int free_entries = 6;
-  for (long pi = 0; pi < (long)pages.size(); pi++) {
-    for (size_t j = 0; j < jobs.size(); j++)
-      if (state[j] == 0 && first_page[j] == pi) {
-        state[j] = 1;
-        waiting.push_back(j);
-      }
+
+  // jobs that no longer fit the numerology of their slot, from its first event
+  auto check_fit = [&](const TlEvent& e) {
+    for (size_t j = 0; j < jobs.size(); j++) {
+      const Job& job = jobs[j];
+      if (fit_checked[j] || job.slot != e.slot) continue;
+      fit_checked[j] = true;
+      bool ok = true;
+      if (job.type <= 2) ok = job.prb_start + job.prb_count <= e.n_prb;
+      if (job.type == 3) ok = job.kssb + 240 <= 12 * e.n_prb;
+      if (e.log2 != job_log2[j] || e.scs != job_scs[j]) ok = false;
+      if (!ok) fits[j] = false;
+    }
+  };
+
+  auto advance = [&](long pi) {
+    for (size_t j = 0; j < jobs.size(); j++) {
+      const Job& job = jobs[j];
+      if (state[j] != 0 || job.type > 2 || job.estimates() == 0 || !fits[j]) continue;
+      if (page_index(job.slot, job.rs_symbol(0)) != pi) continue;
+      state[j] = 1;
+      waiting.push_back(j);
+    }
     bool changed = true;
     while (changed) {
       changed = false;
@@ -272,6 +167,24 @@ void Top::run(int vectors) {
             entries[j][i].sym = l;
           } else {
             entries[j][i] = chest.estimate(job, i, pages[q0], p1);
+            const Entry& ent = entries[j][i];
+
+            // pilot cfo and first-path timing for fi_loops, named by the symbol measured
+            PilotInput in;
+            in.sym = l;
+            in.slot = job.slot;
+            if (ent.cfo_valid) {
+              in.kind = 1;
+              in.value = sext(ent.rs_record[5] & 0xffff, 16);
+              pilots.push_back(in);
+            }
+            if (job.type == 2) {
+              int64_t md = sext(ent.rs_record[4] & 0xffff, 16);
+              int64_t ds = sext(ent.rs_record[4] >> 16, 16);
+              in.kind = 2;
+              in.value = (int32_t)clamp(md - ds, -32768, 32767);
+              pilots.push_back(in);
+            }
           }
           est_done[j][i] = true;
           changed = true;
@@ -316,7 +229,169 @@ void Top::run(int vectors) {
         }
       }
     }
+  };
+
+  // page of an event whose vectors are all in, clip flags from the symbol's own vectors
+  size_t next_page = 0;
+  auto make_pages = [&](uint32_t end, bool final_pass) {
+    while (next_page < events.size()) {
+      const TlEvent& e = events[next_page];
+      uint32_t w0 = e.start + (uint32_t)e.cp - (uint32_t)e.backoff;
+      int n = 1 << e.log2;
+      uint32_t need = final_pass ? w0 + (uint32_t)n : e.start + (uint32_t)(e.cp + n);
+      if ((int32_t)(end - need) < 0) break;
+      check_fit(e);
+      Page p;
+      p.slot = e.slot;
+      p.sym = e.sym;
+      p.scs = e.scs;
+      p.log2 = e.log2;
+      p.n_prb = e.n_prb;
+      int thr = front_clip_thr(e.slot);
+      if (thr > 0) {
+        int count[4] = {0, 0, 0, 0};
+        for (uint32_t i = e.start; i != e.start + (uint32_t)(e.cp + n) && i < end; i++)
+          for (int a = 0; a < 4; a++)
+            if ((vec[i].clip >> a) & 1) count[a]++;
+        for (int a = 0; a < 4; a++)
+          if (count[a] >= thr) p.clip |= 1 << a;
+      }
+      if (dropped.count({e.slot, e.sym})) {
+        p.dropped = true;
+      } else {
+        std::vector<Cplx16> x[4];
+        for (int a = 0; a < 4; a++) {
+          x[a].resize(n);
+          for (int i = 0; i < n; i++) x[a][i] = vec[w0 + i].s[a];
+        }
+        fft_page(x, e.log2, e.ramp, e.cpe, e.n_prb, p);
+      }
+      page_of[{e.slot, e.sym}] = (int)pages.size();
+      pages.push_back(p);
+      next_page++;
+      advance((long)pages.size() - 1);
+    }
+  };
+
+  // the placement event is announced before the first sample after it
+  bool placed = false;
+  auto place = [&]() {
+    if (fw_nco) ingress.nco_now(cfg.nco_word);
+    if (place_valid) {
+      events.push_back(front.next_event(true, place_index, place_sym, place_slot));
+      placed = true;
+    }
+  };
+  if (fw_at == 0) place();
+  size_t applied = 0;
+  size_t next_est = 0;
+  size_t next_seen = 0, next_pilot = 0;
+  uint32_t rho = 0x8000;
+  int w = cfg.cpml_win;
+  size_t next_action = 0;
+
+  // estimates and pilot inputs in the order the block took them, where the test gives it
+  auto serve_seen = [&](int n) {
+    while (next_seen < seen.size() && seen[next_seen].first <= n) {
+      if (seen[next_seen].second == 0) {
+        if (applied < estimates.size()) front.apply(estimates[applied++]);
+        else order_error++;
+      } else if (next_pilot < pilots.size() && pilots[next_pilot].kind == seen[next_seen].second) {
+        const PilotInput& in = pilots[next_pilot++];
+        if (in.kind == 1) front.apply_pilot(in.value, in.sym, in.slot);
+        else front.apply_fpt(in.value, in.sym, in.slot);
+      } else {
+        order_error++;
+      }
+      next_seen++;
+    }
+  };
+
+  for (int n = 0; n < vectors; n++) {
+    if (fw_at > 0 && n == fw_at) place();
+
+    // flushes and placements of the test, before this vector
+    while (next_action < actions.size() && actions[next_action].at <= n) {
+      const FwAction& a = actions[next_action++];
+      if (a.flush) {
+        ingress.flush();
+        front.flush();
+        placed = false;
+        next_est = events.size();
+        applied = estimates.size();
+        rho = 0x8000;
+      } else {
+        front.place();
+        events.push_back(front.next_event(true, a.index, a.sym, a.slot));
+        placed = true;
+      }
+    }
+    serve_seen(n);
+    uint32_t raw[4];
+    for (int a = 0; a < 4; a++) raw[a] = wave.sample(a, n);
+    in_index.push_back(ingress.out_index);
+    ingress.input(raw);
+    while (searched < vec.size()) {
+      search.input(vec[searched++]);
+      if (search_at > 0 && (int)searched == search_at) search.start(search_window);
+    }
+    if (vec.empty() || !placed) continue;
+    uint32_t last = vec.back().index;
+
+    // next event once the start of the last announced symbol is seen
+    while ((int32_t)(last - events.back().start) >= 0) {
+      size_t k = events.size();
+      while (seen.empty() && applied < estimates.size() &&
+             (size_t)estimates[applied].event + 3 <= k)
+        front.apply(estimates[applied++]);
+      const TlEvent& p = events.back();
+      int sym = p.sym + 1, slot = p.slot;
+      if (sym == 14) {
+        sym = 0;
+        slot = (slot + 1) & 0xffff;
+      }
+      uint32_t start = p.start + (uint32_t)((1 << p.log2) + p.cp);
+      if (sym == 0) {
+        auto it = cfg_at_slot.find(slot);
+        if (it != cfg_at_slot.end()) {
+          TopConfig c = it->second;
+          front.cfg = c;
+          w = c.cpml_win;
+        }
+      }
+      TlEvent e = front.next_event(false, start, sym, slot);
+      if (e.slip) ingress.slip_at(e.start, e.slip < 0);
+      if (front.nco_pending) {
+        ingress.nco_at(e.start + (uint32_t)((1 << e.log2) + e.cp), front.issued);
+        front.nco_pending = false;
+      }
+      events.push_back(e);
+    }
+
+    // estimates whose window is complete
+    while (next_est < events.size()) {
+      const TlEvent& e = events[next_est];
+      uint32_t end = e.start + (uint32_t)(e.cp + w - 1 + (1 << e.log2));
+      if ((int32_t)(last - end) < 0) break;
+      Estimate est = cpml_estimate(vec, e, w, rho, cfg.gate);
+      est.event = (int)next_est;
+      rho = est.metric;
+      est.drift = front.drift(est, e.slip);
+      estimates.push_back(est);
+      next_est++;
+    }
+    if (!seen.empty()) make_pages(last + 1, false);
   }
+  uint32_t end = vec.empty() ? 0 : vec.back().index + 1;
+  serve_seen(vectors);
+
+  // estimates that arrive after the last event still update the loops
+  if (seen.empty())
+    while (applied < estimates.size()) front.apply(estimates[applied++]);
+  make_pages(end, true);
+  for (size_t k = 0; k < events.size(); k++) check_fit(events[k]);
+  for (size_t j = 0; j < jobs.size(); j++)
+    if (!fits[j]) unfit.push_back(jobs[j].tag);
 
   // ssb jobs
   ssb.clear();

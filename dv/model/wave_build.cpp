@@ -251,9 +251,11 @@ void Wave::apply_channel(std::vector<cd> tx[4], std::vector<cd> rx[4]) {
     // receiver sampling: delay, clock offset, frequency offset
     rx[r].assign(total, cd(0, 0));
     for (int n = 0; n < total; n++) {
-      double t = n * (1.0 + chan.sco_ppm * 1e-6) - chan.delay;
+      bool stepped = chan.step_at >= 0 && n >= chan.step_at;
+      double t = n * (1.0 + chan.sco_ppm * 1e-6) - chan.delay - (stepped ? chan.step_delay : 0.0);
       cd v = interp(chout, t);
       double ph = chan.cfo_hz * n * (1.0 + chan.sco_ppm * 1e-6) / fs;
+      if (stepped) ph += chan.step_cfo_hz * (n - chan.step_at) * (1.0 + chan.sco_ppm * 1e-6) / fs;
       rx[r][n] = v * std::polar(1.0, 2 * M_PI * (ph - std::floor(ph)));
     }
   }

@@ -47,6 +47,13 @@ void fi_wave_clip(int start, int len, double gain_db) {
   wave->chan.clip_gain_db = gain_db;
 }
 
+// a frequency and a delay step from one sample on
+void fi_wave_step(int at, double cfo_hz, double delay) {
+  wave->chan.step_at = at;
+  wave->chan.step_cfo_hz = cfo_hz;
+  wave->chan.step_delay = delay;
+}
+
 void fi_wave_null_col(int col) { wave->chan.null_col = col; }
 
 void fi_wave_ssb(int slot, int first_sym, int sc0, int n_id1, int n_id2, int i_ssb, int n_hf,

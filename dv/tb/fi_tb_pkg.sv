@@ -30,6 +30,11 @@ package fi_tb_pkg;
     real gain_db
   );
   import "DPI-C" function void fi_wave_null_col(int col);
+  import "DPI-C" function void fi_wave_step(
+    int  at,
+    real cfo_hz,
+    real delay
+  );
   import "DPI-C" function void fi_wave_ssb(
     int slot,
     int first_sym,
@@ -148,6 +153,25 @@ package fi_tb_pkg;
     int vectors,
     int load_nco
   );
+  import "DPI-C" function void fm_top_flush_at(int vectors);
+  import "DPI-C" function void fm_top_place_at(
+    int vectors,
+    int index,
+    int sym,
+    int slot
+  );
+  import "DPI-C" function void fm_top_seen(
+    int vectors,
+    int kind
+  );
+  import "DPI-C" function int fm_top_npilots();
+  import "DPI-C" function int fm_top_order_error();
+  import "DPI-C" function int fm_top_nevents();
+  import "DPI-C" function int fm_top_event(
+    int k,
+    int what
+  );
+  import "DPI-C" function int fm_top_input_of(int index);
   import "DPI-C" function void fm_top_drop(
     int slot,
     int sym

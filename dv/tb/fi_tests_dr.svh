@@ -459,3 +459,443 @@ class fi_test_flush_front extends fi_test_pdsch;
     expect_reg(R_CNT_LANE_ERR, 0, 32'hffffffff, "CNT_LANE_ERR");
   endtask
 endclass
+
+// m_meas held off through two slots of jobs: the queue keeps serving and the records that
+// leave are whole, the others are counted as dropped
+class fi_test_meas_hold extends fi_test_pdsch;
+  localparam int JobsPerSlot = 12;
+
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  virtual function void configure();
+    nslots = 3;
+    ready_pct = 80;
+    for (int sl = 0; sl < 2; sl++)
+    for (int k = 0; k < JobsPerSlot; k++) begin
+      bit [13:0] rs = sl == 0 ? 14'h0004 : 14'h0100;
+      fi_desc d = new;
+      d.make_pdsch(1, 1, 0, rs, rs << 1 | rs << 2 | rs << 3, (3 * k) % 9, 8);
+      d.slot = 16'(sl);
+      jobs.push_back(d);
+      qm.push_back(4);
+      late_flag.push_back(sl == 1);
+    end
+    super.configure();
+  endfunction
+
+  // slot 1 jobs take the tags that the slot 0 jobs free
+  task automatic actions();
+    bit [31:0] q;
+    int tag;
+    foreach (jobs[j]) begin
+      if (!late_flag[j]) continue;
+      do begin
+        env.cycles(100);
+        fw.rd(R_QUEUE, q);
+      end while (q[4:0] >= 16 && env.rx.beat[0] < window_start(1, 7));
+      commit_job(jobs[j], CAUSE_NONE, tag);
+    end
+    at_sample(window_start(2, 0));
+    env.meas.hold = 0;
+  endtask
+
+  task run();
+    int len;
+    int expected = 0;
+    bit [31:0] drops;
+    bit [31:0] err;
+    fi_record recs[$];
+    fi_record rs[$];
+    fi_record eqs[$];
+    fi_record jobrecs[$];
+    fi_record loops[$];
+    bit eq_used[int];
+    build_wave(len);
+    env.rx.wave_len = len;
+    env.eq.ready_pct = ready_pct;
+    env.meas.hold = 1;
+    setup_dut();
+    expect_reg(R_MEAS_LIMIT, 32'd4096, 32'hffffffff, "MEAS_LIMIT");
+    actions_done = 0;
+    fork
+      begin
+        actions();
+        actions_done = 1;
+      end
+    join_none
+    env.rx.run_to(len, 20 * len + 10000);
+    wait (actions_done);
+    drain();
+    model_run(len);
+    fi_log::check(acc_jobs.size() == 2 * JobsPerSlot, $sformatf(
+                  "%0d of %0d jobs accepted", acc_jobs.size(), 2 * JobsPerSlot));
+    sb.compare(env.eq);
+
+    // records the model expects: one JOB, the RS records and the EQ record of every job, and
+    // one LOOPS record a slot
+    foreach (acc_jobs[j]) begin
+      int k = model_index(j);
+      expected += 1 + fm_top_nest_of(k) + (fm_top_eq_summary(k, 0) > 0 ? 1 : 0);
+    end
+    expected += fm_top_nloops();
+    recs = env.meas.records;
+    fi_rec_check::take(env.meas, `FI_REC_RS, rs);
+    fi_rec_check::take(env.meas, `FI_REC_EQ, eqs);
+    fi_rec_check::take(env.meas, `FI_REC_JOB, jobrecs);
+    fi_rec_check::take(env.meas, `FI_REC_LOOPS, loops);
+    fi_log::check(env.meas.records.size() == 0, $sformatf(
+                  "%0d records of other types", env.meas.records.size()));
+    fw.rd(R_CNT_MEAS_DROP, drops);
+    fi_log::info($sformatf(
+                 "%0d records expected, %0d received (%0d RS, %0d EQ, %0d JOB, %0d LOOPS), %0d dropped",
+                 expected,
+                 recs.size(),
+                 rs.size(),
+                 eqs.size(),
+                 jobrecs.size(),
+                 loops.size(),
+                 drops
+                 ));
+    fi_log::check(int'(drops) + recs.size() == expected, $sformatf(
+                  "CNT_MEAS_DROP %0d with %0d of %0d records received", drops, recs.size(), expected
+                  ));
+    fi_log::check(drops > 0, "no record dropped with m_meas held off");
+    fw.rd(R_ERR_STATUS, err);
+    fi_log::check(err[ERR_MEAS_DROP], "ERR_STATUS.MEAS_DROP not set");
+
+    // each received record is one the model predicts
+    foreach (rs[i]) begin
+      bit found = 0;
+      foreach (acc_jobs[j]) begin
+        int k = model_index(j);
+        for (int e = 0; e < fm_top_nest_of(k) && !found; e++) begin
+          if (rs[i].word.size() != 6 || rs[i].word[0] != 32'(fm_top_rs_record(k, e, 0)) ||
+              rs[i].word[1][15:0] != 16'(fm_top_rs_record(k, e, 1)))
+            continue;
+          found = 1;
+          for (int w = 2; w < 6; w++)
+          fi_log::check(rs[i].word[w] == 32'(fm_top_rs_record(k, e, w)), $sformatf(
+                        "RS record of tag %0d slot %0d word %0d: %08h, model %08h",
+                        acc_tags[j],
+                        rs[i].word[1][15:0],
+                        w,
+                        rs[i].word[w],
+                        fm_top_rs_record(
+                            k, e, w
+                        )
+                        ));
+        end
+      end
+      fi_log::check(found, $sformatf("RS record %08h %08h not expected", rs[i].word[0], rs[i].word[1]));
+    end
+    foreach (eqs[i]) begin
+      bit found = 0;
+      foreach (acc_jobs[j]) begin
+        int k = model_index(j);
+        bit same = eqs[i].word.size() == 5 && eqs[i].tag() == acc_tags[j];
+        if (found || eq_used.exists(j) || !same) continue;
+        for (int w = 1; w < 5; w++)
+        same &= (w < 4 ? eqs[i].word[w] : {16'd0, eqs[i].word[w][15:0]}) ==
+            32'(fm_top_eq_summary(k, w - 1));
+        if (same) begin
+          eq_used[j] = 1;
+          found = 1;
+        end
+      end
+      fi_log::check(found, $sformatf("EQ record of tag %0d matches no job", eqs[i].tag()));
+    end
+    foreach (jobrecs[i]) begin
+      bit known = 0;
+      foreach (acc_tags[j])
+        if (acc_tags[j] == jobrecs[i].tag() && int'(jobrecs[i].word[1][15:0]) == int'(acc_jobs[j].slot))
+          known = 1;
+      fi_log::check(known && fi_rec_check::is_job(jobrecs[i], jobrecs[i].tag(), `FI_JOB_PDSCH,
+                                                  OUT_DONE), $sformatf(
+                    "JOB record %08h %08h", jobrecs[i].word[0], jobrecs[i].word[1]));
+    end
+  endtask
+endclass
+
+// flush in the cycle of a page start, a slot boundary or a slip: rounds of placement and flush,
+// each flush swept across the predicted cycle, then the front end against the model
+class fi_test_flush_at extends fi_test_pdsch;
+  localparam int Rounds = 8;
+  int slot_len;
+  int latency = 0;
+  int write_lag = 4;
+  int hits = 0;
+  longint accept[$];
+  int act_at[$];
+  bit act_flush[$];
+  int act_index[$];
+  int act_slot[$];
+  int flush_slots[$];
+  longint rises[$];
+  int aimed_vector[$];
+  int aimed_after[$];
+
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  virtual function void configure();
+    nslots = name == "flush_boundary" ? 2 * Rounds + 3 : Rounds + 3;
+    loop_en = 3;
+    cfo_hz = 2000.0;
+    delay = 2.6;
+    snr = 25.0;
+    fading = 0;
+    slot_len = (1 << log2) * 14 + (1 << log2) / 128 * (9 * 14 + 2);
+    super.configure();
+  endfunction
+
+  // lane 0 acceptance cycle of every beat
+  task automatic record_beats();
+    forever begin
+      @(posedge vif.aclk);
+      if (vif.aresetn && vif.rx_tvalid[0] && vif.rx_tready[0]) accept.push_back(longint'(vif.cycle));
+    end
+  endtask
+
+  // the model with the placements and flushes so far, over the vectors given
+  task automatic model_history(int vectors, int flush_at = -1);
+    model_setup();
+    foreach (act_at[i])
+      if (act_flush[i]) fm_top_flush_at(act_at[i]);
+      else fm_top_place_at(act_at[i], act_index[i], 0, act_slot[i]);
+    if (flush_at >= 0) fm_top_flush_at(flush_at);
+    fm_top_run(vectors);
+  endtask
+
+  function int event_index(int slot, int sym);
+    for (int k = fm_top_nevents() - 1; k >= 0; k--)
+      if (fm_top_event(k, 2) == slot && fm_top_event(k, 1) == sym) return k;
+    return -1;
+  endfunction
+
+  // cycles from the trigger vector of the boundary event to tl_boundary, seen on irq_event
+  task automatic calibrate();
+    int k;
+    int n;
+    longint seen;
+    fw.wr(R_EVT_ENABLE, 32'd1 << EVT_BOUNDARY);
+    while (!vif.irq_event) @(posedge vif.aclk);
+    seen = longint'(vif.cycle);
+    fw.wr(R_EVT_ENABLE, 32'd0);
+    fw.wr(R_EVT_STATUS, 32'h7ff);
+    model_history(env.rx.wave_len);
+    k = event_index(0, 12);
+    n = fm_top_input_of(fm_top_event(k, 0));
+    latency = int'(seen - 2 - accept[n]);
+    fi_log::info($sformatf("boundary event %0d cycles after its trigger vector", latency));
+  endtask
+
+  // input vector of the instant aimed at and the cycles after its acceptance
+  task automatic pick_target(int round, int slot, output int vector, output int after);
+    int k;
+    model_history(env.rx.wave_len);
+    case (name)
+      "flush_page": begin
+        k = event_index(slot, 2 + round % 10);
+        vector = fm_top_input_of(fm_top_event(k, 0));
+        after = 1;
+      end
+      "flush_boundary": begin
+        k = event_index(slot, 12);
+        vector = fm_top_input_of(fm_top_event(k, 0));
+        after = latency;
+      end
+      default: begin
+        k = event_index(slot, 0);
+        while (k >= 0 && k < fm_top_nevents() && fm_top_event(k, 3) == 0) k++;
+        fi_log::check(k >= 0 && k < fm_top_nevents() && fm_top_event(k, 2) == slot, $sformatf(
+                      "no slip in slot %0d of the model", slot));
+        // even rounds aim at the slip command, odd rounds at the slipped sample
+        if (round % 2 == 0) begin
+          vector = fm_top_input_of(fm_top_event(k - 1, 0));
+          after  = latency;
+        end else begin
+          vector = fm_top_input_of(fm_top_event(k, 0));
+          after  = 1;
+        end
+      end
+    endcase
+  endtask
+
+  task automatic flush_round(int round, int slot, output int next_slot);
+    int vector;
+    int after;
+    int offset = round % 8 - 3;
+    int rise_beats = 0;
+    int held = 0;
+    int total;
+    int chosen = -1;
+    longint call_cycle;
+    longint rise = -1;
+    longint target;
+    bit [1:0] resp;
+    bit [31:0] v;
+    bit [31:0] slips;
+    bit [31:0] phase;
+    pick_target(round, slot, vector, after);
+    at_sample(vector - 2);
+    while (accept.size() < vector - 2) @(posedge vif.aclk);
+    target = accept[vector-3] + 9 + after;
+    while (longint'(vif.cycle) + write_lag < target + offset) @(posedge vif.aclk);
+    call_cycle = longint'(vif.cycle);
+    fork
+      fw.axil.write(R_CTRL, 32'd1, resp);
+      begin
+        // samples pause from the flush on, so that the state after it can be read
+        while (vif.rx_tready[0] && longint'(vif.cycle) < call_cycle + 100) @(posedge vif.aclk);
+        rise = longint'(vif.cycle);
+        rise_beats = accept.size();
+        env.rx.limit = env.rx.beat[0] + 1;
+        while (!vif.rx_tready[0] && held < 10000) begin
+          fi_log::check(!vif.awready && !vif.wready && !vif.arready, "axi4-lite ready while flushing");
+          @(posedge vif.aclk);
+          held++;
+        end
+      end
+    join
+    fi_log::check(resp == RESP_OKAY && rise >= 0 && held >= 4 && held < 10000, $sformatf(
+                  "flush write resp %0d, s_rx held off %0d cycles", resp, held));
+    if (round == 0) write_lag = int'(rise - call_cycle);
+
+    rises.push_back(rise);
+    aimed_vector.push_back(vector);
+    aimed_after.push_back(after);
+    flush_slots.push_back(slot);
+
+    // state after the flush
+    env.cycles(40);
+    fw.rd(R_STATE, v);
+    fi_log::check(!v[0] && !v[1], $sformatf("STATE %08h after the flush", v));
+    expect_reg(R_TL_POS, 0, 32'h10, "TL_POS running bit after the flush");
+    expect_reg(R_EVT_STATUS, 32'd1 << EVT_FLUSH_DONE, 32'd1 << EVT_FLUSH_DONE, "FLUSH_DONE");
+    expect_reg(R_AFC_WORD, nco_word, 32'hffffffff, "AFC_WORD after the flush");
+    expect_reg(R_SH_LOOP_EN, 32'd3, 32'h3, "SH_LOOP_EN kept through the flush");
+    fw.wr(R_EVT_STATUS, 32'h7ff);
+    fw.rd(R_SLIP_COUNT, slips);
+    fw.rd(R_NCO_PHASE, phase);
+    total = accept.size();
+    expect_reg(R_SV_INDEX, 32'(total - 1) - 32'(slips[15:0]) + 32'(slips[31:16]), 32'hffffffff,
+               "SV_INDEX against the samples, slips and inserts");
+
+    // the commands that the flush discarded are the block's choice within its cycle
+    for (int at = rise_beats - 3; at <= rise_beats && chosen < 0; at++) begin
+      model_history(total, at);
+      if (32'(fm_top_reg(2)) == slips && 32'(fm_top_reg(1)) == phase) chosen = at;
+    end
+    fi_log::check(chosen >= 0, $sformatf(
+                  "SLIP_COUNT %08h NCO_PHASE %08h after the flush match no flush point of the model",
+                  slips,
+                  phase
+                  ));
+    act_at.push_back(chosen < 0 ? rise_beats : chosen);
+    act_flush.push_back(1);
+    act_index.push_back(0);
+    act_slot.push_back(0);
+
+    // a new placement on the waveform's own symbol 0
+    next_slot = slot + (name == "flush_boundary" ? 2 : 1);
+    act_at.push_back(total);
+    act_flush.push_back(0);
+    act_index.push_back(lead + next_slot * slot_len - int'(slips[15:0]) + int'(slips[31:16]));
+    act_slot.push_back(next_slot);
+    fw.wr(R_PLACE_INDEX, 32'(act_index[act_index.size()-1]));
+    fw.wr(R_PLACE_POS, {16'(next_slot), 16'd0});
+    fw.wr(R_PLACE_CMD, 32'd1);
+    env.rx.limit = env.rx.wave_len;
+  endtask
+
+  task automatic actions();
+    int slot = 1;
+    calibrate();
+    for (int round = 0; round < Rounds; round++) flush_round(round, slot, slot);
+  endtask
+
+  // LOOPS records matched by slot, a record of a slot whose boundary was flushed may be missing
+  task automatic compare_loops();
+    fi_record recs[$];
+    int found[int];
+    fi_rec_check::take(env.meas, `FI_REC_LOOPS, recs);
+    foreach (recs[i]) begin
+      int sl = int'(recs[i].word[0][31:16]);
+      int k = -1;
+      for (int m = 0; m < fm_top_nloops(); m++) if (fm_top_loops_word(m, 7) == sl) k = m;
+      if (k < 0) begin
+        fi_log::error($sformatf("LOOPS record of slot %0d not in the model", sl));
+        continue;
+      end
+      found[k] = 1;
+      for (int w = 1; w < 7 && w < recs[i].word.size(); w++)
+      fi_log::check(recs[i].word[w] == 32'(fm_top_loops_word(k, w)), $sformatf(
+                    "LOOPS record of slot %0d word %0d: %08h, model %08h",
+                    sl,
+                    w,
+                    recs[i].word[w],
+                    fm_top_loops_word(
+                        k, w
+                    )
+                    ));
+    end
+    for (int m = 0; m < fm_top_nloops(); m++) begin
+      bit flushed = 0;
+      foreach (flush_slots[i]) if (flush_slots[i] == fm_top_loops_word(m, 7)) flushed = 1;
+      if (!found.exists(m) && !flushed)
+        fi_log::error($sformatf("no LOOPS record of slot %0d", fm_top_loops_word(m, 7)));
+    end
+  endtask
+
+  task run();
+    int len;
+    build_wave(len);
+    env.rx.wave_len = len;
+    fw.axil.max_delay = 0;
+    setup_dut();
+    fork
+      record_beats();
+    join_none
+    actions_done = 0;
+    fork
+      begin
+        actions();
+        actions_done = 1;
+      end
+    join_none
+    env.rx.run_to(len, 40 * len + 10000);
+    wait (actions_done);
+    env.cycles(2000);
+
+    model_history(len);
+    expect_reg(R_CNT_LANE_ERR, 0, 32'hffffffff, "CNT_LANE_ERR");
+    expect_reg(R_SV_INDEX, 32'(fm_top_reg(8) - 1), 32'hffffffff, "SV_INDEX");
+    expect_reg(R_AFC_WORD, 32'(fm_top_reg(0)), 32'hffffffff, "AFC_WORD");
+    expect_reg(R_NCO_PHASE, 32'(fm_top_reg(1)), 32'hffffffff, "NCO_PHASE");
+    expect_reg(R_SLIP_COUNT, 32'(fm_top_reg(2)), 32'hffffffff, "SLIP_COUNT");
+    expect_reg(R_TIM_ERR, 32'(fm_top_reg(3)), 32'h0000ffff, "TIM_ERR");
+    expect_reg(R_EST_POS, 32'(fm_top_reg(4)), 32'hffff000f, "EST_POS");
+    expect_reg(R_EST_TIMING, 32'(fm_top_reg(5)), 32'hffff00ff, "EST_TIMING");
+    expect_reg(R_EST_METRIC, 32'(fm_top_reg(6)), 32'h0007ffff, "EST_METRIC");
+    expect_reg(R_CPML_SCO, 32'(fm_top_reg(7)), 32'h0000ffff, "CPML_SCO");
+    compare_loops();
+
+    // where each flush fell against its instant
+    foreach (rises[r]) begin
+      longint target = accept[aimed_vector[r]] + aimed_after[r];
+      fi_log::info($sformatf(
+                   "round %0d: flush %0d cycles from the %s of slot %0d",
+                   r,
+                   rises[r] - target,
+                   name.substr(6, name.len() - 1),
+                   flush_slots[r]
+                   ));
+      if (rises[r] == target) hits++;
+    end
+    fi_log::info($sformatf("%0d of %0d flushes in the cycle aimed at", hits, Rounds));
+    fi_log::check(hits > 0, "no flush fell in the cycle aimed at");
+  endtask
+endclass

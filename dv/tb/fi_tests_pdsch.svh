@@ -192,6 +192,10 @@ class fi_test_pdsch extends fi_reg_test;
   real snr = 30.0;
   int fading = 1;
   real delay_spread = 0.0;
+  real doppler = 0.0;
+  int clip_start = -1;
+  int clip_len = 0;
+  real clip_gain_db = 0.0;
   int ready_pct = 70;
   int loop_en = 0;
   bit [31:0] loop_gain = {16'h1f01, 16'h0702};
@@ -395,6 +399,9 @@ class fi_test_pdsch extends fi_reg_test;
         jobs.push_back(d);
         qm.push_back(6);
         clip_thr = 3;
+        clip_start = lead + 1500;
+        clip_len = 300;
+        clip_gain_db = 16.0;
       end
       "sib1_coreset0": begin
         d = pdsch(1, 1, 0, 14'h0004, 4, 8);
@@ -424,6 +431,23 @@ class fi_test_pdsch extends fi_reg_test;
         ready_pct = 100;
         lead = 2000;
         snr = 30.0;
+      end
+      "pdsch_2048": begin
+        log2 = 11;
+        n_prb = 136;
+        d = pdsch(2, 2, 0, 14'h0004, 40, 24);
+        d.kernel = `FI_KERN_CUBIC;
+        jobs.push_back(d);
+        qm.push_back(6);
+        lead = 1200;
+      end
+      "pdsch_4096": begin
+        log2 = 12;
+        n_prb = 273;
+        d = pdsch(1, 1, 0, 14'h0004, 100, 48);
+        jobs.push_back(d);
+        qm.push_back(6);
+        lead = 2000;
       end
       "trs_meas": begin
         nslots = 2;
@@ -493,7 +517,7 @@ class fi_test_pdsch extends fi_reg_test;
   function void build_wave(output int len);
     fi_wave_clear();
     fi_wave_num(log2, scs, n_prb, nslots, 0);
-    fi_wave_chan(fading, 4, 4, delay_spread, 0.0, snr, cfo_hz, sco_ppm, delay, 12.0,
+    fi_wave_chan(fading, 4, 4, delay_spread, doppler, snr, cfo_hz, sco_ppm, delay, 12.0,
                  int'(carrier_step), lead, int'(seed));
     foreach (bursts[i])
     fi_wave_ssb(bursts[i].slot, bursts[i].first, bursts[i].sc0, bursts[i].nid1, bursts[i].nid2,
@@ -539,8 +563,12 @@ class fi_test_pdsch extends fi_reg_test;
       end
     end
     if (null_col >= 0) fi_wave_null_col(null_col);
-    if (name == "clip_burst") fi_wave_clip(lead + 1500, 300, 16.0);
+    build_extra();
+    if (clip_start >= 0) fi_wave_clip(clip_start, clip_len, clip_gain_db);
     len = fi_wave_build();
+  endfunction
+
+  virtual function void build_extra();
   endfunction
 
   // jobs accepted by the block, in commit order, with the outcome their record must carry
@@ -840,10 +868,12 @@ class fi_test_pdsch extends fi_reg_test;
       if (acc_jobs[j].jtype > `FI_JOB_TRS || acc_outcome[j] != OUT_DONE) continue;
       for (int i = 0; i < fm_top_nest_of(k); i++) begin
         bit [31:0] w0 = 32'(fm_top_rs_record(k, i, 0));
+        bit [15:0] slot = 16'(fm_top_rs_record(k, i, 1));
         int found = -1;
         if (fm_top_rs_record(k, i, 0) == -1) continue;
         foreach (recs[r]) begin
-          if (found >= 0 || used.exists(r) || recs[r].word.size() != 6 || recs[r].word[0] != w0)
+          if (found >= 0 || used.exists(r) || recs[r].word.size() != 6 || recs[r].word[0] != w0 ||
+              recs[r].word[1][15:0] != slot)
             continue;
           found = r;
         end
@@ -878,8 +908,18 @@ class fi_test_pdsch extends fi_reg_test;
         end
       end
     end
-    fi_log::check(used.size() == recs.size(), $sformatf(
-                  "%0d RS records, %0d expected", recs.size(), used.size()));
+    // records of jobs that a flush or a retirement ended may or may not have left
+    foreach (recs[r]) begin
+      bit ended = 0;
+      if (used.exists(r)) continue;
+      foreach (acc_jobs[j])
+        if (acc_outcome[j] != OUT_DONE && acc_tags[j] == recs[r].tag() &&
+            int'(acc_jobs[j].slot) == int'(recs[r].word[1][15:0]))
+          ended = 1;
+      if (!ended)
+        fi_log::error($sformatf(
+                      "RS record %08h %08h not expected", recs[r].word[0], recs[r].word[1]));
+    end
   endtask
 
   // one status record per accepted job with the outcome it must have, records of a reused tag
@@ -1036,6 +1076,14 @@ endclass
 
 // acquisition as firmware runs it: search, coarse NCO, placement on the peak, SSB job
 class fi_test_acq extends fi_test_pdsch;
+  int start_at = 300;
+  int window;
+  int fw_at;
+  int ssb_tag;
+  int place;
+  bit [31:0] mix;
+  fi_desc ssb_desc;
+
   function new(vif_t vif, string name);
     super.new(vif, name);
   endfunction
@@ -1063,30 +1111,23 @@ class fi_test_acq extends fi_test_pdsch;
     end
   endfunction
 
-  task run();
-    int len;
+  function int slot_len();
+    return (1 << log2) * 14 + (1 << log2) / 128 * (9 * 14 + 2);
+  endfunction
+
+  // search, best peak, coarse NCO, placement on the second burst and its SSB job
+  task automatic acquire();
     int r = 1 << (log2 - 8);
-    int start_at = 300;
-    int slot_len = (1 << log2) * 14 + (1 << log2) / 128 * (9 * 14 + 2);
-    int window = (slot_len + 3000) / r;
-    int fw_at;
     real fs = $itor(1 << log2) * 30000.0;
     real word_real;
     int hyp;
-    bit [31:0] mix;
+    int cause;
+    int waited = 0;
     bit [31:0] v;
     bit [31:0] lo;
     bit [31:0] hi;
     bit [1:0] resp;
-    int tag;
-    int cause;
-    int cp;
-    int waited = 0;
-    fi_desc d = new;
-    fi_record recs[$];
-    build_wave(len);
-    env.rx.wave_len = len;
-    env.pbch.ready_pct = 80;
+    window = (slot_len() + 3000) / r;
     word_real = $itor(bursts[0].sc0 + 120 - 6 * n_prb) * 30000.0 / fs * 4294967296.0;
     mix = 32'(longint'(word_real));
 
@@ -1097,8 +1138,8 @@ class fi_test_acq extends fi_test_pdsch;
     fi_log::check(resp == RESP_OKAY, "arm refused");
     fw.wr(R_SRCH_WINDOW, 32'(window));
 
-    // the correlator needs 8192 / N cycles between vectors
-    env.rx.pace = 8192.0 / $itor(1 << log2) + 0.5;
+    // the correlator takes one decimated sample in 44 cycles (88 at 15 kHz)
+    env.rx.pace = (scs ? 11264.0 : 22528.0) / $itor(1 << log2) + 0.5;
     env.rx.run_to(start_at);
     env.cycles(50);
     fw.wr(R_CTRL, 32'd2);
@@ -1119,26 +1160,48 @@ class fi_test_acq extends fi_test_pdsch;
     word_real = $itor(hyp) * 10000.0 / fs * 4294967296.0;
     nco_word = 32'(longint'(word_real));
     fw.wr(R_NCO_LOAD, nco_word);
-    cp = (1 << log2) / 128 * 9;
-    fw.wr(R_PLACE_INDEX, lo - 32'(cp) + 32'(2 * slot_len));
+    place = int'(lo) - (1 << log2) / 128 * 9 + 2 * slot_len();
+    fw.wr(R_PLACE_INDEX, 32'(place));
     fw.wr(R_PLACE_POS, {16'd2, 12'd0, 4'(bursts[1].first)});
     fw.wr(R_PLACE_CMD, 32'd1);
-    d.make_ssb(bursts[1].first, bursts[1].sc0, int'(hi[1:0]), 1, 0, 0);
-    d.slot = 16'd2;
-    jobs.push_back(d);
-    fw.commit(d, resp, tag, cause);
+    ssb_desc = new;
+    ssb_desc.make_ssb(bursts[1].first, bursts[1].sc0, int'(hi[1:0]), 1, 0, 0);
+    ssb_desc.slot = 16'd2;
+    fw.commit(ssb_desc, resp, ssb_tag, cause);
     fi_log::check(resp == RESP_OKAY, $sformatf("SSB commit refused, cause %0d", cause));
+    acc_jobs.push_back(ssb_desc);
+    acc_tags.push_back(ssb_tag);
+    acc_outcome.push_back(OUT_DONE);
+  endtask
 
-    // the model follows the same firmware steps
+  // the model follows the same firmware steps
+  task automatic model_acq(int len);
     fm_top_reset();
     fm_top_config(scs, log2, n_prb, 0, 0, int'(nco_word), 10);
     fm_top_search(start_at, window, int'(mix));
     fm_top_fw_at(fw_at, 1);
-    fm_top_place(int'(lo - 32'(cp) + 32'(2 * slot_len)), bursts[1].first, 2);
-    for (int n = 0; n < 24; n++) fm_top_desc(n, int'(d.word(n)));
-    fm_top_commit(tag);
+    fm_top_place(place, bursts[1].first, 2);
+    foreach (acc_jobs[j]) begin
+      for (int n = 0; n < 24; n++) fm_top_desc(n, int'(acc_jobs[j].word(n)));
+      fm_top_commit(acc_tags[j]);
+    end
     fm_top_run(len);
+  endtask
 
+  // samples after the placement, at the full rate
+  virtual task automatic traffic(int len);
+    int waited = 0;
+    env.rx.pace = 2.9;
+    env.rx.run_to(len, 20 * len);
+    while (env.pbch.beats.size() < 432 && waited < 200000) begin
+      env.cycles(200);
+      waited += 200;
+    end
+    env.cycles(2000);
+  endtask
+
+  task automatic check_acq();
+    fi_record recs[$];
     for (int k = 0; k < 8; k++) begin
       expect_reg(16'(R_PEAK0_LO + 8 * k), 32'(fm_top_peak(k, 0)), 32'hffffffff, $sformatf(
                  "PEAK%0d_LO", k));
@@ -1147,15 +1210,6 @@ class fi_test_acq extends fi_test_pdsch;
     end
     fi_log::check((int'(fm_top_peak(0, 1)) & 3) == bursts[0].nid2,
                   "model peak has the wrong N_ID2");
-
-    env.rx.pace = 2.9;
-    env.rx.run_to(len, 20 * len);
-    waited = 0;
-    while (env.pbch.beats.size() < 432 && waited < 200000) begin
-      env.cycles(200);
-      waited += 200;
-    end
-    env.cycles(2000);
     compare_pbch(env.pbch, env.meas);
     fi_log::check(fm_top_nssb() == 1 && (fm_top_ssb_record(0, 0) >> 16 & 511) == bursts[1].nid1,
                   "model did not find the cell");
@@ -1164,5 +1218,287 @@ class fi_test_acq extends fi_test_pdsch;
         recs.size() == 1 && recs[0].word.size() >= 3 && recs[0].word[1] == 32'(fm_top_peak(0, 0
         )) && recs[0].word[2] == 32'(fm_top_peak(0, 1)),
         "SEARCH record does not carry the best peak");
+  endtask
+
+  task run();
+    int len;
+    build_wave(len);
+    env.rx.wave_len = len;
+    env.pbch.ready_pct = 80;
+    acquire();
+    traffic(len);
+    model_acq(len);
+    check_acq();
+  endtask
+endclass
+
+// acquisition, then a PDSCH job on the acquired timeline with the cell identity from the SSB
+class fi_test_acq_pdsch extends fi_test_acq;
+  localparam int PdschSlot = 4;
+
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  virtual function void configure();
+    fi_desc d;
+    super.configure();
+    nslots = PdschSlot + 1;
+    snr = 25.0;
+    d = pdsch(1, 2, 0, 14'h0004, 2, 20);
+    d.slot = 16'(PdschSlot);
+    d.pscale = 8'd64;
+    set_cinit(d, 3 * bursts[0].nid1 + bursts[0].nid2);
+    jobs.push_back(d);
+    qm.push_back(6);
+  endfunction
+
+  function void set_cinit(fi_desc d, int n_id);
+    int i = 0;
+    for (int l = 0; l < 14; l++) begin
+      if (!d.rs_mask[l]) continue;
+      for (int g = 0; g < 3; g++)
+      if (i < 4) d.cinit[i][g] = 31'(fi_wave_pdsch_cinit(14 * int'(d.slot), l, n_id, 0, g));
+      i++;
+    end
+  endfunction
+
+  // firmware waits for the SSB record and schedules the PDSCH with the cell it names
+  task automatic schedule();
+    fi_desc d;
+    int waited = 0;
+    int n_id = -1;
+    int tag;
+    int cause;
+    bit [1:0] resp;
+    bit [31:0] pos;
+    while (n_id < 0 && waited < 400000) begin
+      foreach (env.meas.records[i]) begin
+        fi_record r = env.meas.records[i];
+        if (r.rtype() == `FI_REC_SSB && r.tag() == ssb_tag)
+          n_id = 3 * int'(r.word[0][24:16]) + int'(r.word[0][26:25]);
+      end
+      env.cycles(100);
+      waited += 100;
+    end
+    fi_log::check(n_id >= 0, "no SSB record before the PDSCH slot");
+    if (n_id < 0) return;
+    fi_log::check(n_id == 3 * bursts[0].nid1 + bursts[0].nid2, $sformatf(
+                  "SSB record names cell %0d", n_id));
+    d = jobs[0].copy();
+    set_cinit(d, n_id);
+    fw.rd(R_TL_POS, pos);
+    fi_log::info($sformatf("PDSCH committed at slot %0d symbol %0d", pos[31:16], pos[3:0]));
+    commit_job(d, CAUSE_NONE, tag);
+  endtask
+
+  virtual task automatic traffic(int len);
+    env.rx.pace = 2.9;
+    fork
+      env.rx.run_to(len, 20 * len);
+      schedule();
+    join
+    drain();
+  endtask
+
+  task run();
+    super.run();
+    fi_log::info($sformatf("%0d m_eq beats expected", sb.total_expected()));
+    fi_log::check(sb.total_expected() > 0, "the model expects no m_eq output");
+    check_rs_records();
+    sb.compare(env.eq);
+    check_job_records();
+  endtask
+endclass
+
+// both loops on CP estimates, pilot CFO and first-path timing of TRS jobs, with the order in
+// which fi_loops took estimates and pilot inputs read from the status bits
+class fi_test_fusion extends fi_test_pdsch;
+  longint accept[$];
+  int seen_vector[$];
+  int seen_kind[$];
+  int merged = 0;
+  real step_cfo = 0.0;
+  real step_delay = 0.0;
+  int step_slot = -1;
+
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  virtual function void configure();
+    nslots = name == "loops_fading" ? 14 : 8;
+    check_front = 1;
+    loop_en = 3;
+    loop_gain = {16'h0701, 16'h0702};
+    for (int sl = 0; sl < nslots; sl++) begin
+      fi_desc d = new;
+      d.make_trs(14'h0444, 0, 17);
+      d.slot = 16'(sl);
+      jobs.push_back(d);
+      qm.push_back(2);
+    end
+    if (name == "loops_fading") begin
+      snr = 0.0;
+      fading = 2;
+      delay_spread = 300.0;
+      doppler = 100.0;
+      cfo_hz = 2000.0;
+      delay = 1.2;
+    end else begin
+      snr = 20.0;
+      fading = 1;
+      cfo_hz = 1500.0;
+      delay = 1.3;
+      step_slot = 4;
+      step_cfo = 700.0;
+      step_delay = 1.5;
+    end
+    super.configure();
+  endfunction
+
+  function int count_kind(int kind);
+    int n = 0;
+    foreach (seen_kind[i]) if (seen_kind[i] == kind) n++;
+    return n;
+  endfunction
+
+  task automatic record_beats();
+    forever begin
+      @(posedge vif.aclk);
+      if (vif.aresetn && vif.rx_tvalid[0] && vif.rx_tready[0]) accept.push_back(longint'(vif.cycle));
+    end
+  endtask
+
+  // input vectors that fi_ingress had taken when a pulse came, two cycles before irq_event
+  function int vectors_before(longint pulse);
+    int lo = 0;
+    int hi = accept.size();
+    while (lo < hi) begin
+      int mid = (lo + hi) / 2;
+      if (accept[mid] < pulse) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo;
+  endfunction
+
+  // every est_valid, pil_cfo_valid and fpt_valid pulse: irq_event with only the EST and PILOT
+  // enables gives the cycle, and the readback registers that changed give the kinds. The status
+  // is cleared before the registers are read, so that a later pulse raises irq_event again.
+  task automatic observe();
+    bit [31:0] mask = (32'd1 << EVT_EST) | (32'd1 << EVT_PILOT);
+    bit [31:0] est, pil, fpt;
+    bit [31:0] last_est, last_pil, last_fpt;
+    fw.rd(R_EST_POS, last_est);
+    fw.rd(R_PIL_CFO, last_pil);
+    fw.rd(R_FPT_TIMING, last_fpt);
+    fw.wr(R_EVT_STATUS, mask);
+    fw.wr(R_EVT_ENABLE, mask);
+    forever begin
+      longint pulse;
+      int vector;
+      while (!vif.irq_event) @(posedge vif.aclk);
+      pulse = longint'(vif.cycle) - 2;
+      fw.wr(R_EVT_STATUS, mask);
+      fw.rd(R_EST_POS, est);
+      fw.rd(R_PIL_CFO, pil);
+      fw.rd(R_FPT_TIMING, fpt);
+      vector = vectors_before(pulse);
+      if (est != last_est) begin
+        seen_vector.push_back(vector);
+        seen_kind.push_back(0);
+      end
+      if (pil != last_pil) begin
+        seen_vector.push_back(vector);
+        seen_kind.push_back(1);
+      end
+      if (fpt != last_fpt) begin
+        seen_vector.push_back(vector);
+        seen_kind.push_back(2);
+      end
+      if (est != last_est && (pil != last_pil || fpt != last_fpt)) merged++;
+      last_est = est;
+      last_pil = pil;
+      last_fpt = fpt;
+      repeat (3) @(posedge vif.aclk);
+    end
+  endtask
+
+  virtual function void build_extra();
+    if (step_slot >= 0) fi_wave_step(lead + step_slot * slot_length(), step_cfo, step_delay);
+  endfunction
+
+  function int slot_length();
+    return (1 << log2) * 14 + (1 << log2) / 128 * (9 * 14 + 2);
+  endfunction
+
+  virtual task automatic model_setup();
+    super.model_setup();
+    foreach (seen_vector[i]) fm_top_seen(seen_vector[i], seen_kind[i]);
+  endtask
+
+  // residual frequency of the loops slot by slot, over the second half of the run
+  task automatic residual_cfo();
+    fi_record recs[$];
+    real scs_hz = scs ? 30000.0 : 15000.0;
+    real worst = 0.0;
+    real sum = 0.0;
+    int count = 0;
+    foreach (env.meas.records[i])
+      if (env.meas.records[i].rtype() == `FI_REC_LOOPS) recs.push_back(env.meas.records[i]);
+    foreach (recs[i]) begin
+      real hz;
+      real err;
+      if (i < recs.size() / 2 || recs[i].word.size() < 3) continue;
+      hz  = $itor($signed(recs[i].word[2])) / 16777216.0 * scs_hz;
+      err = hz - cfo_hz;
+      if (err < 0) err = -err;
+      if (err > worst) worst = err;
+      sum += err * err;
+      count++;
+    end
+    fi_log::info($sformatf(
+                 "residual CFO over %0d slots after convergence: rms %.1f Hz, max %.1f Hz (%.2f%% of the spacing)",
+                 count,
+                 count ? $sqrt(sum / count) : 0.0,
+                 worst,
+                 100.0 * worst / scs_hz
+                 ));
+    fi_log::check(count > 0, "no LOOPS record after convergence");
+    fi_log::check(worst <= 0.02 * scs_hz, $sformatf(
+                  "residual CFO %.1f Hz over 2%% of the spacing", worst));
+  endtask
+
+  task run();
+    int len;
+    build_wave(len);
+    env.rx.wave_len = len;
+    env.eq.ready_pct = ready_pct;
+    setup_dut();
+    fork
+      record_beats();
+      observe();
+    join_none
+    env.rx.run_to(len, 20 * len + 10000);
+    drain();
+    model_run(len);
+    fi_log::info($sformatf(
+                 "%0d estimates and %0d pilot inputs taken, model %0d and %0d",
+                 count_kind(0),
+                 count_kind(1) + count_kind(2),
+                 fm_top_reg(9),
+                 fm_top_npilots()
+                 ));
+    fi_log::check(merged == 0, $sformatf(
+                  "%0d estimates and pilot inputs too close to order", merged));
+    fi_log::check(fm_top_order_error() == 0, "the block took inputs that the model had not produced");
+    fi_log::check(count_kind(1) + count_kind(2) == fm_top_npilots(),
+                  "pilot inputs differ from the model");
+    fi_log::check(count_kind(0) == fm_top_reg(9), "estimates differ from the model");
+    if (name == "loops_fading") residual_cfo();
+    cfo_hz += step_cfo;
+    compare_front();
+    check_rs_records();
+    check_job_records();
   endtask
 endclass

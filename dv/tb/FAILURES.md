@@ -62,17 +62,19 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    the model changed to serve the later commit first, both tests agree on every beat and
    every record, so the block reserves or serves jobs of one page in reverse commit order.
 
-9. numerics_fft, N = 4096
-   Stimulus: pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 +lead=2000 (seed 5),
+9. numerics_front, Per event (ramp at N = 4096)
+   Stimulus: pdsch_4096 (seed 96, PDSCH rank 1, PRBs 100 to 147 of 273, DMRS type 1 in
+   symbol 2), pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 +lead=2000 (seed 5),
    or throughput_4096.
    Expected: the model's RS record of the DMRS symbol, 0x00020605 0x00000000 0x0010715d
    0x0019e54c 0x0b020004 0, with a mean delay of 4/256 sample on the flat channel, and an EVM
    of -35 dB at 30 dB SNR in the model.
    Seen: 0x00020605 0x00000000 0x001c3556 0x00184481 0x0b027fff 0: the mean delay saturates,
    the noise variance is higher, and every data element differs. The same job at N = 512,
-   1024 and 2048 agrees word for word, so the page of fi_fft at N = 4096 (window, rotation
-   or scaling) is the first suspect. throughput_4096 measures 43,323 cycles (120.4 us) from
-   the slot's last sample to the last beat, against 43,200.
+   1024 and 2048 agrees word for word. The ramp that fi_loops announces at N = 4096 is not
+   divided by 2^(h+4) as numerics_front (Per event, step 8) gives it, so with backoff 3 every
+   page carries a ramp of 0x30080 instead of 0x00300. throughput_4096 measures 43,323
+   cycles (120.4 us) from the slot's last sample to the last beat, against 43,200.
 
 10. registers, CP estimator and loop readback (PWR0 to PWR3)
     Stimulus: reset from random initial state, then reads of every register before any
@@ -82,3 +84,24 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
     Seen: PWR0 to PWR3 read their power-up values (0x6c18b98e, 0xbb6defc1, 0x3313c0d8,
     0x700dce37) until the first power window ends. Every other register reads its reset
     value.
+
+11. interface, Measurements (m_meas hold-off and MEAS_LIMIT)
+    Stimulus: meas_hold (seed 100): m_meas held off from the start of slot 0 to the start of
+    slot 2, twelve PDSCH jobs in slot 0 and twelve in slot 1, the slot 1 jobs committed as
+    tags free up.
+    Expected: MEAS_LIMIT reads 4096 after reset. Once m_meas has been held off for MEAS_LIMIT
+    cycles a job status record is dropped whole, so the tags of slot 0 free up, every commit
+    is accepted, and CNT_MEAS_DROP plus the records received equals the records the model
+    predicts.
+    Seen: MEAS_LIMIT (0x0060) answers SLVERR, and job status records wait for m_meas without
+    a limit.
+
+12. numerics_front, Symbol table and Errors and updates (loop fusion)
+    Stimulus: loops_fusion (seed 105): a TRS job with RS in symbols 2, 6 and 10 in every slot,
+    both loops on, CFO 1500 Hz and delay 1.3 samples with a step of 700 Hz and 1.5 samples at
+    slot 4. loops_fading (seed 106): the same jobs at 0 dB SNR, 300 ns, 100 Hz Doppler.
+    Expected: pilot CFO taken against Fp and first-path timing against Ts of the symbol that
+    pil_sym and pil_slot name, a symbol table of two slots, dropped-input counts in word 7 of
+    an eight-word LOOPS record.
+    Seen: seven-word LOOPS records and loop state that differs from the first slot on (LOOPS
+    record 0 word 2 0x000e2474, model 0x000b3800).
