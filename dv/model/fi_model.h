@@ -380,8 +380,11 @@ class Top {
   std::vector<FwAction> actions;  // in vector order
   std::vector<uint32_t> in_index;  // target index of every input vector
   std::vector<PilotInput> pilots;  // in fi_ls order
-  std::vector<std::pair<int, int>> seen;  // (vector, kind 0 estimate, 1 or 2 pilot) as taken
+  // (vector, kind) as the block took them: 0 estimate, 1 pilot cfo, 2 first-path timing, 3 an
+  // estimate that came with a pilot input
+  std::vector<std::pair<int, int>> seen;
   int order_error = 0;
+  int ambiguous = 0;
 
   void reset();
   void add_job(const uint32_t w[24], int tag);

@@ -219,6 +219,8 @@ int fm_top_npilots() { return (int)top.pilots.size(); }
 
 int fm_top_order_error() { return top.order_error; }
 
+int fm_top_ambiguous() { return top.ambiguous; }
+
 int fm_top_nevents() { return (int)top.events.size(); }
 
 // event k: 0 start index, 1 symbol, 2 slot, 3 slip

@@ -216,12 +216,12 @@ void Front::dropped(int kind) { drops[kind] = std::min(255, drops[kind] + 1); }
 void Front::apply(const Estimate& est) {
   bool afc = cfg.loop_en & 1;
   bool tim = (cfg.loop_en >> 1) & 1;
-  if (!est.gate || (!afc && !tim)) return;
   const EventRec* rec = find(est.sym, est.slot);
   if (!rec) {
     dropped(0);
     return;
   }
+  if (!est.gate || (!afc && !tim)) return;
   uint32_t fs = find_slot(est.slot)->fs;
   int32_t cfo = sext(est.cfo, 16);
   if (afc) {
@@ -246,12 +246,12 @@ void Front::apply(const Estimate& est) {
 
 // pilot cfo of fi_ls, a residual against the frequency in force for its symbol
 void Front::apply_pilot(int32_t cfo, int sym, int slot) {
-  if (!(cfg.loop_en & 1)) return;
   const EventRec* rec = find(sym, slot);
   if (!rec) {
     dropped(1);
     return;
   }
+  if (!(cfg.loop_en & 1)) return;
   int64_t e = (int64_t)cfo * 256 - (int64_t)(int32_t)(f - rec->fp);
   f += (uint32_t)shift_term(e, cfg.afc_gain & 31);
   i_acc += (uint32_t)shift_term(e, (cfg.afc_gain >> 8) & 31);
@@ -259,11 +259,11 @@ void Front::apply_pilot(int32_t cfo, int sym, int slot) {
 
 // first-path timing of a trs symbol, a residual against the slot reference
 void Front::apply_fpt(int32_t timing, int sym, int slot) {
-  if (!((cfg.loop_en >> 1) & 1)) return;
   if (!find(sym, slot)) {
     dropped(2);
     return;
   }
+  if (!((cfg.loop_en >> 1) & 1)) return;
   int64_t e = (int64_t)timing * 256 - (int64_t)(int32_t)(t - find_slot(slot)->ts);
   t += (uint32_t)shift_term(e, cfg.tim_gain & 31);
   r_acc += (uint32_t)shift_term(e, (cfg.tim_gain >> 8) & 31);

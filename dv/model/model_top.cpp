@@ -83,6 +83,7 @@ void Top::run(int vectors) {
   pages.clear();
   pilots.clear();
   order_error = 0;
+  ambiguous = 0;
   search.reset(cfg.log2, cfg.scs, ssb_mix);
   size_t searched = 0;
   if (search_at == 0) search.start(search_window);
@@ -293,9 +294,17 @@ void Top::run(int vectors) {
   // estimates and pilot inputs in the order the block took them, where the test gives it
   auto serve_seen = [&](int n) {
     while (next_seen < seen.size() && seen[next_seen].first <= n) {
-      if (seen[next_seen].second == 0) {
-        if (applied < estimates.size()) front.apply(estimates[applied++]);
-        else order_error++;
+      int kind = seen[next_seen].second;
+      if (kind == 0 || kind == 3) {
+        // an estimate whose pulse came with a pilot input can be ordered only when it changes
+        // no loop state
+        if (applied >= estimates.size()) {
+          order_error++;
+        } else {
+          const Estimate& est = estimates[applied++];
+          if (kind == 3 && est.gate && (cfg.loop_en & 3)) ambiguous++;
+          front.apply(est);
+        }
       } else if (next_pilot < pilots.size() && pilots[next_pilot].kind == seen[next_seen].second) {
         const PilotInput& in = pilots[next_pilot++];
         if (in.kind == 1) front.apply_pilot(in.value, in.sym, in.slot);

@@ -166,6 +166,7 @@ package fi_tb_pkg;
   );
   import "DPI-C" function int fm_top_npilots();
   import "DPI-C" function int fm_top_order_error();
+  import "DPI-C" function int fm_top_ambiguous();
   import "DPI-C" function int fm_top_nevents();
   import "DPI-C" function int fm_top_event(
     int k,

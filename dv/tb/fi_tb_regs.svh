@@ -175,6 +175,7 @@ class fi_reg_map;
     add("CNT_RETIRED", R_CNT_RETIRED, 0, 0);
     add("SLIP_COUNT", R_SLIP_COUNT, 0, 0);
     add("NCO_PHASE", R_NCO_PHASE, 0, 0);
+    add("MEAS_LIMIT", R_MEAS_LIMIT, 32'd4096, 32'h0000ffff);
     add("SH_NUMER", R_SH_NUMER, SH_NUMER_RESET, 32'h01ff00f1);
     add("SH_BACKOFF", R_SH_BACKOFF, 0, 32'h000000ff);
     add("SH_LOOP_GAIN", R_SH_LOOP_GAIN, 0, 32'hffffffff);

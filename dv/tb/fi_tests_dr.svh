@@ -647,7 +647,6 @@ class fi_test_flush_at extends fi_test_pdsch;
     delay = 2.6;
     snr = 25.0;
     fading = 0;
-    slot_len = (1 << log2) * 14 + (1 << log2) / 128 * (9 * 14 + 2);
     super.configure();
   endfunction
 
@@ -710,10 +709,13 @@ class fi_test_flush_at extends fi_test_pdsch;
       default: begin
         k = event_index(slot, 0);
         while (k >= 0 && k < fm_top_nevents() && fm_top_event(k, 3) == 0) k++;
-        fi_log::check(k >= 0 && k < fm_top_nevents() && fm_top_event(k, 2) == slot, $sformatf(
-                      "no slip in slot %0d of the model", slot));
-        // even rounds aim at the slip command, odd rounds at the slipped sample
-        if (round % 2 == 0) begin
+        // the first round has no slip left after the loop settled, so it aims at a page start
+        if (k < 0 || k >= fm_top_nevents()) begin
+          fi_log::check(round == 0, $sformatf("no slip after the placement on slot %0d", slot));
+          k = event_index(slot, 4);
+          vector = fm_top_input_of(fm_top_event(k, 0));
+          after = 1;
+        end else if (round % 2 == 0) begin
           vector = fm_top_input_of(fm_top_event(k - 1, 0));
           after  = latency;
         end else begin
@@ -740,6 +742,8 @@ class fi_test_flush_at extends fi_test_pdsch;
     bit [31:0] slips;
     bit [31:0] phase;
     pick_target(round, slot, vector, after);
+    fi_log::info($sformatf(
+                 "round %0d: slot %0d, vector %0d aimed at, %0d taken", round, slot, vector, accept.size()));
     at_sample(vector - 2);
     while (accept.size() < vector - 2) @(posedge vif.aclk);
     target = accept[vector-3] + 9 + after;
@@ -794,6 +798,15 @@ class fi_test_flush_at extends fi_test_pdsch;
                   slips,
                   phase
                   ));
+    fi_log::info($sformatf(
+                 "round %0d: flush after vector %0d (%0d taken at its rise), SLIP_COUNT %08h, placement at %0d",
+                 round,
+                 chosen,
+                 rise_beats,
+                 slips,
+                 lead + (slot + (name == "flush_boundary" ? 2 : 1)) * slot_len - int'(slips[15:0]) +
+                     int'(slips[31:16])
+                 ));
     act_at.push_back(chosen < 0 ? rise_beats : chosen);
     act_flush.push_back(1);
     act_index.push_back(0);
@@ -825,13 +838,13 @@ class fi_test_flush_at extends fi_test_pdsch;
     foreach (recs[i]) begin
       int sl = int'(recs[i].word[0][31:16]);
       int k = -1;
-      for (int m = 0; m < fm_top_nloops(); m++) if (fm_top_loops_word(m, 7) == sl) k = m;
+      for (int m = 0; m < fm_top_nloops(); m++) if (fm_top_loops_word(m, 8) == sl) k = m;
       if (k < 0) begin
         fi_log::error($sformatf("LOOPS record of slot %0d not in the model", sl));
         continue;
       end
       found[k] = 1;
-      for (int w = 1; w < 7 && w < recs[i].word.size(); w++)
+      for (int w = 1; w < 8 && w < recs[i].word.size(); w++)
       fi_log::check(recs[i].word[w] == 32'(fm_top_loops_word(k, w)), $sformatf(
                     "LOOPS record of slot %0d word %0d: %08h, model %08h",
                     sl,
@@ -844,14 +857,15 @@ class fi_test_flush_at extends fi_test_pdsch;
     end
     for (int m = 0; m < fm_top_nloops(); m++) begin
       bit flushed = 0;
-      foreach (flush_slots[i]) if (flush_slots[i] == fm_top_loops_word(m, 7)) flushed = 1;
+      foreach (flush_slots[i]) if (flush_slots[i] == fm_top_loops_word(m, 8)) flushed = 1;
       if (!found.exists(m) && !flushed)
-        fi_log::error($sformatf("no LOOPS record of slot %0d", fm_top_loops_word(m, 7)));
+        fi_log::error($sformatf("no LOOPS record of slot %0d", fm_top_loops_word(m, 8)));
     end
   endtask
 
   task run();
     int len;
+    slot_len = (1 << log2) * 14 + (1 << log2) / 128 * (9 * 14 + 2);
     build_wave(len);
     env.rx.wave_len = len;
     fw.axil.max_delay = 0;

@@ -781,8 +781,10 @@ class fi_test_pdsch extends fi_reg_test;
     fi_log::check(recs.size() == fm_top_nloops(), $sformatf(
                   "%0d LOOPS records, model %0d", recs.size(), fm_top_nloops()));
     foreach (recs[i]) begin
-      if (i >= fm_top_nloops() || recs[i].word.size() != 7) continue;
-      for (int w = 1; w < 7; w++)
+      fi_log::check(recs[i].word.size() == 8, $sformatf(
+                    "LOOPS record %0d of %0d words", i, recs[i].word.size()));
+      if (i >= fm_top_nloops() || recs[i].word.size() != 8) continue;
+      for (int w = 1; w < 8; w++)
       fi_log::check(recs[i].word[w] == 32'(fm_top_loops_word(i, w)), $sformatf(
                     "LOOPS record %0d word %0d: %08h, model %08h",
                     i,
@@ -1317,7 +1319,6 @@ class fi_test_fusion extends fi_test_pdsch;
   longint accept[$];
   int seen_vector[$];
   int seen_kind[$];
-  int merged = 0;
   real step_cfo = 0.0;
   real step_delay = 0.0;
   int step_slot = -1;
@@ -1350,9 +1351,6 @@ class fi_test_fusion extends fi_test_pdsch;
       fading = 1;
       cfo_hz = 1500.0;
       delay = 1.3;
-      step_slot = 4;
-      step_cfo = 700.0;
-      step_delay = 1.5;
     end
     super.configure();
   endfunction
@@ -1383,13 +1381,13 @@ class fi_test_fusion extends fi_test_pdsch;
   endfunction
 
   // every est_valid, pil_cfo_valid and fpt_valid pulse: irq_event with only the EST and PILOT
-  // enables gives the cycle, and the readback registers that changed give the kinds. The status
-  // is cleared before the registers are read, so that a later pulse raises irq_event again.
+  // enables gives the cycle, the status read at once gives the kind, and the pilot readback
+  // registers that changed tell pilot CFO from first-path timing. Only the bits read are
+  // cleared, so that a pulse of the other kind raises irq_event again.
   task automatic observe();
     bit [31:0] mask = (32'd1 << EVT_EST) | (32'd1 << EVT_PILOT);
-    bit [31:0] est, pil, fpt;
-    bit [31:0] last_est, last_pil, last_fpt;
-    fw.rd(R_EST_POS, last_est);
+    bit [31:0] v, pil, fpt;
+    bit [31:0] last_pil, last_fpt;
     fw.rd(R_PIL_CFO, last_pil);
     fw.rd(R_FPT_TIMING, last_fpt);
     fw.wr(R_EVT_STATUS, mask);
@@ -1399,27 +1397,28 @@ class fi_test_fusion extends fi_test_pdsch;
       int vector;
       while (!vif.irq_event) @(posedge vif.aclk);
       pulse = longint'(vif.cycle) - 2;
-      fw.wr(R_EVT_STATUS, mask);
-      fw.rd(R_EST_POS, est);
-      fw.rd(R_PIL_CFO, pil);
-      fw.rd(R_FPT_TIMING, fpt);
+      fw.rd(R_EVT_STATUS, v);
+      v &= mask;
+      fw.wr(R_EVT_STATUS, v);
       vector = vectors_before(pulse);
-      if (est != last_est) begin
+      if (v[EVT_EST]) begin
         seen_vector.push_back(vector);
-        seen_kind.push_back(0);
+        seen_kind.push_back(v[EVT_PILOT] ? 3 : 0);
       end
-      if (pil != last_pil) begin
-        seen_vector.push_back(vector);
-        seen_kind.push_back(1);
+      if (v[EVT_PILOT]) begin
+        fw.rd(R_PIL_CFO, pil);
+        fw.rd(R_FPT_TIMING, fpt);
+        if (pil != last_pil) begin
+          seen_vector.push_back(vector);
+          seen_kind.push_back(1);
+        end
+        if (fpt != last_fpt) begin
+          seen_vector.push_back(vector);
+          seen_kind.push_back(2);
+        end
+        last_pil = pil;
+        last_fpt = fpt;
       end
-      if (fpt != last_fpt) begin
-        seen_vector.push_back(vector);
-        seen_kind.push_back(2);
-      end
-      if (est != last_est && (pil != last_pil || fpt != last_fpt)) merged++;
-      last_est = est;
-      last_pil = pil;
-      last_fpt = fpt;
       repeat (3) @(posedge vif.aclk);
     end
   endtask
@@ -1471,6 +1470,12 @@ class fi_test_fusion extends fi_test_pdsch;
 
   task run();
     int len;
+    // the step is set here because configure() runs before the fields of this class exist
+    if (name == "loops_fusion") begin
+      step_slot = 4;
+      step_cfo = 700.0;
+      step_delay = 1.5;
+    end
     build_wave(len);
     env.rx.wave_len = len;
     env.eq.ready_pct = ready_pct;
@@ -1484,17 +1489,18 @@ class fi_test_fusion extends fi_test_pdsch;
     model_run(len);
     fi_log::info($sformatf(
                  "%0d estimates and %0d pilot inputs taken, model %0d and %0d",
-                 count_kind(0),
+                 count_kind(0) + count_kind(3),
                  count_kind(1) + count_kind(2),
                  fm_top_reg(9),
                  fm_top_npilots()
                  ));
-    fi_log::check(merged == 0, $sformatf(
-                  "%0d estimates and pilot inputs too close to order", merged));
+    fi_log::info($sformatf("%0d estimates came with a pilot input", count_kind(3)));
+    fi_log::check(fm_top_order_error() == 0 && fm_top_ambiguous() == 0, $sformatf(
+                  "%0d gated estimates too close to a pilot input to order", fm_top_ambiguous()));
     fi_log::check(fm_top_order_error() == 0, "the block took inputs that the model had not produced");
     fi_log::check(count_kind(1) + count_kind(2) == fm_top_npilots(),
                   "pilot inputs differ from the model");
-    fi_log::check(count_kind(0) == fm_top_reg(9), "estimates differ from the model");
+    fi_log::check(count_kind(0) + count_kind(3) == fm_top_reg(9), "estimates differ from the model");
     if (name == "loops_fading") residual_cfo();
     cfo_hz += step_cfo;
     compare_front();

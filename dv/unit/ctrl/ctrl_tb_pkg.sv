@@ -16,6 +16,7 @@ package ctrl_tb_pkg;
   localparam bit [15:0] R_CNT_MEAS_DROP = 16'h0040, R_CNT_PAGE_DROP = 16'h0044;
   localparam bit [15:0] R_CNT_REFUSED = 16'h0048, R_CNT_LANE_ERR = 16'h004C;
   localparam bit [15:0] R_CNT_RETIRED = 16'h0050, R_SLIP_COUNT = 16'h0054, R_NCO_PHASE = 16'h0058;
+  localparam bit [15:0] R_MEAS_LIMIT = 16'h0060;
   localparam bit [15:0] R_SH_NUMER = 16'h0100, R_SH_ARM = 16'h0120, R_ACT_NUMER = 16'h0140;
   localparam bit [15:0] R_PLACE_INDEX = 16'h0180, R_PLACE_POS = 16'h0184, R_PLACE_CMD = 16'h0188;
   localparam bit [15:0] R_RENUM = 16'h018C, R_NCO_LOAD = 16'h0190, R_TL_POS = 16'h0194;
@@ -103,7 +104,6 @@ package ctrl_tb_pkg;
       bit single = (job_type == 1) || (job_type == 2);
       int nbits;
       int nest;
-      int nodata_count;
       bit [3:0] fields[4];
       if (job_type > 4) return C_TYPE;
 
@@ -128,6 +128,7 @@ package ctrl_tb_pkg;
           end
         end
         if (nest < 1 || nest > 4 || (dbl && nest > 2)) return C_SYMBOLS;
+        if ((rs & data) != 0 && $countones(nodata) * width >= spacing) return C_SYMBOLS;
       end
       if (job_type == 3 && d[1][3:0] > 10) return C_SYMBOLS;
       if (job_type == 4 && rs == 0) return C_SYMBOLS;
@@ -141,7 +142,6 @@ package ctrl_tb_pkg;
       end
 
       // pattern
-      nodata_count = $countones(nodata);
       if (!(spacing == 2 || spacing == 4 || spacing == 6)) return C_PATTERN;
       if (ngroup == 0) return C_PATTERN;
       if (fcc && !pair && spacing == 4) return C_PATTERN;
@@ -150,7 +150,6 @@ package ctrl_tb_pkg;
       for (int g = 0; g < 3; g++) if (nodata[g] && g >= ngroup) return C_PATTERN;
       if (single && (pair || fcc || dbl)) return C_PATTERN;
       if (job_type == 2 && ngroup != 1) return C_PATTERN;
-      if ((rs & data) != 0 && nodata_count * width >= spacing) return C_PATTERN;
 
       // ports
       if (rank < 1 || rank > 4) return C_PORTS;
