@@ -2,15 +2,6 @@ Disagreements found while writing the model and the top-level tests. Each case n
 specification section that decides it, then the stimulus, what the specification or model
 expects and what was seen. A case is removed when the section or the RTL is fixed.
 
-1. numerics_fft, Input injection
-   Stimulus: any window at N = 512 or 2048 (K odd).
-   Expected: the text gives lsb(h0) = 0, 1, 1, 2, 2 for K = 12, 11, 10, 9, 8, so the input
-   shift is 0 at K = 11 and 1 at K = 9.
-   Seen: the format table gives the input lsb of stages 1 and 3 as 2^0 and 2^1, and only a
-   shift of 1 (K = 11) and 2 (K = 9) makes y * 2^(5 - (12 - K)) the DFT as the same section
-   states. With the listed values the odd sizes come out a factor 2 small against their
-   exponent. The model follows the table (0, 0, 1, 1, 2).
-
 2. numerics_chest, Mean delay
    Stimulus: any RS symbol whose layer-0 phase slope is negative.
    Expected: unstated whether the CORDIC angle (16-bit, unsigned turns) enters
@@ -27,12 +18,16 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Expected: unstated whether reserved descriptor bits read back. The testbench writes them
    as zero and compares only named bits (reg_rw).
 
-9. interface, latency of the last element at N = 4096
-   Stimulus: throughput_4096 (seed 97): 273 PRBs, rank 4, DMRS type 1 in symbol 2, samples
-   at 2.9 cycles, m_eq always ready.
-   Expected: the last m_eq beat within 120 us (43,200 cycles) of the slot's last sample.
-   Seen: every beat agrees with the model, s_rx is never held off, and the last beat leaves
-   43,335 cycles (120.4 us) after the slot's last sample.
+9. architecture, Budgets (latency of the last m_eq beat)
+   Stimulus: throughput_4096 (seed 97) and latency_dmrs3 (seed 98).
+   Expected: the last m_eq beat leaves within 43,200 cycles (120 us) of the slot's last
+   sample. Design review DR2 expects latency_dmrs3 to miss.
+   Seen: every value agrees with the model. throughput_4096 measures 43,335 cycles. The DMRS
+   page is written 4,164 cycles after the DMRS window ends, its entry completes at 12,654 and
+   the first m_eq beat leaves at 12,843, after which m_eq runs at full duty. fi_ls, fi_finterp
+   and fi_tinterp take 8,472 cycles for the DMRS symbol, where the plan allows about 3,300
+   plus pipeline, because the rows leave fi_finterp at about 0.4 a cycle. latency_dmrs3
+   measures 56,049 cycles with the same breakdown.
 
 12. numerics_front, Symbol table and Errors and updates (loop fusion)
     Stimulus: loops_fusion (seed 105): a TRS job with RS in symbols 2, 6 and 10 in every slot,
