@@ -290,6 +290,9 @@ Targets
    * - EVM floor -40 dB, 256QAM without noise
      - ``model_self`` on the model, ``pdsch_r1`` on the RTL against it
      - ``make test_top``
+   * - EVM floor on the bit-true model at every rank, equalizer mode and FFT size up to 4096 points
+     - ``model_check floor``, worst case printed
+     - ``make evm_floor``
    * - Residual CFO of the loops at most 2% of the spacing after convergence, 0 dB in fading
      - ``loops_fading``, figure in its log
      - ``make test_top``

@@ -331,10 +331,12 @@ struct PilotInput {
   int32_t value = 0;
 };
 
-// firmware step at a vector count: a flush, or a placement of the timeline
+// firmware step at a vector count: a flush, the base word that fi_loops issues when a flush
+// ends, or a placement of the timeline
 struct FwAction {
   int at = 0;
   bool flush = false;
+  bool base_word = false;
   uint32_t index = 0;
   int sym = 0;
   int slot = 0;

@@ -253,7 +253,34 @@ void search_case(int log2, int n_id2, double cfo_hz, double snr, int delay) {
 }
 }  // namespace
 
-int main() {
+// the EVM floor of the specification on the bit-true model alone: 256QAM, no noise or fading,
+// input 12 dB below full scale, every rank and equalizer mode up to 4096 points
+int evm_floor() {
+  struct Case {
+    int log2, n_prb, rank, type, eqmode, kernel;
+  };
+  Case cases[] = {
+      {8, 17, 1, 1, 0, 0},   {8, 17, 2, 1, 1, 1},  {8, 17, 3, 2, 2, 3},   {8, 17, 4, 1, 0, 2},
+      {9, 34, 4, 2, 1, 0},   {10, 52, 2, 1, 2, 2}, {11, 106, 3, 1, 0, 1}, {12, 273, 4, 1, 0, 0},
+      {12, 273, 1, 2, 1, 3},
+  };
+  double worst = -300;
+  for (const Case& c : cases) {
+    double evm = evm_case(c.log2, c.n_prb, c.rank, c.type, c.eqmode, c.kernel, 8, 300, 0, 0);
+    char what[160];
+    std::snprintf(what, sizeof what, "N=%d rank %d type %d mode %d kernel %d: EVM %.1f dB",
+                  1 << c.log2, c.rank, c.type, c.eqmode, c.kernel, evm);
+    std::printf("%s\n", what);
+    check(evm <= -40, what);
+    worst = std::max(worst, evm);
+  }
+  std::printf("evm_floor: worst %.1f dB, limit -40.0 dB\n", worst);
+  std::printf("evm_floor: %d passed, %d failed\n", checks - failures, failures);
+  return failures ? 1 : 0;
+}
+
+int main(int argc, char** argv) {
+  if (argc > 1 && std::strcmp(argv[1], "floor") == 0) return evm_floor();
   search_case(8, 1, 0, 10, 0);
   search_case(9, 2, 19000, 5, 7);
   search_case(10, 0, -31000, 10, 3);

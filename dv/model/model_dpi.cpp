@@ -203,6 +203,13 @@ void fm_top_flush_at(int vectors) {
   top.actions.push_back(a);
 }
 
+void fm_top_base_word_at(int vectors) {
+  fim::FwAction a;
+  a.at = vectors;
+  a.base_word = true;
+  top.actions.push_back(a);
+}
+
 void fm_top_place_at(int vectors, int index, int sym, int slot) {
   fim::FwAction a;
   a.at = vectors;

@@ -322,7 +322,9 @@ void Top::run(int vectors) {
     // flushes and placements of the test, before this vector
     while (next_action < actions.size() && actions[next_action].at <= n) {
       const FwAction& a = actions[next_action++];
-      if (a.flush) {
+      if (a.base_word) {
+        ingress.nco_now(front.base);
+      } else if (a.flush) {
         ingress.flush();
         front.flush();
         placed = false;

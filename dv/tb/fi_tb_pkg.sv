@@ -154,6 +154,7 @@ package fi_tb_pkg;
     int load_nco
   );
   import "DPI-C" function void fm_top_flush_at(int vectors);
+  import "DPI-C" function void fm_top_base_word_at(int vectors);
   import "DPI-C" function void fm_top_place_at(
     int vectors,
     int index,

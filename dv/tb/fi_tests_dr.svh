@@ -628,7 +628,7 @@ class fi_test_flush_at extends fi_test_pdsch;
   int hits = 0;
   longint accept[$];
   int act_at[$];
-  bit act_flush[$];
+  int act_kind[$];  // 0 placement, 1 flush, 2 base word after a flush
   int act_index[$];
   int act_slot[$];
   int flush_slots[$];
@@ -659,12 +659,16 @@ class fi_test_flush_at extends fi_test_pdsch;
   endtask
 
   // the model with the placements and flushes so far, over the vectors given
-  task automatic model_history(int vectors, int flush_at = -1);
+  task automatic model_history(int vectors, int flush_at = -1, int word_at = -1);
     model_setup();
     foreach (act_at[i])
-      if (act_flush[i]) fm_top_flush_at(act_at[i]);
-      else fm_top_place_at(act_at[i], act_index[i], 0, act_slot[i]);
+      case (act_kind[i])
+        0: fm_top_place_at(act_at[i], act_index[i], 0, act_slot[i]);
+        1: fm_top_flush_at(act_at[i]);
+        default: fm_top_base_word_at(act_at[i]);
+      endcase
     if (flush_at >= 0) fm_top_flush_at(flush_at);
+    if (word_at >= 0) fm_top_base_word_at(word_at);
     fm_top_run(vectors);
   endtask
 
@@ -790,7 +794,7 @@ class fi_test_flush_at extends fi_test_pdsch;
 
     // the commands that the flush discarded are the block's choice within its cycle
     for (int at = rise_beats - 3; at <= rise_beats && chosen < 0; at++) begin
-      model_history(total, at);
+      model_history(total, at, rise_beats);
       if (32'(fm_top_reg(2)) == slips && 32'(fm_top_reg(1)) == phase) chosen = at;
     end
     fi_log::check(chosen >= 0, $sformatf(
@@ -808,14 +812,18 @@ class fi_test_flush_at extends fi_test_pdsch;
                      int'(slips[31:16])
                  ));
     act_at.push_back(chosen < 0 ? rise_beats : chosen);
-    act_flush.push_back(1);
+    act_kind.push_back(1);
+    act_index.push_back(0);
+    act_slot.push_back(0);
+    act_at.push_back(rise_beats);
+    act_kind.push_back(2);
     act_index.push_back(0);
     act_slot.push_back(0);
 
     // a new placement on the waveform's own symbol 0
     next_slot = slot + (name == "flush_boundary" ? 2 : 1);
     act_at.push_back(total);
-    act_flush.push_back(0);
+    act_kind.push_back(0);
     act_index.push_back(lead + next_slot * slot_len - int'(slips[15:0]) + int'(slips[31:16]));
     act_slot.push_back(next_slot);
     fw.wr(R_PLACE_INDEX, 32'(act_index[act_index.size()-1]));

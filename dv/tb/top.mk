@@ -10,7 +10,7 @@ TOP_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module tb_top \
   +incdir+rtl/include +incdir+dv/tb -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model"
 
-.PHONY: test_top build_top
+.PHONY: test_top build_top evm_floor
 
 $(TOP_SIM): $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_MODEL_SRC) $(TOP_MODEL_HDR) $(TOP_SVA) $(TOP_RTL_DEPS)
 	mkdir -p $(TOP_BUILD)
@@ -30,3 +30,7 @@ build_top: $(TOP_SIM) $(TOP_BUILD)/seqdump $(TOP_BUILD)/model_check
 
 test_top:
 	$(PYTHON) dv/tb/run_tests.py --jobs $(JOBS)
+
+# the EVM floor target on the bit-true model, outside CI
+evm_floor: $(TOP_BUILD)/model_check
+	$(TOP_BUILD)/model_check floor
