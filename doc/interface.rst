@@ -257,7 +257,7 @@ Errors
 Flush
 -----
 
-Writing the flush bit starts a datapath flush, and the bit reads 1 until it completes. During the flush no port accepts a transfer: s_rx tready and the AXI4-Lite ready signals are low. A beat already offered on m_eq or m_pbch completes its handshake. Each open m_eq and m_pbch packet is then closed with one TLAST beat flagged aborted, and the open m_meas record is finished. Every queued job is retired with a flushed status record, and pages, estimate entries and the timeline are cleared. Registers keep their values. After the flush, the first access behaves as after reset except for the register contents.
+Writing the flush bit starts a datapath flush, and the bit reads 1 until it completes. During the flush no port accepts a transfer: s_rx tready and the AXI4-Lite ready signals are low. A beat already offered on m_eq or m_pbch completes its handshake. Each open m_eq and m_pbch packet is then closed with one TLAST beat flagged aborted, and the open m_meas record is finished. Every queued job is retired with a flushed status record, and pages, estimate entries and the timeline are cleared. Registers keep their values. Input samples that were accepted before the flush are not lost, so the sample index and the NCO phase keep counting input samples across it, while held NCO and slip commands are discarded. After the flush, the first access behaves as after reset except for the register contents and the sample index.
 
 Requests that meet
 ------------------
@@ -279,7 +279,7 @@ Requests that meet
    * - Two readers on one page
      - Both are served, round robin word by word. Each releases the page on its own.
    * - A release that frees a page and a claim of that page
-     - The claim does not see the page. It is free from the next cycle.
+     - The claim does not see the page. It is free from the second cycle after the release.
    * - HOLD release in the cycle of a page start of its slot
      - The page start counts the HOLD reader, and the release then removes it
    * - Two units report a record
