@@ -18,16 +18,6 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Expected: unstated whether reserved descriptor bits read back. The testbench writes them
    as zero and compares only named bits (reg_rw).
 
-7. interface, Flush (records that left before it)
-   Stimulus: PDSCH jobs in slots 0 to 3 at N = 256, m_eq held off, CTRL.FLUSH written at
-   slot 1 symbol 8, then a new placement on slot 3 and one job (flush_holdoff, seed 83).
-   Expected: the flush retires the queued jobs, while RS records of symbols measured before
-   it stand. The model sees only what follows the flush.
-   Seen: three RS records, the model expects one. The test pairs records with the model by
-   word 0 (type, tag, symbol), so the record of tag 0 symbol 2 of slot 0, which left before
-   the flush, is compared with the model's record of the new job on slot 3 (word 1, slot 0
-   against 3, and the measurements of another symbol).
-
 9. architecture, Budgets (latency of the last m_eq beat)
    Stimulus: throughput_4096 (seed 97) and latency_dmrs3 (seed 98).
    Expected: the last m_eq beat leaves within 43,200 cycles (120 us) of the slot's last
@@ -38,3 +28,13 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    and fi_tinterp take 8,472 cycles for the DMRS symbol, where the plan allows about 3,300
    plus pipeline, because the rows leave fi_finterp at about 0.4 a cycle. latency_dmrs3
    measures 56,049 cycles with the same breakdown.
+
+12. numerics_front, Symbol table and Errors and updates (loop fusion)
+    Stimulus: loops_fusion (seed 105): a TRS job with RS in symbols 2, 6 and 10 in every slot,
+    both loops on, CFO 1500 Hz and delay 1.3 samples with a step of 700 Hz and 1.5 samples at
+    slot 4. loops_fading (seed 106): the same jobs at 0 dB SNR, 300 ns, 100 Hz Doppler.
+    Expected: pilot CFO taken against Fp and first-path timing against Ts of the symbol that
+    pil_sym and pil_slot name, a symbol table of two slots, dropped-input counts in word 7 of
+    an eight-word LOOPS record.
+    Seen: seven-word LOOPS records and loop state that differs from the first slot on (LOOPS
+    record 0 word 2 0x000e2474, model 0x000b3800).
