@@ -24,6 +24,12 @@ The testbench is SystemVerilog for Verilator 5.052 (``--binary --timing --assert
      - Firmware sequences: staging and commit of descriptors, flush, arm, status clears.
    * - ``fi_desc``
      - Job descriptor in the staging-area layout. It builds PDSCH, PDCCH, TRS, SSB and HOLD descriptors and holds the commit rules of the register section as a reference check, including their order.
+   * - ``fi_rand_desc``, ``fi_rand_bad``
+     - Descriptor with rand fields whose constraints are the commit rules of the register section. ``fi_rand_bad`` breaks exactly one rule, chosen by its ``rule`` field, and keeps every other rule.
+   * - ``fi_rand_job``, ``fi_rand_chan``
+     - A job of a random slot plan (kind, slot, when firmware commits it, modulation, SSB burst) and the channel scenario of a random test (fading, SNR, delay spread, Doppler, CFO, SCO, timing offset, clipping burst, loop enables).
+   * - ``fi_cover``
+     - Passive monitor of the AXI4-Lite bus and the three output streams that samples the covergroups.
    * - ``fi_eq_sb``
      - Scoreboard of m_eq. The stream is cut into packets at TLAST, and each packet (one data symbol of one job) is compared beat by beat with the model. Packets closed by a flush are checked for their structure.
    * - ``compare_pbch``
@@ -64,6 +70,15 @@ Running
 ``make test_top`` builds ``build/top`` (about four minutes for the whole design) and runs every test of ``dv/tb/TESTS`` in parallel, each from random initial state (``+verilator+rand+reset+2``) on its own fixed seed. A test passes when its log ends with ``TEST name PASS`` and the simulation exits cleanly. A crash, a timeout, a missing result line or an assertion counts as a failure. Logs are written to ``build/top/logs``. The closing line is ``top: N passed, M failed``. Tests listed in ``dv/tb/KNOWN_FAILING`` are run and printed separately as known failures, and they do not count in the closing line or the exit status. ``python3 dv/tb/run_tests.py --only NAME`` runs single tests. A test can also be run directly as ``build/top/obj/Vtb_top +test=NAME +seed=N``. ``pdsch_custom`` takes one job from plusargs (``+log2``, ``+nprb``, ``+type``, ``+rank``, ``+start``, ``+count``, ``+rs``, ``+eqmode``, ``+kernel``, ``+bundle``, ``+tmode``, ``+perre``, ``+snr``, ``+fading``) to narrow a disagreement down, ``+debug_front`` and ``+debug_rs`` log the CP estimates and RS records next to the model's, and ``+dry`` answers every register access without the bus, so that a test's model and waveform run alone.
 
 Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS, the QAM mapper and the OFDM modulator with the carrier phase against py3gpp. ``model_self`` runs the model on synthesized waveforms and requires the EVM floor without noise, the detection of the cell and SSB index with error-free PBCH decisions, correct search peaks at 0 and plus or minus 30 kHz, and the loops settling on a frequency offset.
+
+Random stimulus
+---------------
+
+Every descriptor rule is a constraint of ``fi_rand_desc``, guarded so that ``fi_rand_bad`` can negate one of them. Each job and each channel scenario is randomized once. The tests pass the dimensions that the cover points count (kind, rank, equalizer mode, kernel, time mode, extrapolation, double symbol, bundle and the position of the PRB range) as inline constraints drawn from the test's own seeded generator, and the solver completes the pattern, the layer map and the rest. This is done because the solver of Verilator 5.052 draws unevenly and treats ``dist`` as a hard choice of one range, which would fight the inline constraints. The c_init words are filled in ``post_randomize`` from TS 38.211 clause 7.4.1.1.1.
+
+A random test plans every slot before the first sample. A slot holds one to five jobs of random kinds (PDSCH, PDCCH, TRS, SSB where the carrier is wide enough, HOLD). Jobs of slots 0 and 1 are committed before the samples start, later ones one or two slots ahead while samples flow. A slot under a HOLD gets its RS jobs committed late, inside the slot and in the order of their first RS symbol, so that the block triggers them in page order as the model does. HOLD jobs are released inside their slot. A commit refused for a full queue is repeated, and a LATE refusal is accepted only when the slot has started. The samples run at 2.9 cycles per beat at N = 256 or 512, which compresses a slot to 11,000 or 22,000 cycles. The ready level of m_eq and m_pbch changes between 30 and 100 percent every few thousand cycles with hold-off windows of up to 3,000 cycles. m_meas stays between 60 and 100 percent with windows of at most 120 cycles, so that its record FIFO cannot overflow, and ``CNT_MEAS_DROP`` must equal the PAGE_DROP error records that were lost. Every m_eq beat, every RS, EQ, SSB and job record and the m_pbch stream are compared with the model.
+
+The seed's variant is named by the test: ``random_numerology`` arms a narrower carrier and a new backoff for a later slot, ``random_flush`` flushes in slot 1 or 2 and places the timeline again two slots on, and ``random_reset`` resets the block at a random point of slot 1 or 2 and then runs the whole plan again. Packets before a flush are compared with a second model run of the jobs committed before it. A failing seed can be narrowed down with ``+max_jobs=N``, ``+hold_pct=P``, ``+plain`` (NR DMRS types only), ``+single`` (no double symbol), ``+clip=0``, ``+loop_en=N``, ``+fading=N``, ``+sco=0`` and ``+cfo=0``.
 
 Tests
 -----
@@ -204,6 +219,15 @@ Tests
    * - ``latency_dmrs3``
      - The same with DMRS in symbol 3, latency recorded only
      - DR2
+   * - ``commit_random``
+     - Every descriptor rule broken once by ``fi_rand_bad`` in random order between accepted random descriptors: SLVERR, the cause, the COMMIT error record and ``CNT_REFUSED`` against the rule check
+     -
+   * - ``random_1`` .. ``random_5``
+     - Random slot plans at N = 256 and 512 with mixed jobs, HOLD jobs, commits during traffic and random backpressure, against the model
+     -
+   * - ``random_numerology``, ``random_flush``, ``random_reset``
+     - The same with a narrower carrier armed under traffic, a flush under traffic, a reset under traffic
+     - DR5, DR6
 
 Invariants
 ----------

@@ -5,6 +5,7 @@ class fi_env;
   fi_stream_mon eq;
   fi_stream_mon pbch;
   fi_stream_mon meas;
+  fi_cover coverage;
 
   function new(vif_t vif, longint unsigned seed);
     this.vif = vif;
@@ -13,6 +14,7 @@ class fi_env;
     eq = new(vif, STREAM_EQ, seed ^ 64'h33);
     pbch = new(vif, STREAM_PBCH, seed ^ 64'h44);
     meas = new(vif, STREAM_MEAS, seed ^ 64'h55);
+    coverage = new(vif);
   endfunction
 
   task automatic start();
@@ -21,6 +23,7 @@ class fi_env;
       eq.run();
       pbch.run();
       meas.run();
+      coverage.run();
     join_none
   endtask
 

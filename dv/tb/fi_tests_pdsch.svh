@@ -192,6 +192,10 @@ class fi_test_pdsch extends fi_reg_test;
   real snr = 30.0;
   int fading = 1;
   real delay_spread = 0.0;
+  real doppler = 0.0;
+  int clip_start = -1;
+  int clip_len = 0;
+  real clip_gain_db = 0.0;
   int ready_pct = 70;
   int loop_en = 0;
   bit [31:0] loop_gain = {16'h1f01, 16'h0702};
@@ -395,6 +399,9 @@ class fi_test_pdsch extends fi_reg_test;
         jobs.push_back(d);
         qm.push_back(6);
         clip_thr = 3;
+        clip_start = lead + 1500;
+        clip_len = 300;
+        clip_gain_db = 16.0;
       end
       "sib1_coreset0": begin
         d = pdsch(1, 1, 0, 14'h0004, 4, 8);
@@ -493,7 +500,7 @@ class fi_test_pdsch extends fi_reg_test;
   function void build_wave(output int len);
     fi_wave_clear();
     fi_wave_num(log2, scs, n_prb, nslots, 0);
-    fi_wave_chan(fading, 4, 4, delay_spread, 0.0, snr, cfo_hz, sco_ppm, delay, 12.0,
+    fi_wave_chan(fading, 4, 4, delay_spread, doppler, snr, cfo_hz, sco_ppm, delay, 12.0,
                  int'(carrier_step), lead, int'(seed));
     foreach (bursts[i])
     fi_wave_ssb(bursts[i].slot, bursts[i].first, bursts[i].sc0, bursts[i].nid1, bursts[i].nid2,
@@ -539,7 +546,7 @@ class fi_test_pdsch extends fi_reg_test;
       end
     end
     if (null_col >= 0) fi_wave_null_col(null_col);
-    if (name == "clip_burst") fi_wave_clip(lead + 1500, 300, 16.0);
+    if (clip_start >= 0) fi_wave_clip(clip_start, clip_len, clip_gain_db);
     len = fi_wave_build();
   endfunction
 

@@ -25,11 +25,16 @@ def read_list(path, fields):
     return entries
 
 
-def run_test(entry, timeout):
+def run_test(entry, timeout, cover=None):
     name, kind, args = entry["name"], entry["kind"], entry["args"]
-    log = os.path.join(LOGS, name + ".log")
+    sim, logs = SIM, LOGS
+    if cover:
+        sim = os.path.join(cover, "obj", "Vtb_top")
+        logs = os.path.join(cover, "logs")
+        args = args + [f"+verilator+coverage+file+{os.path.join(cover, 'data', name + '.dat')}"]
+    log = os.path.join(logs, name + ".log")
     if kind == "sim":
-        cmd = [SIM, f"+test={name}", "+verilator+rand+reset+2", f"+verilator+seed+{entry['seed']}",
+        cmd = [sim, f"+test={name}", "+verilator+rand+reset+2", f"+verilator+seed+{entry['seed']}",
                f"+seed={entry['seed']}"] + args
     elif kind == "model":
         cmd = [os.path.join(BUILD, "model_check")]
@@ -74,6 +79,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", nargs="*", help="run only these tests")
     parser.add_argument("--no-build", action="store_true")
+    parser.add_argument("--cover", help="run the coverage build in this folder, without building")
     opts = parser.parse_args()
 
     tests = []
@@ -93,9 +99,10 @@ def main():
         tests = [t for t in tests if t["name"] in opts.only]
     known = {f[0]: (f[1] if len(f) > 1 else "") for f in read_list(os.path.join(ROOT, "dv", "tb", "KNOWN_FAILING"), 2)}
 
-    os.makedirs(LOGS, exist_ok=True)
+    cover = os.path.abspath(opts.cover) if opts.cover else None
+    os.makedirs(os.path.join(cover, "logs") if cover else LOGS, exist_ok=True)
     build_ok = True
-    if not opts.no_build:
+    if not opts.no_build and not cover:
         jobs = str(opts.jobs)
         proc = subprocess.run(["make", "--no-print-directory", f"JOBS={jobs}", "build_top"], cwd=ROOT,
                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
@@ -112,7 +119,7 @@ def main():
         if not build_ok:
             results[t["name"]] = (False, "testbench build failed", 0.0)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs)) as pool:
-        futures = [pool.submit(run_test, t, t["timeout"]) for t in runnable]
+        futures = [pool.submit(run_test, t, t["timeout"], cover) for t in runnable]
         for fut in concurrent.futures.as_completed(futures):
             name, ok, detail, elapsed = fut.result()
             results[name] = (ok, detail, elapsed)

@@ -10,7 +10,7 @@ TOP_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module tb_top \
   +incdir+rtl/include +incdir+dv/tb -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model"
 
-.PHONY: test_top build_top
+.PHONY: test_top build_top cover_top
 
 $(TOP_SIM): $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_MODEL_SRC) $(TOP_MODEL_HDR) $(TOP_SVA) $(TOP_RTL_DEPS)
 	mkdir -p $(TOP_BUILD)
@@ -30,3 +30,26 @@ build_top: $(TOP_SIM) $(TOP_BUILD)/seqdump $(TOP_BUILD)/model_check
 
 test_top:
 	$(PYTHON) dv/tb/run_tests.py --jobs $(JOBS)
+
+# cover points of the test plan: the random seeds and the directed tests that reach the rest
+COVER_BUILD := build/top_cover
+COVER_SIM := $(COVER_BUILD)/obj/Vtb_top
+COVER_TESTS := random_1 random_2 random_3 random_4 random_5 random_numerology random_flush \
+  random_reset commit_random reg_commit commit_fuzz reg_hold hold_late commit_race flush_front \
+  flush_holdoff reset_jobs reset_traffic page_overflow deadlock_wiener deadlock_two meas_drop \
+  pdsch_r1 pdsch_r2_irc pdsch_r3_zf pdsch_r4_pair pdsch_r4_perre pdsch_double pdsch_time pdcch \
+  ssb_lmax4 acq_ssb numerology_change arm_boundary
+
+$(COVER_SIM): $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_MODEL_SRC) $(TOP_MODEL_HDR) $(TOP_SVA) $(TOP_RTL_DEPS)
+	mkdir -p $(COVER_BUILD)
+	$(VERILATOR) $(TOP_VFLAGS) --coverage-user -j $(JOBS) -Mdir $(COVER_BUILD)/obj -o Vtb_top \
+	  -f $(RTL_F) -f rtl/lib/macros/macros.f $(TOP_SVA) $(TOP_TB_SRC) $(TOP_MODEL_SRC) \
+	  >$(COVER_BUILD)/build.log 2>&1 || (tail -n 40 $(COVER_BUILD)/build.log; false)
+
+# failing tests still count for coverage, so only the data file decides the result
+cover_top: $(COVER_SIM)
+	rm -rf $(COVER_BUILD)/data $(COVER_BUILD)/coverage.dat
+	mkdir -p $(COVER_BUILD)/data
+	-$(PYTHON) dv/tb/run_tests.py --cover $(COVER_BUILD) --jobs $(JOBS) --only $(COVER_TESTS)
+	verilator_coverage --write $(COVER_BUILD)/coverage.dat $(COVER_BUILD)/data/*.dat
+	$(PYTHON) dv/tb/cover_report.py $(COVER_BUILD)/coverage.dat
