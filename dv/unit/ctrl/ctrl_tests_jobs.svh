@@ -50,7 +50,14 @@ task automatic t_malformed();
   d = Desc::pdsch(5, 14'h0004, 14'h3ffc);
   d[2][15:13] = 3'b011;
   commit(d, resp, tag, cause);
-  score.check(resp == SLVERR && cause == C_PATTERN, "data in rs symbol without room");
+  score.check(resp == SLVERR && cause == C_SYMBOLS, "data in rs symbol without room");
+
+  // the data-room rule is a mask rule, so it wins over a pattern fault
+  d = Desc::pdsch(5, 14'h0004, 14'h3ffc);
+  d[2][15:13] = 3'b011;
+  d[2][6:4] = 1;
+  commit(d, resp, tag, cause);
+  score.check(resp == SLVERR && cause == C_SYMBOLS, "no data room and groups past the period");
 
   d = Desc::pdsch(5, 14'h0004, 14'h3ff8, 2);
   d[3][8+4+:4] = 4'b0000;
@@ -104,7 +111,7 @@ task automatic t_malformed();
   score.check(resp == SLVERR && cause == C_SYMBOLS, "empty hold");
 
   bus.rd(R_CNT_REFUSED, value);
-  score.check(value == 20, $sformatf("refused count %0d", value));
+  score.check(value == 21, $sformatf("refused count %0d", value));
   expect_read(R_ERR_STATUS, 1, "commit bad status", 32'h7);
   expect_read(R_QUEUE, 0, "refused commits take no tag");
 endtask
@@ -340,6 +347,55 @@ task automatic t_hold_late();
   vif.tl_running = 0;
 endtask
 
+// a commit one cycle before, in and after the cycle in which a hold of a past slot retires
+task automatic t_hold_retire_race();
+  for (int offset = -1; offset <= 1; offset++) begin
+    desc_t d;
+    bit [1:0] resp;
+    bit [31:0] value;
+    int tag_hold;
+    int page;
+    record_t found[$];
+    reset();
+    vif.tl_running = 1;
+    bus.wr(R_PLACE_CMD, 1);
+    commit_ok(Desc::hold(5, 14'h3fff), tag_hold, "hold of a past slot");
+    d = Desc::pdsch(5, 14'h0004, 14'h0018);
+    for (int i = 0; i < DESC_WORDS; i++) bus.wr(R_DESC0 + 4 * i, d[i]);
+    models.announce(10, 0);
+    bus.fast = 1;
+    fork
+      bus.write(R_COMMIT, 0, resp);
+      begin
+        repeat (2 + offset) @(negedge vif.aclk);
+        models.start_symbol(10, 0, page);
+      end
+    join
+    bus.fast = 0;
+    bus.rd(R_COMMIT, value);
+    if (offset < 1) begin
+      score.check(resp == SLVERR && value[20:16] == C_LATE, $sformatf(
+                  "commit %0d cycle from the hold retirement refused late", offset));
+    end else begin
+      score.check(resp == OKAY, "commit a cycle before the hold retirement accepted");
+    end
+    models.write_page(page);
+    models.slot_run(10, 1, 4, 6);
+    wait_queue_empty();
+    score.check(models.ls_log.size() == 0 && models.eq_log.size() == 0,
+                "no work for the past slot");
+    void'(models.job_records(tag_hold, found));
+    score.check(found.size() == 1 && found[0].words[0][23:20] == O_LATE, "hold retired late");
+    if (offset == 1) begin
+      void'(models.job_records(value[3:0], found));
+      score.check(found.size() == 1 && found[0].words[0][23:20] == O_LATE,
+                  "job before the retirement retired late");
+    end
+    expect_read(R_PAGE_FREE, 32'h3ffff, "every page free");
+    vif.tl_running = 0;
+  end
+endtask
+
 // a hold release in the cycle of a page start for its slot
 task automatic t_hold_release_race();
   int tag;
@@ -403,6 +459,61 @@ task automatic t_dr1_two_jobs();
   wait_queue_empty();
   check_job(tag_a, first, O_DONE, "first four-dmrs job");
   check_job(tag_b, second, O_DONE, "second four-dmrs job");
+  vif.tl_running = 0;
+endtask
+
+// three jobs triggered by one page are reserved and served in commit order
+task automatic t_commit_order();
+  desc_t jobs[3];
+  int tags[3];
+  int order[$];
+  int entry;
+  bit [31:0] value;
+  reset();
+  vif.tl_running = 1;
+  jobs[0] = Desc::pdsch(95, 14'h0804, 14'h0018, 1, 0);
+  jobs[1] = Desc::pdsch(95, 14'h0804, 14'h0018, 2, 0, 0, 0, 20, 30);
+  jobs[2] = Desc::pdsch(95, 14'h0804, 14'h0018, 1, 0, 0, 0, 60, 8);
+  for (int i = 0; i < 3; i++) commit_ok(jobs[i], tags[i], $sformatf("job %0d", i));
+  models.ls_stall = 1;
+  models.eq_stall = 1;
+  models.slot_run(95, 0, 4, 10);
+
+  // entries go out in reservation order, two for each job
+  bus.rd(R_RESOURCES, value);
+  score.check(value[15:0] == ((1 << tags[0]) | (1 << tags[1]) | (1 << tags[2])),
+              "three jobs reserved");
+  models.ls_stall = 0;
+  wait_cycles(300);
+  order.delete();
+  foreach (models.ls_log[k]) order.push_back(models.ls_log[k].wi[`FI_LSWI_TAG_LSB+:4]);
+  score.check(order.size() == 3, $sformatf("three ls items before the second rs, saw %0d",
+                                           order.size()));
+  for (int i = 0; i < 3 && i < order.size(); i++) begin
+    score.check(order[i] == tags[i], $sformatf("ls item %0d for tag %0d, expected %0d", i,
+                                                 order[i], tags[i]));
+    entry = models.ls_log[i].wi[`FI_LSWI_ENTRY_LSB+:3];
+    score.check(entry == 2 * i, $sformatf("job %0d reserved entry %0d first, expected %0d", i,
+                                            entry, 2 * i));
+  end
+
+  // every data symbol is ready, so the jobs leave for fi_eq oldest first
+  models.eq_stall = 0;
+  wait_cycles(300);
+  order.delete();
+  foreach (models.eq_log[k]) begin
+    int tag = models.eq_log[k].wi[`FI_EQWI_TAG_LSB+:4];
+    if (!(tag inside {order})) order.push_back(tag);
+  end
+  score.check(models.eq_log.size() == 6, $sformatf("six eq items, saw %0d",
+                                                   models.eq_log.size()));
+  for (int i = 0; i < 3 && i < order.size(); i++) begin
+    score.check(order[i] == tags[i], $sformatf("eq job %0d is tag %0d, expected %0d", i,
+                                                 order[i], tags[i]));
+  end
+  models.slot_run(95, 5, 13, 10);
+  wait_queue_empty();
+  for (int i = 0; i < 3; i++) check_job(tags[i], jobs[i], O_DONE, $sformatf("job %0d", i));
   vif.tl_running = 0;
 endtask
 
@@ -787,5 +898,58 @@ task automatic t_random_traffic();
   models.meas_ready_pct = 100;
   models.ls_latency = 20;
   models.eq_latency = 30;
+  vif.tl_running = 0;
+endtask
+
+// job records wait for a short m_meas hold-off and are dropped after a long one
+task automatic t_meas_holdoff();
+  int tag;
+  int received;
+  int served;
+  bit [31:0] value;
+  reset();
+  vif.tl_running = 1;
+
+  // a stall under the limit loses nothing
+  models.meas_ready_pct = 0;
+  for (int k = 0; k < 12; k++) commit_ok(Desc::trs(120, 1 << k), tag, "trs under a short stall");
+  models.slot_run(120, 0, 13, 6);
+  wait_cycles(1500);
+  bus.rd(R_QUEUE, value);
+  score.check(value[4:0] != 0, "job records wait while m_meas is held off under the limit");
+  models.meas_ready_pct = 100;
+  wait_queue_empty();
+  wait_cycles(100);
+  received = 0;
+  foreach (models.records[i]) if (models.records[i].words[0][7:0] == 8'h01) received++;
+  score.check(received == 12, $sformatf("%0d job records after a short stall, expected 12",
+                                        received));
+  expect_read(R_CNT_MEAS_DROP, 0, "nothing dropped under the limit");
+
+  // a stall past the limit drops whole records and the queue keeps serving
+  bus.wr(R_MEAS_LIMIT, 300);
+  models.records.delete();
+  models.meas_ready_pct = 0;
+  served = 0;
+  for (int s = 121; s <= 123; s++) begin
+    // tags come round again in every slot, and the unit stand-ins match work by tag
+    models.ls_log.delete();
+    for (int k = 0; k < 8; k++) commit_ok(Desc::trs(s, 1 << k), tag, "trs under a long stall");
+    models.slot_run(s, 0, 13, 6);
+    wait_queue_empty();
+    served += models.ls_log.size();
+  end
+  score.check(served == 24, $sformatf("%0d ls items, expected 24", served));
+  models.meas_ready_pct = 100;
+  wait_cycles(200);
+  received = 0;
+  foreach (models.records[i]) begin
+    score.check(models.records[i].words.size() == models.records[i].words[0][11:8],
+                "record leaves whole");
+    if (models.records[i].words[0][7:0] == 8'h01) received++;
+  end
+  score.check(received > 0 && received < 24, $sformatf("%0d job records kept", received));
+  expect_read(R_CNT_MEAS_DROP, 24 - received, "dropped records counted");
+  expect_read(R_ERR_STATUS, 1 << 5, "meas drop status", 1 << 5);
   vif.tl_running = 0;
 endtask

@@ -27,40 +27,15 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Expected: unstated whether reserved descriptor bits read back. The testbench writes them
    as zero and compares only named bits (reg_rw).
 
-5. registers, Refusal causes
-   Stimulus: PDSCH, DMRS type 2, NODATA 0b111, RS symbols 2 and 8 also in the data mask
-   (commit_dataroom).
-   Expected: the data-room rule is stated under the mask rules (cause 3, SYMBOLS) and again
-   under the pattern rules (cause 4, PATTERN). The checks are made in table order, so the
-   first failing one is SYMBOLS.
-   Seen: SLVERR with cause 4. commit_fuzz accepts either cause for this case until the
-   section names one.
-
-6. interface, Flush (fi_ingress)
-   Stimulus: timeline placed, both loops on, samples at 2.9 cycles, CTRL.FLUSH written in
-   slot 1 (flush_front, seeds 25 to 27).
-   Expected: the flush holds s_rx off and clears the datapath without losing the sample
-   order.
-   Seen: fi_ingress_sva a_sequence ("sample index out of sequence") fails within a few
-   cycles of the flush.
-
-7. interface, Flush (fi_cpml)
+7. interface, Flush (records that left before it)
    Stimulus: PDSCH jobs in slots 0 to 3 at N = 256, m_eq held off, CTRL.FLUSH written at
-   slot 1 symbol 8 (flush_holdoff, seed 83).
-   Expected: the flush completes once m_eq drains.
-   Seen: fi_cpml_sva a_side_match ("cordic result without its side data") fails during the
-   flush.
-
-8. registers, Job life (reservation order of jobs triggered by one page)
-   Stimulus: pdsch_time (seed 37): job 0 (tag 0) DMRS type 1 rank 2 with RS in symbols 2
-   and 11, job 1 (tag 1) DMRS type 2 rank 1 with RS in symbols 2 and 9, committed in that
-   order. deadlock_two (seed 90): two jobs of four estimates each, first RS in symbol 2.
-   Expected: both jobs are triggered by the page of symbol 2 and are reserved "in commit
-   order", so fi_ls serves job 0 first and job 1 takes the mean-delay slope measured on job 0.
-   Seen: the RS record of job 0 symbol 2 differs (noise variance 0x1238e2 against 0x123972,
-   RSRP, mean delay and spread in the last digits), and so does every beat of job 1. With
-   the model changed to serve the later commit first, both tests agree on every beat and
-   every record, so the block reserves or serves jobs of one page in reverse commit order.
+   slot 1 symbol 8, then a new placement on slot 3 and one job (flush_holdoff, seed 83).
+   Expected: the flush retires the queued jobs, while RS records of symbols measured before
+   it stand. The model sees only what follows the flush.
+   Seen: three RS records, the model expects one. The test pairs records with the model by
+   word 0 (type, tag, symbol), so the record of tag 0 symbol 2 of slot 0, which left before
+   the flush, is compared with the model's record of the new job on slot 3 (word 1, slot 0
+   against 3, and the measurements of another symbol).
 
 9. numerics_fft, N = 4096
    Stimulus: pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 +lead=2000 (seed 5),
@@ -74,11 +49,3 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    or scaling) is the first suspect. throughput_4096 measures 43,323 cycles (120.4 us) from
    the slot's last sample to the last beat, against 43,200.
 
-10. registers, CP estimator and loop readback (PWR0 to PWR3)
-    Stimulus: reset from random initial state, then reads of every register before any
-    sample (reg_reset, seed 11).
-    Expected: the readback registers "hold the latest value received from each unit and
-    reset to zero", so PWR0 to PWR3 read 0.
-    Seen: PWR0 to PWR3 read their power-up values (0x6c18b98e, 0xbb6defc1, 0x3313c0d8,
-    0x700dce37) until the first power window ends. Every other register reads its reset
-    value.
