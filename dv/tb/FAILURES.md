@@ -2,15 +2,6 @@ Disagreements found while writing the model and the top-level tests. Each case n
 specification section that decides it, then the stimulus, what the specification or model
 expects and what was seen. A case is removed when the section or the RTL is fixed.
 
-1. numerics_fft, Input injection
-   Stimulus: any window at N = 512 or 2048 (K odd).
-   Expected: the text gives lsb(h0) = 0, 1, 1, 2, 2 for K = 12, 11, 10, 9, 8, so the input
-   shift is 0 at K = 11 and 1 at K = 9.
-   Seen: the format table gives the input lsb of stages 1 and 3 as 2^0 and 2^1, and only a
-   shift of 1 (K = 11) and 2 (K = 9) makes y * 2^(5 - (12 - K)) the DFT as the same section
-   states. With the listed values the odd sizes come out a factor 2 small against their
-   exponent. The model follows the table (0, 0, 1, 1, 2).
-
 2. numerics_chest, Mean delay
    Stimulus: any RS symbol whose layer-0 phase slope is negative.
    Expected: unstated whether the CORDIC angle (16-bit, unsigned turns) enters
@@ -37,15 +28,13 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    the flush, is compared with the model's record of the new job on slot 3 (word 1, slot 0
    against 3, and the measurements of another symbol).
 
-9. numerics_fft, N = 4096
-   Stimulus: pdsch_custom +log2=12 +nprb=50 +count=50 +rank=1 +eqmode=1 +lead=2000 (seed 5),
-   or throughput_4096.
-   Expected: the model's RS record of the DMRS symbol, 0x00020605 0x00000000 0x0010715d
-   0x0019e54c 0x0b020004 0, with a mean delay of 4/256 sample on the flat channel, and an EVM
-   of -35 dB at 30 dB SNR in the model.
-   Seen: 0x00020605 0x00000000 0x001c3556 0x00184481 0x0b027fff 0: the mean delay saturates,
-   the noise variance is higher, and every data element differs. The same job at N = 512,
-   1024 and 2048 agrees word for word, so the page of fi_fft at N = 4096 (window, rotation
-   or scaling) is the first suspect. throughput_4096 measures 43,323 cycles (120.4 us) from
-   the slot's last sample to the last beat, against 43,200.
-
+9. architecture, Budgets (latency of the last m_eq beat)
+   Stimulus: throughput_4096 (seed 97) and latency_dmrs3 (seed 98).
+   Expected: the last m_eq beat leaves within 43,200 cycles (120 us) of the slot's last
+   sample. Design review DR2 expects latency_dmrs3 to miss.
+   Seen: every value agrees with the model. throughput_4096 measures 43,335 cycles. The DMRS
+   page is written 4,164 cycles after the DMRS window ends, its entry completes at 12,654 and
+   the first m_eq beat leaves at 12,843, after which m_eq runs at full duty. fi_ls, fi_finterp
+   and fi_tinterp take 8,472 cycles for the DMRS symbol, where the plan allows about 3,300
+   plus pipeline, because the rows leave fi_finterp at about 0.4 a cycle. latency_dmrs3
+   measures 56,049 cycles with the same breakdown.
