@@ -76,7 +76,7 @@ Random stimulus
 
 Every descriptor rule is a constraint of ``fi_rand_desc``, guarded so that ``fi_rand_bad`` can negate one of them. Each job and each channel scenario is randomized once. The tests pass the dimensions that the cover points count (kind, rank, equalizer mode, kernel, time mode, extrapolation, double symbol, bundle and the position of the PRB range) as inline constraints drawn from the test's own seeded generator, and the solver completes the pattern, the layer map and the rest. This is done because the solver of Verilator 5.052 draws unevenly and treats ``dist`` as a hard choice of one range, which would fight the inline constraints. The c_init words are filled in ``post_randomize`` from TS 38.211 clause 7.4.1.1.1.
 
-A random test plans every slot before the first sample. A slot holds one to five jobs of random kinds (PDSCH, PDCCH, TRS, SSB where the carrier is wide enough, HOLD). Jobs of slots 0 and 1 are committed before the samples start, later ones one or two slots ahead while samples flow. A slot under a HOLD gets its RS jobs committed late, inside the slot and in the order of their first RS symbol, so that the block triggers them in page order as the model does. HOLD jobs are released inside their slot. A commit refused for a full queue is repeated, and a LATE refusal is accepted only when the slot has started. The samples run at 2.9 cycles per beat at N = 256 or 512, which compresses a slot to 11,000 or 22,000 cycles. The ready level of m_eq and m_pbch changes between 30 and 100 percent every few thousand cycles with hold-off windows of up to 3,000 cycles. m_meas stays between 60 and 100 percent with windows of at most 120 cycles, so that its record FIFO cannot overflow, and ``CNT_MEAS_DROP`` must equal the PAGE_DROP error records that were lost. Every m_eq beat, every RS, EQ, SSB and job record and the m_pbch stream are compared with the model.
+A random test plans every slot before the first sample. A slot holds one to five jobs of random kinds (PDSCH, PDCCH, TRS, SSB where the carrier is wide enough, HOLD). Jobs of slots 0 and 1 are committed before the samples start, later ones one or two slots ahead while samples flow. A slot under a HOLD gets its RS jobs committed late, inside the slot and in the order of their first RS symbol, so that the block triggers them in page order as the model does. HOLD jobs are released inside their slot. The RS estimates of two neighbouring slots are kept within the six entries. A job that waits for entries is reserved when fi_eq has finished older data symbols, which depends on m_eq backpressure, and the model cannot predict the fi_ls order that follows, so waits are left to ``deadlock_two``. A commit refused for a full queue is repeated, and a LATE refusal is accepted only when the slot has started. The samples run at 2.9 cycles per beat at N = 256 or 512, which compresses a slot to 11,000 or 22,000 cycles. The ready level of m_eq and m_pbch changes between 30 and 100 percent every few thousand cycles with hold-off windows of up to 3,000 cycles. m_meas stays between 60 and 100 percent with windows of at most 120 cycles, so that its record FIFO cannot overflow, and ``CNT_MEAS_DROP`` must equal the PAGE_DROP error records that were lost. Every m_eq beat, every RS, EQ, SSB and job record and the m_pbch stream are compared with the model.
 
 The seed's variant is named by the test: ``random_numerology`` arms a narrower carrier and a new backoff for a later slot, ``random_flush`` flushes in slot 1 or 2 and places the timeline again two slots on, and ``random_reset`` resets the block at a random point of slot 1 or 2 and then runs the whole plan again. Packets before a flush are compared with a second model run of the jobs committed before it. A failing seed can be narrowed down with ``+max_jobs=N``, ``+hold_pct=P``, ``+plain`` (NR DMRS types only), ``+single`` (no double symbol), ``+clip=0``, ``+loop_en=N``, ``+fading=N``, ``+sco=0`` and ``+cfo=0``.
 
@@ -269,7 +269,36 @@ Cover points
    * - m_eq, m_pbch and m_meas backpressure, hold-off through a flush
      - every model test, ``flush_holdoff``
 
-The cover points are reached by construction of the tests and are not yet counted from coverage data.
+The points above are reached by construction of the tests. The covergroups of ``fi_cover`` count the points below from coverage data. Every test samples them, because the monitor is part of the environment and only watches the ports. Descriptors are decoded from the staging-area writes and sampled when their commit is answered OKAY, and block state is sampled whenever a test reads ``STATE``, ``QUEUE``, ``COMMIT`` or ``TL_POS``. The random tests read these registers every 300 to 1,500 cycles for that purpose.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Covergroup
+     - Bins
+   * - ``cg_kind``
+     - Job kind of every accepted commit
+   * - ``cg_job``
+     - PDSCH rank 1 to 4 and PDCCH crossed with the equalizer mode, and per-pair or per-element weights at ranks 3 and 4
+   * - ``cg_estimate``
+     - Kernel crossed with the PRB count (1, 2, 3 to 7, 8 or more), bundle code crossed with the carrier edges the range touches (none, lower, upper, both), time mode crossed with extrapolation, and double-symbol DMRS with one or two pairs, with and without time cover codes
+   * - ``cg_pages``
+     - Pages in use, 18 minus ``STATE.PAGES``: 0, 1 to 4, 5 to 9, 10 to 14, 15 to 17, 18
+   * - ``cg_queue``
+     - Tags in use from ``QUEUE``: 0, 1 to 8, 9 to 15, 16 (queue full)
+   * - ``cg_refusal``
+     - Refusal cause read from ``COMMIT`` after an SLVERR commit, 1 to 11
+   * - ``cg_reserve``
+     - Entry reservation waiting: an ACTIVE job in ``JOB_STATE`` with RS estimates holds no entries in ``RESOURCES`` while fewer entries are free than it needs, two symbols after its first RS symbol by ``TL_POS``
+   * - ``cg_stall``
+     - Stall length on m_eq, m_pbch and m_meas: 1 cycle, 2 to 15, 16 to 255, 256 or more
+   * - ``cg_event``
+     - Reset and flush crossed with the main state seen at the ports: idle, search running, timeline placed, jobs queued, output in the last 2,000 cycles
+
+``make cover_top`` builds ``build/top_cover`` with ``--coverage-user``, runs the random seeds and the directed tests that reach the other bins (each writes its own data file), merges them with ``verilator_coverage`` and reports the bins hit with ``dv/tb/cover_report.py``. The target fails when the merged file is missing, cannot be parsed or holds no covergroup bins. A test that fails still counts, and one stopped by an assertion writes no data.
+
+RESULTS_PLACEHOLDER
 
 Targets
 -------

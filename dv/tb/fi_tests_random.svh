@@ -74,8 +74,8 @@ class fi_test_random extends fi_test_pdsch;
     chan.span = nslots * ((1 << log2) * 14 + (1 << log2) / 128 * (9 * 14 + 2));
     if (!chan.randomize() with {
           cfo_kind inside {[CFO_NONE : CFO_COARSE]};
-          local:: open_loop -> loop_en == 0;
-          !local:: scs -> cfo_kind != CFO_COARSE;
+          local::open_loop -> loop_en == 0;
+          !local::scs -> cfo_kind != CFO_COARSE;
         })
       fi_log::error("channel scenario could not be solved");
     fading = chan.fading;
@@ -150,7 +150,7 @@ class fi_test_random extends fi_test_pdsch;
   endfunction
 
   // one job of a slot; the test draws the cover dimensions and the class solves the rest
-  function fi_rand_job draw_job(int kind, int sl, int when, int carrier);
+  function fi_rand_job draw_job(int kind, int sl, int when, int carrier, int room);
     fi_rand_job j = new;
     bit plain = $test$plusargs("plain");
     int rank = kind == 0 ? rng.range(1, 4) : 1;
@@ -167,31 +167,32 @@ class fi_test_random extends fi_test_pdsch;
     if (side == 3) count = carrier;
     if (side == 3) start = 0;
     if (!j.randomize() with {
-          kind == local:: kind;
+          kind == local::kind;
           slot == sl;
           commit_at == when;
         })
       fi_log::error("job could not be solved");
     j.desc.n_prb = carrier;
     ok = j.desc.randomize() with {
-      jtype == local:: kind;
+      jtype == local::kind;
       slot == sl;
-      local:: kind <= 2 ->
-      rank == local::rank && eqmode == mode && kernel == kern && tmode == tm &&
-          extrap == ex && dbl == two && bundle == bund && prb_start == start &&
+      local::kind <= 2 -> rank == local::rank && eqmode == mode && kernel == kern &&
+          tmode == tm && extrap == ex && dbl == two && bundle == bund && prb_start == start &&
           prb_count == local::count;
       nid1v -> nid1 == j.cell_nid1;
-      local:: plain && local:: kind == 0 ->
-      fcc && offset == 0 && ((!pat && spacing == 2 &&
-          gstep == 1 && ngroup == 2) || (pat && spacing == 6 && gstep == 2 && ngroup == 3));
-      local:: plain && local:: kind == 1 -> spacing == 4 && offset == 1 && ngroup == 1;
-      local:: plain && local:: kind == 2 -> spacing == 4 && ngroup == 1;
+      local::kind <= 2 -> $countones(est_mask) <= room;
+      local::plain && local::kind == 0 -> fcc && offset == 0 &&
+          ((!pat && spacing == 2 && gstep == 1 && ngroup == 2) ||
+           (pat && spacing == 6 && gstep == 2 && ngroup == 3));
+      local::plain && local::kind == 1 -> spacing == 4 && offset == 1 && ngroup == 1;
+      local::plain && local::kind == 2 -> spacing == 4 && ngroup == 1;
     };
     if (!ok)
       ok = j.desc.randomize() with {
-        jtype == local:: kind;
+        jtype == local::kind;
         slot == sl;
         nid1v -> nid1 == j.cell_nid1;
+        local::kind <= 2 -> $countones(est_mask) <= room;
       };
     if (!ok) fi_log::error($sformatf("descriptor of kind %0d could not be solved", kind));
     j.committed = j.desc.to_desc();
@@ -225,9 +226,13 @@ class fi_test_random extends fi_test_pdsch;
     steps.push_back(s);
   endfunction
 
-  // slots of jobs and the firmware steps that commit them
+  // The estimates of two neighbouring slots are kept within the six entries, because a job that
+  // waits for entries is reserved when fi_eq is done with older data symbols. That depends on m_eq
+  // backpressure, and the model cannot predict the fi_ls order that follows.
   function void plan_slots();
+    int used_before = 0;
     for (int sl = 0; sl < nslots; sl++) begin
+      int used = 0;
       int carrier = change_slot > 0 && sl >= change_slot && rng.chance(80) ? new_n_prb : n_prb;
       bit held = sl >= 1 && sl < nslots - 1 && rng.chance(hold_pct);
       bit ssb = 0;
@@ -235,7 +240,7 @@ class fi_test_random extends fi_test_pdsch;
       fi_rand_job late[$];
       if (flushed_slot(sl)) continue;
       if (held) begin
-        fi_rand_job h = draw_job(4, sl, sl < 2 ? COMMIT_EARLY : COMMIT_AHEAD, carrier);
+        fi_rand_job h = draw_job(4, sl, sl < 2 ? COMMIT_EARLY : COMMIT_AHEAD, carrier, 0);
         h.desc.rs_mask = 14'h3fff;
         h.committed.rs_mask = 16'h3fff;
         add_job(h);
@@ -249,10 +254,13 @@ class fi_test_random extends fi_test_pdsch;
         if (kind == 3 && (ssb || carrier < 20)) kind = 0;
         if (kind == 3) ssb = 1;
         if (held && kind <= 2) when = COMMIT_HELD;
-        j = draw_job(kind, sl, when, carrier);
+        if (kind <= 2 && used_before + used >= 6) continue;
+        j = draw_job(kind, sl, when, carrier, 6 - used_before - used);
+        if (kind <= 2) used += j.committed.estimates();
         if (when == COMMIT_HELD) late.push_back(j);
         else add_job(j);
       end
+      used_before = used;
 
       // held jobs go in by first RS symbol, so that the block triggers them in page order
       late.sort(x) with (x.committed.first_symbols() & -x.committed.first_symbols());
@@ -710,7 +718,7 @@ class fi_test_commit_random extends fi_reg_test;
       int rule = order[k];
       if (rule != RULE_NONE) begin
         bad.n_prb = 273;
-        if (!bad.randomize() with {rule == local:: rule;}) begin
+        if (!bad.randomize() with {rule == local::rule;}) begin
           fi_log::error($sformatf("rule %0d could not be broken alone", rule));
           continue;
         end
