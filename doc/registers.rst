@@ -324,6 +324,9 @@ read from ``srch_peaks``: ``PEAKn_LO`` is bits [31:0] of rank n (the sample
 index of the start of the PSS symbol's useful part) and ``PEAKn_HI`` is bits
 [63:32] (N_ID2 in [1:0], hypothesis in [5:2] for (h-4) x 10 kHz, valid in
 bit 6, normalized metric Q0.16 in [31:16]). Rank 0 is the best peak.
+The search accepts one decimated sample every 44 cycles at 30 kHz and every
+88 cycles at 15 kHz. When samples come faster, some are dropped and the
+SEARCH record of the search sets its overrun bit (word 0 bit 20).
 
 CP estimator and loop readback
 ------------------------------
@@ -788,7 +791,8 @@ The records of the other units are laid out by the units themselves:
 ======  =====  ===================================================================
 type    words  layout
 ======  =====  ===================================================================
-SEARCH  7      numerics of fi_search (number of valid peaks, the three best peaks)
+SEARCH  7      numerics of fi_search (number of valid peaks, overrun flag, the three
+               best peaks)
 LOOPS   7      numerics of fi_loops (slot, NCO word, frequency and timing state,
                slips and inserts)
 SSB     8      numerics of fi_ssb (N_ID, SSB index, half-frame, metrics, energies)
