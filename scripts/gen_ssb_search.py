@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Constant tables of fi_search: mixer phasors, quantized PSS replicas,
-per-hypothesis rotations and the replica energy. Writes fi_search_mix_tbl.vh,
-fi_search_corr_tbl.vh and fi_search_norm_tbl.vh under rtl/search."""
+pair rotations and the replica energy of each N_ID2. Writes
+fi_search_mix_tbl.vh, fi_search_corr_tbl.vh, fi_search_rot_tbl.vh and
+fi_search_norm_tbl.vh under rtl/search."""
 
 import argparse
 import numpy as np
@@ -9,10 +10,11 @@ import py3gpp
 
 NFFT = 256
 NSEG = 4
-NSUB = 32
-SUB_LEN = 8
-SUB_PER_SEG = NSUB // NSEG
-NPAIR = 4
+SEG_LEN = NFFT // NSEG
+ROW_LEN = 8
+NROW = NFFT // ROW_LEN
+NHYP_PAIR = 4
+NPAIR_MAX = 4
 HYP_STEP_KHZ = 10.0
 REPLICA_LIMIT = 2
 REPLICA_GAIN = 2.0
@@ -43,32 +45,38 @@ def replica():
     return table
 
 
-def replica_energy_ref(table):
-    best = 0
+def replica_energy(table):
+    """W[nid2]: the largest segment energy of the replica of that N_ID2."""
+    out = []
     for nid2 in range(3):
-        for seg in range(NSEG):
-            span = table[nid2][seg * 64:(seg + 1) * 64]
-            best = max(best, sum(a * a + b * b for a, b in span))
-    return best
+        out.append(max(sum(a * a + b * b for a, b in table[nid2][seg * SEG_LEN:(seg + 1) * SEG_LEN])
+                       for seg in range(NSEG)))
+    return out
+
+
+def block_len(scs):
+    return 16 if scs else 8
+
+
+def round_half_up(x):
+    return int(np.floor(x + 0.5))
 
 
 def rotation():
-    """rot[scs][jj][k-1] = (C, S) for hypothesis pair k, sub-block jj of a segment."""
+    """rot[scs][k-1][p] = (C, Z) for hypothesis offset k and block pair p of a segment."""
     table = []
     for scs in range(2):
         scs_khz = 30.0 if scs else 15.0
+        length = block_len(scs)
+        npair = 32 // length
         rows = []
-        for jj in range(SUB_PER_SEG):
-            if scs:
-                centre = 16 * (jj >> 1) - 24
-            else:
-                centre = 8 * jj - 28
+        for k in range(1, NHYP_PAIR + 1):
             row = []
-            for k in range(1, NPAIR + 1):
+            for p in range(npair):
+                centre = length * p + length / 2
                 turns = k * HYP_STEP_KHZ * centre / (NFFT * scs_khz)
-                c = int(np.round(ROT_ONE * np.cos(2 * np.pi * turns)))
-                s = int(np.round(ROT_ONE * np.sin(2 * np.pi * turns)))
-                row.append((c, s))
+                row.append((round_half_up(ROT_ONE * np.cos(2 * np.pi * turns)),
+                            round_half_up(ROT_ONE * np.sin(2 * np.pi * turns))))
             rows.append(row)
         table.append(rows)
     return table
@@ -111,24 +119,29 @@ def write_vh(folder):
 
     values = []
     for nid2 in range(3):
-        for sub in range(NSUB):
+        for row in range(NROW):
             fields = []
-            for i in range(SUB_LEN):
-                fields += list(rep[nid2][sub * SUB_LEN + i])
+            for i in range(ROW_LEN):
+                fields += list(rep[nid2][row * ROW_LEN + i])
             values.append(hexword(fields, 3))
-    text = case_function("srch_replica_row", 6 * SUB_LEN, 7, values, "{im, re} of the eight replica samples of sub-block index[4:0], N_ID2 index[6:5]")
-    values = []
-    for scs in range(2):
-        for jj in range(SUB_PER_SEG):
-            fields = []
-            for k in range(NPAIR):
-                fields += [rot[scs][jj][k][0], rot[scs][jj][k][1]]
-            values.append(hexword(fields, 9))
-    text += "\n" + case_function("srch_rot_row", 18 * NPAIR, 4, values, "{sin, cos} of pairs 1 to 4 for segment position index[2:0], scs index[3]")
+    text = case_function("srch_replica_row", 6 * ROW_LEN, 7, values,
+                         "{im, re} of the eight replica samples of row index[4:0], N_ID2 index[6:5]")
     with open(folder + "/fi_search_corr_tbl.vh", "w") as f:
         f.write(head + text)
 
-    text = "localparam [9:0] SRCH_EQ_REF = 10'd%d;\n" % replica_energy_ref(rep)
+    values = []
+    for scs in range(2):
+        for k in range(NHYP_PAIR):
+            for p in range(NPAIR_MAX):
+                pairs = rot[scs][k]
+                c, z = pairs[p] if p < len(pairs) else (0, 0)
+                values.append(hexword([c, z], 9))
+    text = case_function("srch_rot_entry", 18, 5, values,
+                         "{Z, C} of pair index[1:0] for k = index[3:2] + 1, scs index[4]")
+    with open(folder + "/fi_search_rot_tbl.vh", "w") as f:
+        f.write(head + text)
+
+    text = "".join("localparam [9:0] SRCH_EQ_REF%d = 10'd%d;\n" % (u, w) for u, w in enumerate(replica_energy(rep)))
     with open(folder + "/fi_search_norm_tbl.vh", "w") as f:
         f.write(head + text)
 

@@ -1,31 +1,36 @@
 module fi_search_sva (
-    input logic          aclk,
-    input logic          aresetn,
-    input logic          flush,
-    input logic          srch_start,
-    input logic          srch_busy,
-    input logic          srch_done,
-    input logic [511:0]  srch_peaks,
-    input logic          rep_valid,
-    input logic          rep_ready,
-    input logic [255:0]  rep_data,
-    input logic          job_start,
-    input logic          job_active,
-    input logic [4:0]    sub,
-    input logic          cand_valid
+    input logic         aclk,
+    input logic         aresetn,
+    input logic         flush,
+    input logic         srch_start,
+    input logic         srch_busy,
+    input logic         srch_done,
+    input logic [511:0] srch_peaks,
+    input logic         rep_valid,
+    input logic         rep_ready,
+    input logic [255:0] rep_data,
+    input logic         job_start,
+    input logic         job_buf,
+    input logic         hist_busy,
+    input logic [  1:0] buf_busy,
+    input logic         cand_valid
 );
 
   logic live;
   always_ff @(posedge aclk) live <= aresetn && !flush;
 
   a_known :
-  assert property (@(posedge aclk) disable iff (!aresetn) !$isunknown({srch_busy, srch_done, rep_valid}))
+  assert property (@(posedge aclk) disable iff (!aresetn) !$isunknown(
+      {srch_busy, srch_done, rep_valid}
+  ))
   else $error("fi_search: unknown control output");
 
   // record handshake
   a_rep_stable :
   assert property (@(posedge aclk) disable iff (!aresetn || flush || !live)
-      rep_valid && !rep_ready |=> rep_valid && $stable(rep_data))
+      rep_valid && !rep_ready |=> rep_valid && $stable(
+      rep_data
+  ))
   else $error("fi_search: record changed while stalled");
 
   a_done_busy :
@@ -45,14 +50,15 @@ module fi_search_sva (
     else $error("fi_search: peak list out of order at rank %0d", r);
   end
 
-  // a window job reads for 32 cycles and never overlaps the next one
-  a_job_spacing :
-  assert property (@(posedge aclk) disable iff (!aresetn) job_start && job_active |-> sub == 5'd31)
-  else $error("fi_search: window job started over a running one");
+  // a window starts only on an idle history and a free half of the pair
+  // memory, and windows leave the rotation at least 44 cycles apart
+  a_job_idle :
+  assert property (@(posedge aclk) disable iff (!aresetn) job_start |-> !hist_busy && !buf_busy[job_buf])
+  else $error("fi_search: window started over a running one");
 
   a_cand_spacing :
-  assert property (@(posedge aclk) disable iff (!aresetn || flush) cand_valid |=> !cand_valid [* 31])
-  else $error("fi_search: candidates closer than a window job");
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) cand_valid |=> !cand_valid [* 43])
+  else $error("fi_search: candidates closer than the rotation schedule");
 
 endmodule
 
@@ -68,7 +74,8 @@ bind fi_search fi_search_sva u_fi_search_sva (
     .rep_ready (rep_ready),
     .rep_data  (rep_data),
     .job_start (u_corr.job_start),
-    .job_active(u_corr.job_active_reg),
-    .sub       (u_corr.sub_reg),
+    .job_buf   (u_corr.job_buf),
+    .hist_busy (u_corr.hist_busy),
+    .buf_busy  (u_corr.busy_reg),
     .cand_valid(u_corr.cand_valid)
 );

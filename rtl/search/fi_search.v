@@ -59,7 +59,9 @@ module fi_search (
   genvar s;
   generate
     for (s = 0; s < NSTAGE; s = s + 1) begin : g_stage
-      fi_search_hb u_hb (
+      fi_search_hb #(
+          .LANES((s == 0) ? 2 : 1)
+      ) u_hb (
           .aclk     (aclk),
           .aresetn  (aresetn),
           .flush    (flush),
@@ -205,8 +207,8 @@ module fi_search (
   wire                 cand_mark;
   wire [`FI_IDX_W-1:0] cand_tag;
   wire [         25:0] cand_energy;
-  wire [          4:0] num_sel;
-  wire [         39:0] num_value;
+  wire [         89:0] cand_num;
+  wire [         11:0] cand_hyp;
   wire                 norm_valid;
   wire                 norm_mark;
   wire [`FI_IDX_W-1:0] norm_tag;
@@ -300,26 +302,26 @@ module fi_search (
       .cand_mark  (cand_mark),
       .cand_tag   (cand_tag),
       .cand_energy(cand_energy),
-      .num_sel    (num_sel),
-      .num_out    (num_value)
+      .cand_num   (cand_num),
+      .cand_hyp   (cand_hyp)
   );
 
   fi_search_norm u_norm (
-      .aclk       (aclk),
-      .aresetn    (aresetn),
-      .flush      (flush),
-      .cand_valid (cand_valid),
-      .cand_mark  (cand_mark),
-      .cand_tag   (cand_tag),
-      .cand_energy(cand_energy),
-      .num_sel    (num_sel),
-      .num_in     (num_value),
-      .out_valid  (norm_valid),
-      .out_mark   (norm_mark),
-      .out_tag    (norm_tag),
-      .out_metric (norm_metric),
-      .out_nid2   (norm_nid2),
-      .out_hyp    (norm_hyp)
+      .aclk      (aclk),
+      .aresetn   (aresetn),
+      .flush     (flush),
+      .in_valid  (cand_valid),
+      .in_num    (cand_num),
+      .in_hyp    (cand_hyp),
+      .in_energy (cand_energy),
+      .in_mark   (cand_mark),
+      .in_tag    (cand_tag),
+      .out_valid (norm_valid),
+      .out_mark  (norm_mark),
+      .out_tag   (norm_tag),
+      .out_metric(norm_metric),
+      .out_nid2  (norm_nid2),
+      .out_hyp   (norm_hyp)
   );
 
   // window end back to the full-rate start of the pss useful part

@@ -1,6 +1,8 @@
 `include "fi_defs.vh"
 
-module fi_search_hb (
+module fi_search_hb #(
+    parameter LANES = 1
+) (
     input  wire                 aclk,
     input  wire                 aresetn,
     input  wire                 flush,
@@ -14,55 +16,117 @@ module fi_search_hb (
 
   localparam IQ_W = `FI_IQ_W;
   localparam NCHAN = 2 * `FI_NANT;
-  localparam NTAP = 11;
+  localparam STEPS = NCHAN / LANES;
   localparam PAIR_W = IQ_W + 1;
   localparam TERM_W = PAIR_W + 8;
   localparam ACC_W = TERM_W + 2;
   localparam ROUND_SHIFT = 9;
+  localparam NODD = 6;
+  localparam NEVEN = 3;
+  localparam [3:0] COUNT_FULL = 4'd12;
 
-  reg     [`FI_VEC_W-1:0] tap_reg      [0:NTAP-1];
+  // polyphase delay line: the odd inputs x0, x2 .. x10 and the even inputs
+  // x1, x3, x5, which shift together on every odd input
+  reg     [`FI_VEC_W-1:0] hold_reg;
+  reg     [`FI_VEC_W-1:0] odd_reg    [ 0:NODD-1];
+  reg     [`FI_VEC_W-1:0] even_reg   [0:NEVEN-1];
   reg                     phase_reg;
-  reg     [          4:0] valid_reg;
-  reg     [`FI_IDX_W-1:0] index_reg    [     0:4];
-  reg     [`FI_VEC_W-1:0] out_data_reg;
+  reg     [          3:0] count_reg;
+  reg     [          6:0] live_reg;
+  reg     [`FI_IDX_W-1:0] index_reg;
+  reg                     run_reg;
+  reg     [          2:0] step_reg;
+
+  wire                    odd_in;
+  wire    [          3:0] count_next;
 
   integer                 t;
 
-  // delay line, newest in tap 0
+  assign odd_in     = in_valid && phase_reg;
+  assign count_next = (count_reg == COUNT_FULL) ? COUNT_FULL : count_reg + 1'b1;
+
+  // the taps are not reset: live_reg blanks those older than the first
+  // input after reset or flush
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
-      for (t = 0; t < NTAP; t = t + 1) begin
-        tap_reg[t] <= {`FI_VEC_W{1'b0}};
-      end
       phase_reg <= 1'b0;
-      valid_reg <= 5'd0;
+      count_reg <= 4'd0;
+      live_reg  <= 7'd0;
+      run_reg   <= 1'b0;
+      step_reg  <= 3'd0;
     end else begin
       if (in_valid) begin
-        tap_reg[0] <= in_data;
-        for (t = 1; t < NTAP; t = t + 1) begin
-          tap_reg[t] <= tap_reg[t-1];
-        end
         phase_reg <= !phase_reg;
+        count_reg <= count_next;
       end
-      valid_reg <= {valid_reg[3:0], in_valid && phase_reg};
+      if (odd_in) begin
+        live_reg <= {
+          count_next >= 4'd12,
+          count_next >= 4'd10,
+          count_next >= 4'd8,
+          count_next >= 4'd6,
+          count_next >= 4'd6,
+          count_next >= 4'd4,
+          1'b1
+        };
+        run_reg <= 1'b1;
+        step_reg <= 3'd0;
+      end else if (run_reg) begin
+        step_reg <= step_reg + 1'b1;
+        if (step_reg == STEPS[2:0] - 3'd1) begin
+          run_reg <= 1'b0;
+        end
+      end
     end
   end
 
   always @(posedge aclk) begin
-    if (in_valid) begin
-      index_reg[0] <= in_index;
+    if (in_valid && !phase_reg) begin
+      hold_reg <= in_data;
     end
-    index_reg[1] <= index_reg[0];
-    index_reg[2] <= index_reg[1];
-    index_reg[3] <= index_reg[2];
-    index_reg[4] <= index_reg[3];
+    if (odd_in) begin
+      odd_reg[0]  <= in_data;
+      even_reg[0] <= hold_reg;
+      for (t = 1; t < NODD; t = t + 1) begin
+        odd_reg[t] <= odd_reg[t-1];
+      end
+      for (t = 1; t < NEVEN; t = t + 1) begin
+        even_reg[t] <= even_reg[t-1];
+      end
+      index_reg <= in_index;
+    end
   end
 
   // taps 3 0 -25 0 150 256 150 0 -25 0 3 over 512, rounding folded into the
-  // centre term
-  genvar c;
+  // centre term; LANES channels a cycle
+  reg [          3:1] valid_pipe_reg;
+  reg [`FI_IDX_W-1:0] out_index_reg;
+  reg [          2:0] step_pipe_reg  [1:3];
+  reg [`FI_VEC_W-1:0] out_data_reg;
+  reg                 out_valid_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      valid_pipe_reg <= 3'd0;
+      out_valid_reg  <= 1'b0;
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[2:1], run_reg};
+      out_valid_reg  <= valid_pipe_reg[3] && (step_pipe_reg[3] == STEPS[2:0] - 3'd1);
+    end
+  end
+
+  always @(posedge aclk) begin
+    step_pipe_reg[1] <= step_reg;
+    step_pipe_reg[2] <= step_pipe_reg[1];
+    step_pipe_reg[3] <= step_pipe_reg[2];
+    if (run_reg && (step_reg == STEPS[2:0] - 3'd1)) begin
+      out_index_reg <= index_reg;
+    end
+  end
+
+  genvar l;
   generate
-    for (c = 0; c < NCHAN; c = c + 1) begin : g_chan
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
       reg signed  [PAIR_W-1:0] outer_reg;
       reg signed  [PAIR_W-1:0] middle_reg;
       reg signed  [PAIR_W-1:0] inner_reg;
@@ -73,6 +137,7 @@ module fi_search_hb (
       reg signed  [TERM_W-1:0] centre_term_reg;
       reg signed  [ ACC_W-1:0] upper_reg;
       reg signed  [ ACC_W-1:0] lower_reg;
+      wire        [       2:0] chan;
       wire signed [  IQ_W-1:0] x0;
       wire signed [  IQ_W-1:0] x2;
       wire signed [  IQ_W-1:0] x4;
@@ -83,14 +148,16 @@ module fi_search_hb (
       wire signed [ ACC_W-1:0] total;
       wire signed [ ACC_W-1:0] shifted;
       wire        [  IQ_W-1:0] result;
+      wire        [       2:0] out_chan;
 
-      assign x0  = tap_reg[0][IQ_W*c+:IQ_W];
-      assign x2  = tap_reg[2][IQ_W*c+:IQ_W];
-      assign x4  = tap_reg[4][IQ_W*c+:IQ_W];
-      assign x5  = tap_reg[5][IQ_W*c+:IQ_W];
-      assign x6  = tap_reg[6][IQ_W*c+:IQ_W];
-      assign x8  = tap_reg[8][IQ_W*c+:IQ_W];
-      assign x10 = tap_reg[10][IQ_W*c+:IQ_W];
+      assign chan = step_reg * LANES + l;
+      assign x0   = fi_tap(odd_reg[0], chan, live_reg[0]);
+      assign x2   = fi_tap(odd_reg[1], chan, live_reg[1]);
+      assign x4   = fi_tap(odd_reg[2], chan, live_reg[2]);
+      assign x5   = fi_tap(even_reg[2], chan, live_reg[3]);
+      assign x6   = fi_tap(odd_reg[3], chan, live_reg[4]);
+      assign x8   = fi_tap(odd_reg[4], chan, live_reg[5]);
+      assign x10  = fi_tap(odd_reg[5], chan, live_reg[6]);
 
       always @(posedge aclk) begin
         outer_reg       <= x0 + x10;
@@ -105,8 +172,9 @@ module fi_search_hb (
         lower_reg       <= fi_widen(outer_term_reg) - fi_widen(middle_term_reg);
       end
 
-      assign total   = upper_reg + lower_reg;
-      assign shifted = total >>> ROUND_SHIFT;
+      assign total    = upper_reg + lower_reg;
+      assign shifted  = total >>> ROUND_SHIFT;
+      assign out_chan = step_pipe_reg[3] * LANES + l;
 
       fi_search_sat #(
           .IN_W (ACC_W),
@@ -117,10 +185,21 @@ module fi_search_hb (
       );
 
       always @(posedge aclk) begin
-        out_data_reg[IQ_W*c+:IQ_W] <= result;
+        if (valid_pipe_reg[3]) begin
+          out_data_reg[IQ_W*out_chan+:IQ_W] <= result;
+        end
       end
     end
   endgenerate
+
+  function signed [IQ_W-1:0] fi_tap;
+    input [`FI_VEC_W-1:0] word;
+    input [2:0] chan;
+    input live;
+    begin
+      fi_tap = live ? word[IQ_W*chan+:IQ_W] : {IQ_W{1'b0}};
+    end
+  endfunction
 
   function signed [ACC_W-1:0] fi_widen;
     input signed [TERM_W-1:0] value;
@@ -129,8 +208,8 @@ module fi_search_hb (
     end
   endfunction
 
-  assign out_valid = valid_reg[4];
+  assign out_valid = out_valid_reg;
   assign out_data  = out_data_reg;
-  assign out_index = index_reg[4];
+  assign out_index = out_index_reg;
 
 endmodule

@@ -14,7 +14,6 @@ module fi_search_mix (
 );
 
   localparam IQ_W = `FI_IQ_W;
-  localparam NANT = `FI_NANT;
   localparam TBL_ADDR_W = 7;
   localparam PROD_W = 2 * IQ_W;
   localparam SUM_W = PROD_W + 1;
@@ -25,19 +24,19 @@ module fi_search_mix (
   `include "fi_search_mix_tbl.vh"
 
   reg  [   PHASE_W-1:0] phase_reg;
-  reg  [           2:0] valid_reg;
+  reg  [           4:0] valid_reg;
   reg  [ `FI_VEC_W-1:0] data0_reg;
   reg  [ `FI_VEC_W-1:0] data1_reg;
   reg  [ `FI_IDX_W-1:0] index0_reg;
   reg  [ `FI_IDX_W-1:0] index1_reg;
   reg  [ `FI_IDX_W-1:0] index2_reg;
   reg  [ `FI_IDX_W-1:0] index3_reg;
+  reg  [ `FI_IDX_W-1:0] index4_reg;
   reg  [           1:0] quadrant0_reg;
   reg  [TBL_ADDR_W-1:0] entry0_reg;
   reg  [      IQ_W-1:0] cos1_reg;
   reg  [      IQ_W-1:0] sin1_reg;
   reg  [ `FI_VEC_W-1:0] out_data_reg;
-  reg                   out_valid_reg;
 
   wire [      IQ_W-1:0] table_cos;
   wire [      IQ_W-1:0] table_sin;
@@ -68,26 +67,27 @@ module fi_search_mix (
     endcase
   end
 
-  // phase and table stages
+  // phase and table stages; vectors come at least two cycles apart, so
+  // antennas 0 and 1 are mixed in the first cycle and 2 and 3 in the next
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
       phase_reg     <= {PHASE_W{1'b0}};
-      valid_reg     <= 3'b000;
+      valid_reg     <= 5'd0;
       quadrant0_reg <= 2'd0;
       entry0_reg    <= {TBL_ADDR_W{1'b0}};
       cos1_reg      <= {IQ_W{1'b0}};
       sin1_reg      <= {IQ_W{1'b0}};
-      out_valid_reg <= 1'b0;
     end else begin
-      valid_reg <= {valid_reg[1:0], in_valid};
+      valid_reg <= {valid_reg[3:0], in_valid};
       if (in_valid) begin
         phase_reg     <= phase_reg + mix_word;
         quadrant0_reg <= phase_reg[PHASE_W-1-:2];
         entry0_reg    <= phase_reg[PHASE_W-3-:TBL_ADDR_W];
       end
-      cos1_reg      <= cos_sel;
-      sin1_reg      <= sin_sel;
-      out_valid_reg <= valid_reg[2];
+      if (valid_reg[0]) begin
+        cos1_reg <= cos_sel;
+        sin1_reg <= sin_sel;
+      end
     end
   end
 
@@ -96,16 +96,23 @@ module fi_search_mix (
       data0_reg  <= in_data;
       index0_reg <= in_index;
     end
-    data1_reg  <= data0_reg;
-    index1_reg <= index0_reg;
+    if (valid_reg[0]) begin
+      data1_reg  <= data0_reg;
+      index1_reg <= index0_reg;
+    end
     index2_reg <= index1_reg;
     index3_reg <= index2_reg;
+    index4_reg <= index3_reg;
   end
 
-  // per-antenna complex multiply by cos - j sin
+  // two complex multiplies by cos - j sin, shared by the antenna pairs
+  wire upper;
+
+  assign upper = valid_reg[2];
+
   genvar a;
   generate
-    for (a = 0; a < NANT; a = a + 1) begin : g_ant
+    for (a = 0; a < 2; a = a + 1) begin : g_ant
       reg signed  [PROD_W-1:0] rr_reg;
       reg signed  [PROD_W-1:0] is_reg;
       reg signed  [PROD_W-1:0] ic_reg;
@@ -119,8 +126,8 @@ module fi_search_mix (
       wire        [  IQ_W-1:0] sat_re;
       wire        [  IQ_W-1:0] sat_im;
 
-      assign x_re = data1_reg[2*IQ_W*a+:IQ_W];
-      assign x_im = data1_reg[2*IQ_W*a+IQ_W+:IQ_W];
+      assign x_re = upper ? data1_reg[2*IQ_W*(a+2)+:IQ_W] : data1_reg[2*IQ_W*a+:IQ_W];
+      assign x_im = upper ? data1_reg[2*IQ_W*(a+2)+IQ_W+:IQ_W] : data1_reg[2*IQ_W*a+IQ_W+:IQ_W];
 
       always @(posedge aclk) begin
         rr_reg <= x_re * $signed(cos1_reg);
@@ -151,7 +158,12 @@ module fi_search_mix (
       );
 
       always @(posedge aclk) begin
-        out_data_reg[2*IQ_W*a+:2*IQ_W] <= {sat_im, sat_re};
+        if (valid_reg[2]) begin
+          out_data_reg[2*IQ_W*a+:2*IQ_W] <= {sat_im, sat_re};
+        end
+        if (valid_reg[3]) begin
+          out_data_reg[2*IQ_W*(a+2)+:2*IQ_W] <= {sat_im, sat_re};
+        end
       end
     end
   endgenerate
@@ -163,8 +175,8 @@ module fi_search_mix (
     end
   endfunction
 
-  assign out_valid = out_valid_reg;
+  assign out_valid = valid_reg[4];
   assign out_data  = out_data_reg;
-  assign out_index = index3_reg;
+  assign out_index = index4_reg;
 
 endmodule

@@ -4,12 +4,12 @@ module fi_search_norm (
     input  wire                 aclk,
     input  wire                 aresetn,
     input  wire                 flush,
-    input  wire                 cand_valid,
-    input  wire                 cand_mark,
-    input  wire [`FI_IDX_W-1:0] cand_tag,
-    input  wire [         25:0] cand_energy,
-    output wire [          4:0] num_sel,
-    input  wire [         39:0] num_in,
+    input  wire                 in_valid,
+    input  wire [         89:0] in_num,
+    input  wire [         11:0] in_hyp,
+    input  wire [         25:0] in_energy,
+    input  wire                 in_mark,
+    input  wire [`FI_IDX_W-1:0] in_tag,
     output wire                 out_valid,
     output wire                 out_mark,
     output wire [`FI_IDX_W-1:0] out_tag,
@@ -18,178 +18,158 @@ module fi_search_norm (
     output wire [          3:0] out_hyp
 );
 
-  localparam NUM_W = 40;
+  localparam NID2 = 3;
+  localparam NUM_W = 30;
   localparam ENERGY_W = 26;
-  localparam DEN_W = 37;
+  localparam DEN_W = 36;
   localparam METRIC_W = 16;
-  localparam [4:0] LAST_SEL = 5'd26;
-  localparam [3:0] LAST_HYP = 4'd8;
   localparam [4:0] LAST_BIT = 5'd15;
 
   `include "fi_search_norm_tbl.vh"
 
-  // scan the 27 candidate sums for the largest, first one wins ties
-  reg                 scan_reg;
-  reg [          4:0] sel_reg;
-  reg [          1:0] sel_nid2_reg;
-  reg [          3:0] sel_hyp_reg;
-  reg [    NUM_W-1:0] best_reg;
-  reg [          1:0] best_nid2_reg;
-  reg [          3:0] best_hyp_reg;
-  reg                 scan_mark_reg;
-  reg [`FI_IDX_W-1:0] scan_tag_reg;
-  reg [ ENERGY_W-1:0] scan_energy_reg;
-  reg                 scan_done_reg;
+  // metric = floor(2^22 num / (energy * W_u)) for every N_ID2, one quotient
+  // bit a cycle in three dividers side by side
+  localparam [2:0] DIV_IDLE = 3'd0;
+  localparam [2:0] DIV_SCALE = 3'd1;
+  localparam [2:0] DIV_CHECK = 3'd2;
+  localparam [2:0] DIV_RUN = 3'd3;
+  localparam [2:0] DIV_PICK = 3'd4;
+
+  reg  [              2:0] state_reg;
+  reg  [              4:0] bit_reg;
+  reg  [     ENERGY_W-1:0] energy_reg;
+  reg  [   NID2*NUM_W-1:0] num_reg;
+  reg  [             11:0] hyp_reg;
+  reg                      mark_reg;
+  reg  [    `FI_IDX_W-1:0] tag_reg;
+  reg                      out_valid_reg;
+  reg  [     METRIC_W-1:0] out_metric_reg;
+  reg  [              1:0] out_nid2_reg;
+  reg  [              3:0] out_hyp_reg;
+
+  wire [NID2*METRIC_W-1:0] quot;
 
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
-      scan_reg      <= 1'b0;
-      sel_reg       <= 5'd0;
-      sel_nid2_reg  <= 2'd0;
-      sel_hyp_reg   <= 4'd0;
-      scan_done_reg <= 1'b0;
-    end else begin
-      scan_done_reg <= scan_reg && (sel_reg == LAST_SEL);
-      if (cand_valid) begin
-        scan_reg     <= 1'b1;
-        sel_reg      <= 5'd0;
-        sel_nid2_reg <= 2'd0;
-        sel_hyp_reg  <= 4'd0;
-      end else if (scan_reg) begin
-        sel_reg <= sel_reg + 1'b1;
-        if (sel_hyp_reg == LAST_HYP) begin
-          sel_hyp_reg  <= 4'd0;
-          sel_nid2_reg <= sel_nid2_reg + 1'b1;
-        end else begin
-          sel_hyp_reg <= sel_hyp_reg + 1'b1;
-        end
-        if (sel_reg == LAST_SEL) begin
-          scan_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge aclk) begin
-    if (cand_valid) begin
-      scan_mark_reg   <= cand_mark;
-      scan_tag_reg    <= cand_tag;
-      scan_energy_reg <= cand_energy;
-    end
-    if (scan_reg && ((sel_reg == 5'd0) || (num_in > best_reg))) begin
-      best_reg      <= num_in;
-      best_nid2_reg <= sel_nid2_reg;
-      best_hyp_reg  <= sel_hyp_reg;
-    end
-  end
-
-  assign num_sel = sel_reg;
-
-  // metric = floor(2^16 num / (energy * eq_ref)), one quotient bit a cycle
-  localparam [1:0] DIV_IDLE = 2'd0;
-  localparam [1:0] DIV_SCALE = 2'd1;
-  localparam [1:0] DIV_CHECK = 2'd2;
-  localparam [1:0] DIV_RUN = 2'd3;
-
-  reg  [          1:0] div_state_reg;
-  reg  [    DEN_W-1:0] den_reg;
-  reg  [    DEN_W-1:0] rem_reg;
-  reg  [    NUM_W-1:0] div_num_reg;
-  reg  [ METRIC_W-1:0] quot_reg;
-  reg  [          4:0] bit_reg;
-  reg                  out_valid_reg;
-  reg                  out_mark_reg;
-  reg  [`FI_IDX_W-1:0] out_tag_reg;
-  reg  [          1:0] out_nid2_reg;
-  reg  [          3:0] out_hyp_reg;
-  reg                  div_mark_reg;
-  reg  [`FI_IDX_W-1:0] div_tag_reg;
-  reg  [          1:0] div_nid2_reg;
-  reg  [          3:0] div_hyp_reg;
-  reg                  zero_energy_reg;
-
-  wire [      DEN_W:0] rem_twice;
-  wire                 take;
-
-  assign rem_twice = {rem_reg, 1'b0};
-  assign take      = rem_twice >= {1'b0, den_reg};
-
-  always @(posedge aclk) begin
-    if (!aresetn || flush) begin
-      div_state_reg <= DIV_IDLE;
-      out_valid_reg <= 1'b0;
+      state_reg     <= DIV_IDLE;
       bit_reg       <= 5'd0;
+      out_valid_reg <= 1'b0;
     end else begin
       out_valid_reg <= 1'b0;
-      case (div_state_reg)
+      case (state_reg)
         DIV_IDLE: begin
-          if (scan_done_reg) begin
-            div_state_reg <= DIV_SCALE;
+          if (in_valid) begin
+            state_reg <= DIV_SCALE;
           end
         end
         DIV_SCALE: begin
-          div_state_reg <= DIV_CHECK;
+          state_reg <= DIV_CHECK;
         end
         DIV_CHECK: begin
-          if (zero_energy_reg || (div_num_reg >= {3'b000, den_reg})) begin
-            out_valid_reg <= 1'b1;
-            div_state_reg <= DIV_IDLE;
-          end else begin
-            bit_reg       <= 5'd0;
-            div_state_reg <= DIV_RUN;
+          bit_reg   <= 5'd0;
+          state_reg <= DIV_RUN;
+        end
+        DIV_RUN: begin
+          bit_reg <= bit_reg + 1'b1;
+          if (bit_reg == LAST_BIT) begin
+            state_reg <= DIV_PICK;
           end
         end
         default: begin
-          bit_reg <= bit_reg + 1'b1;
-          if (bit_reg == LAST_BIT) begin
-            out_valid_reg <= 1'b1;
-            div_state_reg <= DIV_IDLE;
-          end
+          out_valid_reg <= 1'b1;
+          state_reg     <= DIV_IDLE;
         end
       endcase
     end
   end
 
   always @(posedge aclk) begin
-    case (div_state_reg)
-      DIV_IDLE: begin
-        if (scan_done_reg) begin
-          div_num_reg     <= best_reg;
-          div_mark_reg    <= scan_mark_reg;
-          div_tag_reg     <= scan_tag_reg;
-          div_nid2_reg    <= best_nid2_reg;
-          div_hyp_reg     <= best_hyp_reg;
-          zero_energy_reg <= (scan_energy_reg == {ENERGY_W{1'b0}});
-          den_reg         <= scan_energy_reg * SRCH_EQ_REF;
-        end
+    if ((state_reg == DIV_IDLE) && in_valid) begin
+      energy_reg <= in_energy;
+      num_reg    <= in_num;
+      hyp_reg    <= in_hyp;
+      mark_reg   <= in_mark;
+      tag_reg    <= in_tag;
+    end
+  end
+
+  genvar u;
+  generate
+    for (u = 0; u < NID2; u = u + 1) begin : g_div
+      localparam [9:0] WEIGHT = (u == 0) ? SRCH_EQ_REF0 : (u == 1) ? SRCH_EQ_REF1 : SRCH_EQ_REF2;
+
+      reg  [   DEN_W-1:0] den_reg;
+      reg  [   DEN_W-1:0] rem_reg;
+      reg  [METRIC_W-1:0] quot_reg;
+      wire [     DEN_W:0] rem_twice;
+      wire                take;
+      wire [   DEN_W-1:0] dividend;
+
+      assign dividend  = {num_reg[u*NUM_W+:NUM_W], 6'd0};
+      assign rem_twice = {rem_reg, 1'b0};
+      assign take      = rem_twice >= {1'b0, den_reg};
+
+      always @(posedge aclk) begin
+        case (state_reg)
+          DIV_SCALE: begin
+            den_reg <= energy_reg * WEIGHT;
+          end
+          DIV_CHECK: begin
+            rem_reg <= dividend;
+            if (energy_reg == {ENERGY_W{1'b0}}) begin
+              quot_reg <= {METRIC_W{1'b0}};
+            end else if (dividend >= den_reg) begin
+              quot_reg <= {METRIC_W{1'b1}};
+            end else begin
+              quot_reg <= {METRIC_W{1'b0}};
+            end
+          end
+          DIV_RUN: begin
+            if ((energy_reg != {ENERGY_W{1'b0}}) && (dividend < den_reg)) begin
+              rem_reg  <= take ? rem_twice[DEN_W-1:0] - den_reg : rem_twice[DEN_W-1:0];
+              quot_reg <= {quot_reg[METRIC_W-2:0], take};
+            end
+          end
+          default: begin
+          end
+        endcase
       end
-      DIV_CHECK: begin
-        rem_reg  <= div_num_reg[DEN_W-1:0];
-        quot_reg <= zero_energy_reg ? {METRIC_W{1'b0}} : {METRIC_W{1'b1}};
-      end
-      DIV_RUN: begin
-        if (take) begin
-          rem_reg <= rem_twice[DEN_W-1:0] - den_reg;
-        end else begin
-          rem_reg <= rem_twice[DEN_W-1:0];
-        end
-        quot_reg <= {quot_reg[METRIC_W-2:0], take};
-      end
-      default: begin
-      end
-    endcase
-    if ((div_state_reg == DIV_CHECK) || (div_state_reg == DIV_RUN)) begin
-      out_mark_reg <= div_mark_reg;
-      out_tag_reg  <= div_tag_reg;
-      out_nid2_reg <= div_nid2_reg;
-      out_hyp_reg  <= div_hyp_reg;
+
+      assign quot[u*METRIC_W+:METRIC_W] = quot_reg;
+    end
+  endgenerate
+
+  // largest metric, the lowest N_ID2 on ties
+  wire [METRIC_W-1:0] metric0;
+  wire [METRIC_W-1:0] metric1;
+  wire [METRIC_W-1:0] metric2;
+  wire                one_wins;
+  wire [METRIC_W-1:0] lead_metric;
+  wire [         1:0] lead_nid2;
+  wire                two_wins;
+  wire [         1:0] win_nid2;
+
+  assign metric0     = quot[0+:METRIC_W];
+  assign metric1     = quot[METRIC_W+:METRIC_W];
+  assign metric2     = quot[2*METRIC_W+:METRIC_W];
+  assign one_wins    = metric1 > metric0;
+  assign lead_metric = one_wins ? metric1 : metric0;
+  assign lead_nid2   = one_wins ? 2'd1 : 2'd0;
+  assign two_wins    = metric2 > lead_metric;
+  assign win_nid2    = two_wins ? 2'd2 : lead_nid2;
+
+  always @(posedge aclk) begin
+    if (state_reg == DIV_PICK) begin
+      out_metric_reg <= two_wins ? metric2 : lead_metric;
+      out_nid2_reg   <= win_nid2;
+      out_hyp_reg    <= hyp_reg[win_nid2*4+:4];
     end
   end
 
   assign out_valid  = out_valid_reg;
-  assign out_mark   = out_mark_reg;
-  assign out_tag    = out_tag_reg;
-  assign out_metric = quot_reg;
+  assign out_mark   = mark_reg;
+  assign out_tag    = tag_reg;
+  assign out_metric = out_metric_reg;
   assign out_nid2   = out_nid2_reg;
   assign out_hyp    = out_hyp_reg;
 

@@ -97,12 +97,15 @@ def main():
     for nid2 in range(3):
         for cfo in (0, 20, -20, 40, -40):
             name = "search_n%d_f%+d" % (nid2, cfo)
-            best, i0, ratio = make_case(name, seed, 12, 1, nid2, cfo, 0.0, 420, 2, 0x7FFFF000 + seed)
+            best, i0, ratio = make_case(name, seed, 12, 1, nid2, cfo, 0.0, 420, 23, 0x7FFFF000 + seed)
             seed += 1
             names.append(name)
             print(name, "rank0 nid2 %d hyp %d metric %d err %d" % (best[1], best[2], best[0], ((best[3] - i0 + 2 ** 31) % 2 ** 32) - 2 ** 31))
-    for name, log2n, scs, pace in (("search_15k", 12, 0, 3), ("search_n256", 8, 1, 33), ("search_n512", 9, 0, 16),
-                                   ("search_n1024", 10, 1, 8), ("search_n2048", 11, 1, 4)):
+    # paces in eighths of a cycle: 2.875 cycles at N = 4096 and 30 kHz, and
+    # the correlator's own limit of 44 (88 at 15 kHz) cycles a decimated
+    # sample elsewhere
+    for name, log2n, scs, pace in (("search_15k", 12, 0, 47), ("search_n256", 8, 1, 352), ("search_n512", 9, 0, 352),
+                                   ("search_n1024", 10, 1, 88), ("search_n2048", 11, 1, 44)):
         best, i0, ratio = make_case(name, seed, log2n, scs, 1, 30 if scs == 0 else -10, 3.0, 420, pace, seed * 977)
         seed += 1
         names.append(name)

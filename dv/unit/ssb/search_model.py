@@ -72,63 +72,64 @@ class SearchModel:
         rep = tables.replica()
         self.qr = np.array([[p[0] for p in rep[u]] for u in range(3)], dtype=np.int64)
         self.qi = np.array([[p[1] for p in rep[u]] for u in range(3)], dtype=np.int64)
+        self.block = 16 if scs else 8
+        self.npair = 32 // self.block
         rot = tables.rotation()[scs]
-        self.rc = np.array([[rot[jj][k][0] for k in range(4)] for jj in range(8)], dtype=np.int64)
-        self.rs = np.array([[rot[jj][k][1] for k in range(4)] for jj in range(8)], dtype=np.int64)
-        self.eq_ref = tables.replica_energy_ref(rep)
+        self.rc = np.array([[rot[k][p][0] for p in range(self.npair)] for k in range(4)], dtype=np.int64)
+        self.rz = np.array([[rot[k][p][1] for p in range(self.npair)] for k in range(4)], dtype=np.int64)
+        self.weight = tables.replica_energy(rep)
 
     def window(self, r8, e):
-        """Candidate of the window ending at decimated sample e: (num, nid2, hyp, energy)."""
+        """Window ending at decimated sample e: (metric, nid2, hyp, energy, num)."""
         w = np.zeros((256, 4, 2), dtype=np.int64)
         lo = e - 255
         if lo >= 0:
             w[:] = r8[lo:e + 1]
         else:
             w[-lo:] = r8[0:e + 1]
-        rr = w[:, :, 0].T.reshape(4, 32, 8)
-        ri = w[:, :, 1].T.reshape(4, 32, 8)
-        qr = self.qr.reshape(3, 32, 8)
-        qi = self.qi.reshape(3, 32, 8)
-        pr = np.einsum("usi,asi->aus", qr, rr) + np.einsum("usi,asi->aus", qi, ri)
-        pi = np.einsum("usi,asi->aus", qr, ri) - np.einsum("usi,asi->aus", qi, rr)
-        num = np.zeros((3, 9), dtype=object)
-        jj = np.arange(32) & 7
-        for h in range(9):
-            k = abs(h - 4)
-            if k == 0:
-                tr = pr * 16
-                ti = pi * 16
-            else:
-                c = self.rc[jj, k - 1]
-                s = self.rs[jj, k - 1]
-                if h > 4:
-                    tr = (pr * c + pi * s) >> 4
-                    ti = (pi * c - pr * s) >> 4
-                else:
-                    tr = (pr * c - pi * s) >> 4
-                    ti = (pi * c + pr * s) >> 4
-            sr = tr.reshape(4, 3, 4, 8).sum(axis=3)
-            si = ti.reshape(4, 3, 4, 8).sum(axis=3)
-            qsr = sat((sr + 8) >> 4, 18)
-            qsi = sat((si + 8) >> 4, 18)
-            mag = (qsr * qsr + qsi * qsi).sum(axis=(0, 2))
-            for u in range(3):
-                num[u, h] = int(mag[u])
-        energy = int((w.astype(np.int64) ** 2).sum())
-        best = (-1, 0, 0)
-        for u in range(3):
-            for h in range(9):
-                if num[u, h] > best[0]:
-                    best = (num[u, h], u, h)
-        return best[0], best[1], best[2], energy
+        nb = 64 // self.block
+        rr = w[:, :, 0].T.reshape(4, 4, nb, self.block)
+        ri = w[:, :, 1].T.reshape(4, 4, nb, self.block)
+        qr = self.qr.reshape(3, 4, nb, self.block)
+        qi = self.qi.reshape(3, 4, nb, self.block)
+        pr = np.einsum("usbi,asbi->ausb", qr, rr) + np.einsum("usbi,asbi->ausb", qi, ri)
+        pi = np.einsum("usbi,asbi->ausb", qr, ri) - np.einsum("usbi,asbi->ausb", qi, rr)
+        low = [self.npair - 1 - p for p in range(self.npair)]
+        high = [self.npair + p for p in range(self.npair)]
+        s_re = pr[..., low] + pr[..., high]
+        s_im = pi[..., low] + pi[..., high]
+        d_re = pr[..., low] - pr[..., high]
+        d_im = pi[..., low] - pi[..., high]
+        num = np.zeros((3, 9), dtype=np.int64)
 
-    def metric(self, num, energy):
-        den = energy * self.eq_ref
+        def mag(a_re, a_im):
+            q_re = sat((a_re + 1024) >> 11, 13)
+            q_im = sat((a_im + 1024) >> 11, 13)
+            return (q_re * q_re + q_im * q_im).sum(axis=(0, 2))
+
+        num[:, 4] = mag(256 * s_re.sum(axis=3), 256 * s_im.sum(axis=3))
+        for k in range(1, 5):
+            c = self.rc[k - 1]
+            z = self.rz[k - 1]
+            num[:, 4 + k] = mag((c * s_re - z * d_im).sum(axis=3), (c * s_im + z * d_re).sum(axis=3))
+            num[:, 4 - k] = mag((c * s_re + z * d_im).sum(axis=3), (c * s_im - z * d_re).sum(axis=3))
+        energy = int((w.astype(np.int64) ** 2).sum())
+        best = (-1, 0, 0, 0)
+        for u in range(3):
+            h = int(np.argmax(num[u]))
+            m = self.metric(int(num[u, h]), energy, self.weight[u])
+            if m > best[0]:
+                best = (m, u, h, int(num[u, h]))
+        return best[0], best[1], best[2], energy, best[3]
+
+    @staticmethod
+    def metric(num, energy, weight):
+        den = energy * weight
         if energy == 0:
             return 0
-        if num >= den:
+        if 64 * num >= den:
             return 65535
-        return (num << 16) // den
+        return (num << 22) // den
 
     def run(self, x, index0, window):
         """x: int array [nvec, 4, 2]; returns (peaks, candidates)."""
@@ -138,10 +139,10 @@ class SearchModel:
         ratio = 1 << (self.log2n - 8)
         cands = []
         for e in range(min(window, r8.shape[0])):
-            num, u, h, energy = self.window(r8, e)
+            metric, u, h, energy, num = self.window(r8, e)
             tag = (index0 + (e + 1) * ratio - 1) & 0xFFFFFFFF
             start = (tag - 255 * ratio - 5 * (ratio - 1)) & 0xFFFFFFFF
-            cands.append((self.metric(num, energy), u, h, start, num, energy))
+            cands.append((metric, u, h, start, num, energy))
         peaks = []
         n = len(cands)
         for e in range(n):

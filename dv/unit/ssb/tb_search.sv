@@ -60,7 +60,8 @@ module tb_search;
       logic [127:0] word;
       fd = $fopen(path, "r");
       if (fd == 0) return 0;
-      code = $fscanf(fd, "%d %d %d %d %d %d %d\n", scs, log2n, mix_word, window, pace, index0, nvec);
+      code =
+          $fscanf(fd, "%d %d %d %d %d %d %d\n", scs, log2n, mix_word, window, pace, index0, nvec);
       if (code != 7) return 0;
       code = $fscanf(fd, "%d %d %d\n", nid2, hyp, pss_index);
       if (code != 3) return 0;
@@ -83,6 +84,26 @@ module tb_search;
   int passed = 0;
   int failed = 0;
   int case_cycles = 0;
+  int credit = 0;
+
+  // cycles to the next vector for a pace given in eighths of a cycle; with
+  // jitter a step now and then takes one cycle more and the next ones make
+  // up for it, as the front end does
+  function automatic int next_step(int pace8, bit jitter);
+    int step;
+    credit += pace8;
+    step = credit / 8;
+    credit -= 8 * step;
+    if (jitter && ($urandom % 5 == 0)) begin
+      step++;
+      credit -= 8;
+    end
+    if (step < 2) begin
+      credit -= 8 * (2 - step);
+      step = 2;
+    end
+    return step;
+  endfunction
 
   always @(posedge aclk) case_cycles <= case_cycles + 1;
 
@@ -106,17 +127,17 @@ module tb_search;
     int seen_record = 0;
     ok = 1;
     srch_window <= c.window[23:0];
-    srch_start <= 1'b1;
+    srch_start  <= 1'b1;
     @(posedge aclk);
     srch_start <= 1'b0;
-    rep_ready <= 1'b1;
+    rep_ready  <= 1'b1;
     for (int v = 0; v < c.nvec / 2; v++) begin
       sv_valid <= 1'b1;
       sv_data  <= c.vectors[v];
       sv_index <= c.index0[31:0] + v;
       @(posedge aclk);
       sv_valid <= 1'b0;
-      repeat (c.pace - 1) @(posedge aclk);
+      repeat (next_step(c.pace, 0) - 1) @(posedge aclk);
       if (srch_done) seen_done++;
       if (rep_valid) seen_record++;
     end
@@ -139,14 +160,14 @@ module tb_search;
     rep_ready <= 1'b0;
     if (seen_done != 0 || seen_record != 0) ok = 0;
     if (srch_busy || srch_peaks != '0) ok = 0;
-    if (!ok) $display("FAIL %s: search not cut cleanly by the %s", c.name, by_reset ? "reset" : "flush");
+    if (!ok)
+      $display("FAIL %s: search not cut cleanly by the %s", c.name, by_reset ? "reset" : "flush");
   endtask
 
   task automatic run_case(search_case c, int order);
     bit ok = 1;
     logic [`FI_REP_W-1:0] record;
     bit got_record = 0;
-    int gap;
     cfg_scs = c.scs[0];
     cfg_fft_log2 = c.log2n[3:0];
     cfg_ssb_mix = c.mix_word[31:0];
@@ -161,8 +182,9 @@ module tb_search;
     if (order % 2 == 0) reset_dut();
     else flush_dut();
     case_cycles = 0;
+    credit = 0;
     srch_window <= c.window[23:0];
-    srch_start <= 1'b1;
+    srch_start  <= 1'b1;
     @(posedge aclk);
     srch_start <= 1'b0;
     if (!srch_busy) @(posedge aclk);
@@ -172,8 +194,7 @@ module tb_search;
       sv_index <= c.index0[31:0] + v;
       @(posedge aclk);
       sv_valid <= 1'b0;
-      gap = c.pace - 1 + ((c.pace == 2) ? ($urandom % 2) : 0);
-      repeat (gap) @(posedge aclk);
+      repeat (next_step(c.pace, c.pace < 32) - 1) @(posedge aclk);
     end
     while (!srch_done && case_cycles < WATCHDOG) @(posedge aclk);
     if (!srch_done) begin
@@ -184,7 +205,8 @@ module tb_search;
     // list against the model
     for (int i = 0; i < 8; i++) begin
       if (srch_peaks[64*i+:64] !== c.peaks[i]) begin
-        $display("FAIL %s: peak %0d got %016h expected %016h", c.name, i, srch_peaks[64*i+:64], c.peaks[i]);
+        $display("FAIL %s: peak %0d got %016h expected %016h", c.name, i, srch_peaks[64*i+:64],
+                 c.peaks[i]);
         ok = 0;
       end
     end
@@ -257,7 +279,7 @@ module tb_search;
     reset_dut();
     case_cycles = 0;
     srch_window <= 24'd60;
-    srch_start <= 1'b1;
+    srch_start  <= 1'b1;
     @(posedge aclk);
     srch_start <= 1'b0;
     for (int v = 0; v < 1200 && v < c.nvec; v++) begin
