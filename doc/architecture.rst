@@ -18,7 +18,7 @@ Units
      - lane FIFOs in flops
    * - fi_search
      - mixing to the SSB centre, half-band decimation to 256 times the spacing, factored PSS correlation for 3 N_ID2 and 9 frequency hypotheses, ranked list of 8 peaks
-     - correlator delay lines
+     - history and pair sums in RAM macros
    * - fi_cpml
      - CP maximum-likelihood timing and fractional CFO on every symbol, gate flag, drift tracker, acquisition accumulator
      - CP region and window buffer

@@ -27,6 +27,11 @@ benches=(tb_search tb_ssb)
 passed=0
 failed=0
 
+# loss of the factored search correlation, measured on the bit-true model
+rm -f "$build/search_loss.rc"
+( python3 dv/unit/ssb/search_loss.py >"$build/search_loss.log" 2>&1
+  echo $? >"$build/search_loss.rc" ) &
+
 for tb in "${benches[@]}"; do
   # shellcheck disable=SC2086
   ( verilator "${vflags[@]}" "${common[@]}" ${sources[$tb]} \
@@ -65,6 +70,16 @@ for tb in "${benches[@]}"; do
   passed=$((passed + p))
   failed=$((failed + f))
 done
+
+grep -E "^search loss at" "$build/search_loss.log"
+if [ "$(cat "$build/search_loss.rc" 2>/dev/null)" = "0" ] && grep -q "^PASS search loss" "$build/search_loss.log"; then
+  grep "^PASS search loss" "$build/search_loss.log"
+  passed=$((passed + 1))
+else
+  echo "FAIL search loss: see $build/search_loss.log"
+  tail -n 5 "$build/search_loss.log"
+  failed=$((failed + 1))
+fi
 
 echo "ssb: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -79,8 +79,8 @@ class SearchModel:
         self.rz = np.array([[rot[k][p][1] for p in range(self.npair)] for k in range(4)], dtype=np.int64)
         self.weight = tables.replica_energy(rep)
 
-    def window(self, r8, e):
-        """Window ending at decimated sample e: (metric, nid2, hyp, energy, num)."""
+    def candidates(self, r8, e):
+        """Candidate sums num[nid2][hyp] and energy of the window ending at decimated sample e."""
         w = np.zeros((256, 4, 2), dtype=np.int64)
         lo = e - 255
         if lo >= 0:
@@ -114,6 +114,11 @@ class SearchModel:
             num[:, 4 + k] = mag((c * s_re - z * d_im).sum(axis=3), (c * s_im + z * d_re).sum(axis=3))
             num[:, 4 - k] = mag((c * s_re + z * d_im).sum(axis=3), (c * s_im - z * d_re).sum(axis=3))
         energy = int((w.astype(np.int64) ** 2).sum())
+        return num, energy
+
+    def window(self, r8, e):
+        """Window ending at decimated sample e: (metric, nid2, hyp, energy, num)."""
+        num, energy = self.candidates(r8, e)
         best = (-1, 0, 0, 0)
         for u in range(3):
             h = int(np.argmax(num[u]))
