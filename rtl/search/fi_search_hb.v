@@ -124,6 +124,8 @@ module fi_search_hb #(
     end
   end
 
+  wire [LANES*IQ_W-1:0] results;
+
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
@@ -148,7 +150,6 @@ module fi_search_hb #(
       wire signed [ ACC_W-1:0] total;
       wire signed [ ACC_W-1:0] shifted;
       wire        [  IQ_W-1:0] result;
-      wire        [       2:0] out_chan;
 
       assign chan = step_reg * LANES + l;
       assign x0   = fi_tap(odd_reg[0], chan, live_reg[0]);
@@ -172,9 +173,8 @@ module fi_search_hb #(
         lower_reg       <= fi_widen(outer_term_reg) - fi_widen(middle_term_reg);
       end
 
-      assign total    = upper_reg + lower_reg;
-      assign shifted  = total >>> ROUND_SHIFT;
-      assign out_chan = step_pipe_reg[3] * LANES + l;
+      assign total   = upper_reg + lower_reg;
+      assign shifted = total >>> ROUND_SHIFT;
 
       fi_search_sat #(
           .IN_W (ACC_W),
@@ -184,13 +184,18 @@ module fi_search_hb #(
           .out_data(result)
       );
 
-      always @(posedge aclk) begin
-        if (valid_pipe_reg[3]) begin
-          out_data_reg[IQ_W*out_chan+:IQ_W] <= result;
-        end
-      end
+      assign results[l*IQ_W+:IQ_W] = result;
     end
   endgenerate
+
+  integer k;
+  always @(posedge aclk) begin
+    if (valid_pipe_reg[3]) begin
+      for (k = 0; k < LANES; k = k + 1) begin
+        out_data_reg[IQ_W*(step_pipe_reg[3]*LANES+k)+:IQ_W] <= results[k*IQ_W+:IQ_W];
+      end
+    end
+  end
 
   function signed [IQ_W-1:0] fi_tap;
     input [`FI_VEC_W-1:0] word;
