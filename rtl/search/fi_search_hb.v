@@ -45,8 +45,8 @@ module fi_search_hb #(
   assign odd_in     = in_valid && phase_reg;
   assign count_next = (count_reg == COUNT_FULL) ? COUNT_FULL : count_reg + 1'b1;
 
-  // the taps are not reset: live_reg blanks those older than the first
-  // input after reset or flush
+  // The taps are not reset. live_reg blanks those older than the first
+  // input after reset or flush.
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
       phase_reg <= 1'b0;
@@ -98,7 +98,7 @@ module fi_search_hb #(
   end
 
   // taps 3 0 -25 0 150 256 150 0 -25 0 3 over 512, rounding folded into the
-  // centre term; LANES channels a cycle
+  // centre term
   reg [          3:1] valid_pipe_reg;
   reg [`FI_IDX_W-1:0] out_index_reg;
   reg [          2:0] step_pipe_reg  [1:3];

@@ -106,8 +106,8 @@ module fi_search_hist (
     end
   end
 
-  // sequence: pc 0 reads the row of the new sample, pc 1 writes it back
-  // merged, pc 2..33 read the window eight samples at a time
+  // pc 0 reads the row of the new sample, pc 1 writes it back merged and
+  // pc 2..33 read the window eight samples at a time
   wire [FILL_W-1:0] fill_next;
 
   assign fill_next = (fill_reg == FILL_FULL) ? FILL_FULL : fill_reg + 1'b1;
@@ -181,8 +181,8 @@ module fi_search_hist (
   assign rmw_read  = start;
   assign rmw_write = active_reg && (pc_reg == 6'd1);
 
-  // block order: pairs from the segment centre outwards, low block first.
-  // wpos has already moved on, so it is the first sample of the window.
+  // Blocks go in pairs from the segment centre outwards, low block first.
+  // wpos has already moved on and is the first sample of the window.
   always @(*) begin
     if (scs) begin
       offset8 = {step[4:3], fi_block16(step[2], step[1]), step[0]};

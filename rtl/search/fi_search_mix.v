@@ -67,8 +67,8 @@ module fi_search_mix (
     endcase
   end
 
-  // phase and table stages; vectors come at least two cycles apart, so
-  // antennas 0 and 1 are mixed in the first cycle and 2 and 3 in the next
+  // Vectors come at least two cycles apart, so antennas 0 and 1 are mixed
+  // in the first cycle and 2 and 3 in the next.
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
       phase_reg     <= {PHASE_W{1'b0}};

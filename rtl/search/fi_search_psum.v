@@ -51,7 +51,7 @@ module fi_search_psum (
     end
   endgenerate
 
-  // step control along the pipe: d quads, e block sums, f pair and centre
+  // step control along the pipe
   reg       d_valid_reg;
   reg       d_first_reg;
   reg       d_last_reg;

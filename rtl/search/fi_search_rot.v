@@ -125,8 +125,8 @@ module fi_search_rot (
     r7_win_last_reg   <= r6_win_last_reg;
   end
 
-  // r1 products and r2 terms: h = 4 + k takes C S + j Z D, h = 4 - k takes
-  // C S - j Z D, so the four products serve both
+  // r1 products and r2 terms, C S + j Z D for h = 4 + k and C S - j Z D for
+  // h = 4 - k
   wire [4*TERM_W-1:0] term[0:2];
 
   genvar l;
@@ -170,7 +170,7 @@ module fi_search_rot (
   endgenerate
 
   // r3: the pairs of one antenna and segment form a run of lanes, which can
-  // continue from the frame before; the rounding bias starts every run
+  // continue from the frame before. The rounding bias starts every run.
   reg     [4*ACC_W-1:0] carry_reg [0:3];
   reg     [4*ACC_W-1:0] run0;
   reg     [4*ACC_W-1:0] run1;
@@ -287,8 +287,8 @@ module fi_search_rot (
     end
   endfunction
 
-  // r6: candidate sums, 4 + k and 4 - k of the frame cycle's k; the first
-  // completion of a window for each k loads instead of adding
+  // r6: candidate sums of 4 + k and 4 - k. The first completion of a window
+  // for each k loads instead of adding.
   reg  [NUM_W-1:0] plus_reg  [0:3];
   reg  [NUM_W-1:0] minus_reg [0:3];
   reg  [      3:0] fresh_reg;

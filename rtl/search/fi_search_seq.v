@@ -30,8 +30,8 @@ module fi_search_seq (
 
   `include "fi_search_rot_tbl.vh"
 
-  // a frame is four cycles, k = 1..4, in which three lanes each turn one
-  // item (antenna, segment and pair); items run segment, antenna, pair
+  // A frame is four cycles, k = 1..4, in which each of three lanes turns
+  // one item. Items are numbered by segment, then antenna, then pair.
   reg  [1:0] state_reg;
   reg  [1:0] kk_reg;
   reg  [4:0] frame_reg;
