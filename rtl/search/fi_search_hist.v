@@ -295,15 +295,18 @@ module fi_search_hist (
 
   assign both = rd_odd_first_reg ? {rdata_even, rdata_odd} : {rdata_odd, rdata_even};
 
-  reg [ROW_W-1:0] ordered;
-  reg [      3:0] source;
+  reg  [  ROW_W-1:0] ordered;
+  /* verilator lint_off UNUSEDSIGNAL */  // the upper eight samples are shifted out
+  wire [2*ROW_W-1:0] shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign shifted = both >> {rd_lane_reg, 6'd0};
 
   always @(*) begin
     blank_below = FILL_FULL - fill_reg;
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      source = {1'b0, rd_lane_reg} + lane[3:0];
       if ({1'b0, rd_offset_reg, lane[2:0]} >= blank_below) begin
-        ordered[lane*SAMPLE_W+:SAMPLE_W] = both[source*SAMPLE_W+:SAMPLE_W];
+        ordered[lane*SAMPLE_W+:SAMPLE_W] = shifted[lane*SAMPLE_W+:SAMPLE_W];
       end else begin
         ordered[lane*SAMPLE_W+:SAMPLE_W] = {SAMPLE_W{1'b0}};
       end

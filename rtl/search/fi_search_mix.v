@@ -34,8 +34,12 @@ module fi_search_mix (
   reg  [ `FI_IDX_W-1:0] index4_reg;
   reg  [           1:0] quadrant0_reg;
   reg  [TBL_ADDR_W-1:0] entry0_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // table entries are below 2^15, the top bit is zero
   reg  [      IQ_W-1:0] cos1_reg;
   reg  [      IQ_W-1:0] sin1_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                   cos1_neg_reg;
+  reg                   sin1_neg_reg;
   reg  [ `FI_VEC_W-1:0] out_data_reg;
 
   wire [      IQ_W-1:0] table_cos;
@@ -46,25 +50,18 @@ module fi_search_mix (
   // quarter-wave lookup at the centre of each of 512 phase steps
   assign {table_sin, table_cos} = srch_mix_entry(entry0_reg);
 
+  // quadrant: signs of cos and sin, and which table value is which
+  wire swap;
+  wire cos_neg;
+  wire sin_neg;
+
+  assign swap    = quadrant0_reg[0];
+  assign cos_neg = quadrant0_reg[0] ^ quadrant0_reg[1];
+  assign sin_neg = quadrant0_reg[1];
+
   always @(*) begin
-    case (quadrant0_reg)
-      2'd0: begin
-        cos_sel = table_cos;
-        sin_sel = table_sin;
-      end
-      2'd1: begin
-        cos_sel = -table_sin;
-        sin_sel = table_cos;
-      end
-      2'd2: begin
-        cos_sel = -table_cos;
-        sin_sel = -table_sin;
-      end
-      default: begin
-        cos_sel = table_sin;
-        sin_sel = -table_cos;
-      end
-    endcase
+    cos_sel = swap ? table_sin : table_cos;
+    sin_sel = swap ? table_cos : table_sin;
   end
 
   // Vectors come at least two cycles apart, so antennas 0 and 1 are mixed
@@ -77,6 +74,8 @@ module fi_search_mix (
       entry0_reg    <= {TBL_ADDR_W{1'b0}};
       cos1_reg      <= {IQ_W{1'b0}};
       sin1_reg      <= {IQ_W{1'b0}};
+      cos1_neg_reg  <= 1'b0;
+      sin1_neg_reg  <= 1'b0;
     end else begin
       valid_reg <= {valid_reg[3:0], in_valid};
       if (in_valid) begin
@@ -85,8 +84,10 @@ module fi_search_mix (
         entry0_reg    <= phase_reg[PHASE_W-3-:TBL_ADDR_W];
       end
       if (valid_reg[0]) begin
-        cos1_reg <= cos_sel;
-        sin1_reg <= sin_sel;
+        cos1_reg     <= cos_sel;
+        sin1_reg     <= sin_sel;
+        cos1_neg_reg <= cos_neg;
+        sin1_neg_reg <= sin_neg;
       end
     end
   end
@@ -105,7 +106,8 @@ module fi_search_mix (
     index4_reg <= index3_reg;
   end
 
-  // two complex multiplies by cos - j sin, shared by the antenna pairs
+  // two complex multiplies by cos - j sin, shared by the antenna pairs, on
+  // magnitudes with the signs applied after the products
   wire upper;
 
   assign upper = valid_reg[2];
@@ -113,12 +115,15 @@ module fi_search_mix (
   genvar a;
   generate
     for (a = 0; a < 2; a = a + 1) begin : g_ant
-      reg signed  [PROD_W-1:0] rr_reg;
-      reg signed  [PROD_W-1:0] is_reg;
-      reg signed  [PROD_W-1:0] ic_reg;
-      reg signed  [PROD_W-1:0] rs_reg;
-      wire signed [  IQ_W-1:0] x_re;
-      wire signed [  IQ_W-1:0] x_im;
+      reg         [PROD_W-2:0] rr_reg;
+      reg         [PROD_W-2:0] is_reg;
+      reg         [PROD_W-2:0] ic_reg;
+      reg         [PROD_W-2:0] rs_reg;
+      reg         [       3:0] neg_reg;
+      wire        [  IQ_W-1:0] x_re;
+      wire        [  IQ_W-1:0] x_im;
+      wire        [  IQ_W-1:0] mag_re;
+      wire        [  IQ_W-1:0] mag_im;
       wire signed [   SUM_W:0] sum_re;
       wire signed [   SUM_W:0] sum_im;
       wire signed [   SUM_W:0] shift_re;
@@ -126,18 +131,26 @@ module fi_search_mix (
       wire        [  IQ_W-1:0] sat_re;
       wire        [  IQ_W-1:0] sat_im;
 
-      assign x_re = upper ? data1_reg[2*IQ_W*(a+2)+:IQ_W] : data1_reg[2*IQ_W*a+:IQ_W];
-      assign x_im = upper ? data1_reg[2*IQ_W*(a+2)+IQ_W+:IQ_W] : data1_reg[2*IQ_W*a+IQ_W+:IQ_W];
+      assign x_re   = upper ? data1_reg[2*IQ_W*(a+2)+:IQ_W] : data1_reg[2*IQ_W*a+:IQ_W];
+      assign x_im   = upper ? data1_reg[2*IQ_W*(a+2)+IQ_W+:IQ_W] : data1_reg[2*IQ_W*a+IQ_W+:IQ_W];
+      assign mag_re = x_re[IQ_W-1] ? {IQ_W{1'b0}} - x_re : x_re;
+      assign mag_im = x_im[IQ_W-1] ? {IQ_W{1'b0}} - x_im : x_im;
 
       always @(posedge aclk) begin
-        rr_reg <= x_re * $signed(cos1_reg);
-        is_reg <= x_im * $signed(sin1_reg);
-        ic_reg <= x_im * $signed(cos1_reg);
-        rs_reg <= x_re * $signed(sin1_reg);
+        rr_reg <= mag_re * cos1_reg[IQ_W-2:0];
+        is_reg <= mag_im * sin1_reg[IQ_W-2:0];
+        ic_reg <= mag_im * cos1_reg[IQ_W-2:0];
+        rs_reg <= mag_re * sin1_reg[IQ_W-2:0];
+        neg_reg <= {
+          x_re[IQ_W-1] ^ sin1_neg_reg,
+          x_im[IQ_W-1] ^ cos1_neg_reg,
+          x_im[IQ_W-1] ^ sin1_neg_reg,
+          x_re[IQ_W-1] ^ cos1_neg_reg
+        };
       end
 
-      assign sum_re   = fi_widen(rr_reg) + fi_widen(is_reg) + ROUND_HALF;
-      assign sum_im   = fi_widen(ic_reg) - fi_widen(rs_reg) + ROUND_HALF;
+      assign sum_re   = fi_term(rr_reg, neg_reg[0]) + fi_term(is_reg, neg_reg[1]) + ROUND_HALF;
+      assign sum_im   = fi_term(ic_reg, neg_reg[2]) - fi_term(rs_reg, neg_reg[3]) + ROUND_HALF;
       assign shift_re = sum_re >>> ROUND_SHIFT;
       assign shift_im = sum_im >>> ROUND_SHIFT;
 
@@ -168,10 +181,11 @@ module fi_search_mix (
     end
   endgenerate
 
-  function signed [SUM_W:0] fi_widen;
-    input signed [PROD_W-1:0] value;
+  function signed [SUM_W:0] fi_term;
+    input [PROD_W-2:0] mag;
+    input neg;
     begin
-      fi_widen = {{(SUM_W + 1 - PROD_W) {value[PROD_W-1]}}, value};
+      fi_term = neg ? -$signed({3'b000, mag}) : $signed({3'b000, mag});
     end
   endfunction
 

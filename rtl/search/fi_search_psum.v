@@ -36,6 +36,7 @@ module fi_search_psum (
   localparam Q_W = 13;
   localparam SQ_W = 26;
   localparam NUM_W = 30;
+  localparam [CSUM_W-1:0] CSUM_BIAS = 18'd4;
 
   `include "fi_search_corr_tbl.vh"
 
@@ -50,6 +51,32 @@ module fi_search_psum (
       assign replica[u*48+:48] = srch_replica_row({u[1:0], step_row});
     end
   endgenerate
+
+  // ones to add back for the negative products of each N_ID2
+  reg     [NID2*5-1:0] fix_re_reg;
+  reg     [NID2*5-1:0] fix_im_reg;
+  reg     [NID2*5-1:0] fix_re;
+  reg     [NID2*5-1:0] fix_im;
+  integer              fu;
+  integer              fi;
+
+  always @(*) begin
+    for (fu = 0; fu < NID2; fu = fu + 1) begin
+      fix_re[fu*5+:5] = 5'd0;
+      fix_im[fu*5+:5] = 5'd0;
+      for (fi = 0; fi < 8; fi = fi + 1) begin
+        fix_re[fu*5+:5] = fix_re[fu*5+:5] + {4'd0, fi_neg(replica[fu*48+fi*6+:3], 1'b0)} +
+            {4'd0, fi_neg(replica[fu*48+fi*6+3+:3], 1'b0)};
+        fix_im[fu*5+:5] = fix_im[fu*5+:5] + {4'd0, fi_neg(replica[fu*48+fi*6+:3], 1'b0)} +
+            {4'd0, fi_neg(replica[fu*48+fi*6+3+:3], 1'b1)};
+      end
+    end
+  end
+
+  always @(posedge aclk) begin
+    fix_re_reg <= fix_re;
+    fix_im_reg <= fix_im;
+  end
 
   // step control along the pipe
   reg       d_valid_reg;
@@ -141,8 +168,8 @@ module fi_search_psum (
           assign rep_im = replica[u*48+i*6+3+:3];
           assign smp_re = step_data[i*64+a*16+:8];
           assign smp_im = step_data[i*64+a*16+8+:8];
-          assign term_re[i] = fi_times(rep_re, smp_re) + fi_times(rep_im, smp_im);
-          assign term_im[i] = fi_times(rep_re, smp_im) - fi_times(rep_im, smp_re);
+          assign term_re[i] = fi_ones(rep_re, 1'b0, smp_re) + fi_ones(rep_im, 1'b0, smp_im);
+          assign term_im[i] = fi_ones(rep_re, 1'b0, smp_im) + fi_ones(rep_im, 1'b1, smp_re);
         end
 
         always @(posedge aclk) begin
@@ -158,8 +185,10 @@ module fi_search_psum (
         // at 30 kHz a block is two steps
         always @(posedge aclk) begin
           if (d_valid_reg) begin
-            acc_re_reg <= (d_first_reg ? {PSUM_W{1'b0}} : acc_re_reg) + {step_re[STEP_W-1], step_re};
-            acc_im_reg <= (d_first_reg ? {PSUM_W{1'b0}} : acc_im_reg) + {step_im[STEP_W-1], step_im};
+            acc_re_reg <= (d_first_reg ? {PSUM_W{1'b0}} : acc_re_reg) + {step_re[STEP_W-1], step_re} +
+                {{(PSUM_W - 5) {1'b0}}, fix_re_reg[u*5+:5]};
+            acc_im_reg <= (d_first_reg ? {PSUM_W{1'b0}} : acc_im_reg) + {step_im[STEP_W-1], step_im} +
+                {{(PSUM_W - 5) {1'b0}}, fix_im_reg[u*5+:5]};
           end
         end
 
@@ -175,15 +204,16 @@ module fi_search_psum (
           end
         end
 
-        assign csum_re = ((e_pair_reg == 2'd0) ? {CSUM_W{1'b0}} : csum_re_reg) + {{(CSUM_W - SD_W) {s_re[SD_W-1]}}, s_re};
-        assign csum_im = ((e_pair_reg == 2'd0) ? {CSUM_W{1'b0}} : csum_im_reg) + {{(CSUM_W - SD_W) {s_im[SD_W-1]}}, s_im};
+        assign csum_re = ((e_pair_reg == 2'd0) ? CSUM_BIAS : csum_re_reg) + {{(CSUM_W - SD_W) {s_re[SD_W-1]}}, s_re};
+        assign csum_im = ((e_pair_reg == 2'd0) ? CSUM_BIAS : csum_im_reg) + {{(CSUM_W - SD_W) {s_im[SD_W-1]}}, s_im};
 
-        // h = 4 has no rotation: Q = sat13(floor((256 sum S + 2^10) / 2^11))
+        // h = 4 has no rotation, Q = sat13(floor((256 sum S + 2^10) / 2^11)),
+        // with the rounding 4 carried in the sum from its first pair
         wire signed [CSUM_W-1:0] cround_re;
         wire signed [CSUM_W-1:0] cround_im;
 
-        assign cround_re = (csum_re + 18'sd4) >>> 3;
-        assign cround_im = (csum_im + 18'sd4) >>> 3;
+        assign cround_re = csum_re >>> 3;
+        assign cround_im = csum_im >>> 3;
 
         fi_search_sat #(
             .IN_W (CSUM_W),
@@ -207,8 +237,8 @@ module fi_search_psum (
             csum_im_reg <= csum_im;
           end
           if (seg_done) begin
-            cq_re_reg <= cq_re;
-            cq_im_reg <= cq_im;
+            cq_re_reg <= cq_re[Q_W-1] ? {Q_W{1'b0}} - cq_re : cq_re;
+            cq_im_reg <= cq_im[Q_W-1] ? {Q_W{1'b0}} - cq_im : cq_im;
           end
         end
 
@@ -218,19 +248,28 @@ module fi_search_psum (
     end
   endgenerate
 
-  function signed [TERM_W-2:0] fi_times;
+  // a replica product q x as (|q| x) in one's complement when it is
+  // negative; the missing ones are added once per step from fix_re and fix_im
+  function fi_neg;
     input [2:0] rep;
-    input [7:0] smp;
-    reg signed [TERM_W-2:0] wide;
+    input flip;
     begin
-      wide = {{(TERM_W - 9) {smp[7]}}, smp};
+      fi_neg = (rep != 3'b000) && (rep[2] ^ flip);
+    end
+  endfunction
+
+  function signed [TERM_W-2:0] fi_ones;
+    input [2:0] rep;
+    input flip;
+    input [7:0] smp;
+    reg [TERM_W-2:0] value;
+    begin
       case (rep)
-        3'b001:  fi_times = wide;
-        3'b010:  fi_times = wide <<< 1;
-        3'b111:  fi_times = -wide;
-        3'b110:  fi_times = -(wide <<< 1);
-        default: fi_times = {(TERM_W - 1) {1'b0}};
+        3'b001, 3'b111: value = {{(TERM_W - 9) {smp[7]}}, smp};
+        3'b010, 3'b110: value = {{(TERM_W - 10) {smp[7]}}, smp, 1'b0};
+        default: value = {(TERM_W - 1) {1'b0}};
       endcase
+      fi_ones = value ^ {(TERM_W - 1) {fi_neg(rep, flip)}};
     end
   endfunction
 
@@ -330,10 +369,8 @@ module fi_search_psum (
 
   function [SQ_W-1:0] fi_square;
     input [Q_W-1:0] value;
-    reg signed [Q_W-1:0] part;
     begin
-      part      = value;
-      fi_square = part * part;
+      fi_square = value * value;
     end
   endfunction
 

@@ -31,22 +31,36 @@ module fi_search_rot (
   localparam NUM_W = 30;
   localparam signed [ACC_W-1:0] BIAS = 28'sd1024;
 
-  // operands: {D_im, D_re, S_im, S_re} of each lane's pair
-  reg [63:0] next0_reg;
-  reg [63:0] next1_reg;
-  reg [63:0] cur_reg[0:2];
+  // operands: {D_im, D_re, S_im, S_re} of each lane's pair, each as a sign
+  // and a 15-bit magnitude, so that the multipliers are unsigned
+  reg  [63:0] next0_reg;
+  reg  [63:0] next1_reg;
+  reg  [63:0] cur_reg   [0:2];
+  wire [63:0] fetch_mag;
+
+  genvar m;
+  generate
+    for (m = 0; m < 4; m = m + 1) begin : g_mag
+      wire [SD_W-1:0] value;
+
+      assign value = fetch_data[m*SD_W+:SD_W];
+      assign fetch_mag[m*SD_W+:SD_W] = {
+        value[SD_W-1], value[SD_W-1] ? 15'd0 - value[14:0] : value[14:0]
+      };
+    end
+  endgenerate
 
   always @(posedge aclk) begin
     if (load_next0) begin
-      next0_reg <= fetch_data;
+      next0_reg <= fetch_mag;
     end
     if (load_next1) begin
-      next1_reg <= fetch_data;
+      next1_reg <= fetch_mag;
     end
     if (frame_start) begin
       cur_reg[0] <= next0_reg;
       cur_reg[1] <= next1_reg;
-      cur_reg[2] <= fetch_data;
+      cur_reg[2] <= fetch_mag;
     end
   end
 
@@ -132,37 +146,52 @@ module fi_search_rot (
   genvar l;
   generate
     for (l = 0; l < 3; l = l + 1) begin : g_lane
-      wire signed [ ROT_W-1:0] rot_c;
-      wire signed [ ROT_W-1:0] rot_z;
-      wire signed [  SD_W-1:0] s_re;
-      wire signed [  SD_W-1:0] s_im;
-      wire signed [  SD_W-1:0] d_re;
-      wire signed [  SD_W-1:0] d_im;
-      reg signed  [PROD_W-1:0] cs_re_reg;
-      reg signed  [PROD_W-1:0] cs_im_reg;
-      reg signed  [PROD_W-1:0] zd_re_reg;
-      reg signed  [PROD_W-1:0] zd_im_reg;
+      wire        [ ROT_W-2:0] mag_c;
+      wire        [ ROT_W-2:0] mag_z;
+      wire                     sign_c;
+      wire                     sign_z;
+      reg         [PROD_W-2:0] cs_re_reg;
+      reg         [PROD_W-2:0] cs_im_reg;
+      reg         [PROD_W-2:0] zd_re_reg;
+      reg         [PROD_W-2:0] zd_im_reg;
+      reg         [       3:0] neg_reg;
+      wire signed [  PROD_W:0] cs_re;
+      wire signed [  PROD_W:0] cs_im;
+      wire signed [  PROD_W:0] zd_re;
+      wire signed [  PROD_W:0] zd_im;
       reg signed  [TERM_W-1:0] plus_re_reg;
       reg signed  [TERM_W-1:0] plus_im_reg;
       reg signed  [TERM_W-1:0] minus_re_reg;
       reg signed  [TERM_W-1:0] minus_im_reg;
 
-      assign rot_c = r1_const[l*18+:ROT_W];
-      assign rot_z = r1_const[l*18+ROT_W+:ROT_W];
-      assign s_re  = cur_reg[l][0+:SD_W];
-      assign s_im  = cur_reg[l][SD_W+:SD_W];
-      assign d_re  = cur_reg[l][2*SD_W+:SD_W];
-      assign d_im  = cur_reg[l][3*SD_W+:SD_W];
+      assign mag_c  = r1_const[l*18+:ROT_W-1];
+      assign sign_c = r1_const[l*18+ROT_W-1];
+      assign mag_z  = r1_const[l*18+ROT_W+:ROT_W-1];
+      assign sign_z = r1_const[l*18+2*ROT_W-1];
 
       always @(posedge aclk) begin
-        cs_re_reg    <= rot_c * s_re;
-        cs_im_reg    <= rot_c * s_im;
-        zd_re_reg    <= rot_z * d_re;
-        zd_im_reg    <= rot_z * d_im;
-        plus_re_reg  <= cs_re_reg - zd_im_reg;
-        plus_im_reg  <= cs_im_reg + zd_re_reg;
-        minus_re_reg <= cs_re_reg + zd_im_reg;
-        minus_im_reg <= cs_im_reg - zd_re_reg;
+        cs_re_reg <= mag_c * cur_reg[l][0+:15];
+        cs_im_reg <= mag_c * cur_reg[l][SD_W+:15];
+        zd_re_reg <= mag_z * cur_reg[l][2*SD_W+:15];
+        zd_im_reg <= mag_z * cur_reg[l][3*SD_W+:15];
+        neg_reg <= {
+          sign_z ^ cur_reg[l][4*SD_W-1],
+          sign_z ^ cur_reg[l][3*SD_W-1],
+          sign_c ^ cur_reg[l][2*SD_W-1],
+          sign_c ^ cur_reg[l][SD_W-1]
+        };
+      end
+
+      assign cs_re = fi_signed(cs_re_reg, neg_reg[0]);
+      assign cs_im = fi_signed(cs_im_reg, neg_reg[1]);
+      assign zd_re = fi_signed(zd_re_reg, neg_reg[2]);
+      assign zd_im = fi_signed(zd_im_reg, neg_reg[3]);
+
+      always @(posedge aclk) begin
+        plus_re_reg  <= cs_re - zd_im;
+        plus_im_reg  <= cs_im + zd_re;
+        minus_re_reg <= cs_re + zd_im;
+        minus_im_reg <= cs_im - zd_re;
       end
 
       assign term[l] = {minus_im_reg, minus_re_reg, plus_im_reg, plus_re_reg};
@@ -200,6 +229,14 @@ module fi_search_rot (
     end
   end
 
+  function signed [PROD_W:0] fi_signed;
+    input [PROD_W-2:0] mag;
+    input neg;
+    begin
+      fi_signed = neg ? -$signed({2'b00, mag}) : $signed({2'b00, mag});
+    end
+  endfunction
+
   function signed [ACC_W-1:0] fi_pick;
     input on;
     input [TERM_W-1:0] value;
@@ -227,14 +264,23 @@ module fi_search_rot (
     end
   end
 
-  // r4 cut to 13 bits, r5 magnitudes
+  // r4 cut to 13 bits and kept as magnitudes, r5 squares. The second run
+  // completes only in every other frame, so its 4 - k magnitude waits four
+  // cycles for the same k of the next frame and shares two squarers with
+  // its 4 + k magnitude.
   reg  [  8*Q_W-1:0] q_reg;
   reg                q_done0_reg;
   reg                q_done1_reg;
-  reg  [ 4*SQ_W-1:0] mag_reg;
+  reg  [    2*Q_W:0] defer_reg      [0:3];
+  reg  [   SQ_W-1:0] mag_plus0_reg;
+  reg  [   SQ_W-1:0] mag_minus0_reg;
+  reg  [   SQ_W-1:0] mag_one_reg;
   reg                mag_done0_reg;
-  reg                mag_done1_reg;
+  reg                mag_plus1_reg;
+  reg                mag_minus1_reg;
   wire [  8*Q_W-1:0] q_next;
+  wire               use_defer;
+  wire [  2*Q_W-1:0] one_pair;
 
   wire [8*ACC_W-1:0] comp;
 
@@ -244,6 +290,7 @@ module fi_search_rot (
   generate
     for (c = 0; c < 8; c = c + 1) begin : g_cut
       wire [ACC_W-1:0] shifted;
+      wire [  Q_W-1:0] cut;
 
       assign shifted = $signed(comp[c*ACC_W+:ACC_W]) >>> SHIFT;
 
@@ -252,38 +299,54 @@ module fi_search_rot (
           .OUT_W(Q_W)
       ) u_sat (
           .in_data (shifted),
-          .out_data(q_next[c*Q_W+:Q_W])
+          .out_data(cut)
       );
+
+      assign q_next[c*Q_W+:Q_W] = cut[Q_W-1] ? {Q_W{1'b0}} - cut : cut;
     end
   endgenerate
 
+  assign use_defer = defer_reg[3][2*Q_W] && !q_done1_reg;
+  assign one_pair  = use_defer ? defer_reg[3][2*Q_W-1:0] : q_reg[4*Q_W+:2*Q_W];
+
   always @(posedge aclk) begin
-    q_reg <= q_next;
-    for (n = 0; n < 4; n = n + 1) begin
-      mag_reg[n*SQ_W+:SQ_W] <= fi_square(q_reg[2*n*Q_W+:Q_W]) + fi_square(q_reg[(2*n+1)*Q_W+:Q_W]);
+    q_reg                   <= q_next;
+    mag_plus0_reg           <= fi_square(q_reg[0+:Q_W]) + fi_square(q_reg[Q_W+:Q_W]);
+    mag_minus0_reg          <= fi_square(q_reg[2*Q_W+:Q_W]) + fi_square(q_reg[3*Q_W+:Q_W]);
+    mag_one_reg             <= fi_square(one_pair[0+:Q_W]) + fi_square(one_pair[Q_W+:Q_W]);
+    defer_reg[0][2*Q_W-1:0] <= q_reg[6*Q_W+:2*Q_W];
+    for (n = 1; n < 4; n = n + 1) begin
+      defer_reg[n][2*Q_W-1:0] <= defer_reg[n-1][2*Q_W-1:0];
     end
   end
 
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
-      q_done0_reg   <= 1'b0;
-      q_done1_reg   <= 1'b0;
-      mag_done0_reg <= 1'b0;
-      mag_done1_reg <= 1'b0;
+      q_done0_reg    <= 1'b0;
+      q_done1_reg    <= 1'b0;
+      mag_done0_reg  <= 1'b0;
+      mag_plus1_reg  <= 1'b0;
+      mag_minus1_reg <= 1'b0;
+      for (n = 0; n < 4; n = n + 1) begin
+        defer_reg[n][2*Q_W] <= 1'b0;
+      end
     end else begin
-      q_done0_reg   <= done0_reg;
-      q_done1_reg   <= done1_reg;
-      mag_done0_reg <= q_done0_reg;
-      mag_done1_reg <= q_done1_reg;
+      q_done0_reg         <= done0_reg;
+      q_done1_reg         <= done1_reg;
+      mag_done0_reg       <= q_done0_reg;
+      mag_plus1_reg       <= q_done1_reg;
+      mag_minus1_reg      <= use_defer;
+      defer_reg[0][2*Q_W] <= q_done1_reg;
+      for (n = 1; n < 4; n = n + 1) begin
+        defer_reg[n][2*Q_W] <= defer_reg[n-1][2*Q_W];
+      end
     end
   end
 
   function [SQ_W-1:0] fi_square;
     input [Q_W-1:0] value;
-    reg signed [Q_W-1:0] part;
     begin
-      part      = value;
-      fi_square = part * part;
+      fi_square = value * value;
     end
   endfunction
 
@@ -299,11 +362,11 @@ module fi_search_rot (
   wire [NUM_W-1:0] add_minus;
 
   assign fresh = r6_win_first_reg || fresh_reg[r6_kk_reg];
-  assign update = r6_valid_reg && (mag_done0_reg || mag_done1_reg);
-  assign add_plus = (mag_done0_reg ? {4'd0, mag_reg[0+:SQ_W]} : {NUM_W{1'b0}}) +
-      (mag_done1_reg ? {4'd0, mag_reg[2*SQ_W+:SQ_W]} : {NUM_W{1'b0}});
-  assign add_minus = (mag_done0_reg ? {4'd0, mag_reg[SQ_W+:SQ_W]} : {NUM_W{1'b0}}) +
-      (mag_done1_reg ? {4'd0, mag_reg[3*SQ_W+:SQ_W]} : {NUM_W{1'b0}});
+  assign update = r6_valid_reg && (mag_done0_reg || mag_plus1_reg || mag_minus1_reg);
+  assign add_plus = (mag_done0_reg ? {4'd0, mag_plus0_reg} : {NUM_W{1'b0}}) +
+      (mag_plus1_reg ? {4'd0, mag_one_reg} : {NUM_W{1'b0}});
+  assign add_minus = (mag_done0_reg ? {4'd0, mag_minus0_reg} : {NUM_W{1'b0}}) +
+      (mag_minus1_reg ? {4'd0, mag_one_reg} : {NUM_W{1'b0}});
 
   always @(posedge aclk) begin
     if (!aresetn || flush) begin

@@ -171,9 +171,21 @@ module fi_search_seq (
     r1_first_reg      <= first;
     r1_last_reg       <= last;
     for (j = 0; j < 3; j = j + 1) begin
-      r1_const_reg[j*18+:18] <= srch_rot_entry({scs, kk_reg, pair[j*2+:2]});
+      r1_const_reg[j*18+:18] <= fi_sign_mag(srch_rot_entry({scs, kk_reg, pair[j*2+:2]}));
     end
   end
+
+  // {Z, C} as sign and magnitude each, for the unsigned multipliers
+  function [17:0] fi_sign_mag;
+    input [17:0] entry;
+    reg [8:0] c;
+    reg [8:0] z;
+    begin
+      c = entry[8:0];
+      z = entry[17:9];
+      fi_sign_mag = {z[8], z[8] ? 8'd0 - z[7:0] : z[7:0], c[8], c[8] ? 8'd0 - c[7:0] : c[7:0]};
+    end
+  endfunction
 
   assign take          = take_reg;
   assign take_buf      = !next_buf_reg;
