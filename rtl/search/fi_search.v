@@ -207,7 +207,7 @@ module fi_search (
   wire                 cand_mark;
   wire [`FI_IDX_W-1:0] cand_tag;
   wire [         25:0] cand_energy;
-  wire [         89:0] cand_num;
+  wire [         83:0] cand_num;
   wire [         11:0] cand_hyp;
   wire                 norm_valid;
   wire                 norm_mark;

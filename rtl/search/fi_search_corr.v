@@ -16,13 +16,14 @@ module fi_search_corr (
     output wire                 cand_mark,
     output wire [`FI_IDX_W-1:0] cand_tag,
     output wire [         25:0] cand_energy,
-    output wire [         89:0] cand_num,
+    output wire [         83:0] cand_num,
     output wire [         11:0] cand_hyp
 );
 
   localparam NID2 = 3;
-  localparam NUM_W = 30;
-  localparam SD_W = 768;
+  localparam NUM_W = 28;
+  localparam SD_W = 624;
+  localparam OP_W = 52;
 
   // window bookkeeping: each half of the pair-sum memory is busy from the
   // start of its window until the rotation has fetched its last pair
@@ -248,7 +249,7 @@ module fi_search_corr (
           .aclk         (aclk),
           .aresetn      (aresetn),
           .flush        (flush),
-          .fetch_data   (rd_data[word*64+:64]),
+          .fetch_data   (rd_data[word*OP_W+:OP_W]),
           .load_next0   (load_next0),
           .load_next1   (load_next1),
           .frame_start  (frame_start),

@@ -5,7 +5,7 @@ module fi_search_norm (
     input  wire                 aresetn,
     input  wire                 flush,
     input  wire                 in_valid,
-    input  wire [         89:0] in_num,
+    input  wire [         83:0] in_num,
     input  wire [         11:0] in_hyp,
     input  wire [         25:0] in_energy,
     input  wire                 in_mark,
@@ -19,7 +19,7 @@ module fi_search_norm (
 );
 
   localparam NID2 = 3;
-  localparam NUM_W = 30;
+  localparam NUM_W = 28;
   localparam ENERGY_W = 26;
   localparam DEN_W = 36;
   localparam METRIC_W = 16;
@@ -27,7 +27,7 @@ module fi_search_norm (
 
   `include "fi_search_norm_tbl.vh"
 
-  // metric = floor(2^22 num / (energy * W_u)) for every N_ID2, one quotient
+  // metric = floor(2^24 num / (energy * W_u)) for every N_ID2, one quotient
   // bit a cycle in three dividers side by side
   localparam [2:0] DIV_IDLE = 3'd0;
   localparam [2:0] DIV_SCALE = 3'd1;
@@ -105,7 +105,7 @@ module fi_search_norm (
       wire                take;
       wire [   DEN_W-1:0] dividend;
 
-      assign dividend  = {num_reg[u*NUM_W+:NUM_W], 6'd0};
+      assign dividend  = {num_reg[u*NUM_W+:NUM_W], 8'd0};
       assign rem_twice = {rem_reg, 1'b0};
       assign take      = rem_twice >= {1'b0, den_reg};
 

@@ -17,10 +17,10 @@ module fi_search_psum (
     input  wire         step_buf,
     output wire         sd_valid,
     output wire [  4:0] sd_addr,
-    output wire [767:0] sd_data,
+    output wire [623:0] sd_data,
     output wire         centre_valid,
     output wire         centre_buf,
-    output wire [ 89:0] centre_num
+    output wire [ 83:0] centre_num
 );
 
   localparam NANT = `FI_NANT;
@@ -32,11 +32,12 @@ module fi_search_psum (
   localparam STEP_W = 14;
   localparam PSUM_W = 15;
   localparam SD_W = 16;
-  localparam CSUM_W = 18;
-  localparam Q_W = 13;
-  localparam SQ_W = 26;
-  localparam NUM_W = 30;
-  localparam [CSUM_W-1:0] CSUM_BIAS = 18'd4;
+  localparam CSUM_W = 16;
+  localparam CUT_W = 13;
+  localparam Q_W = 12;
+  localparam SQ_W = 24;
+  localparam NUM_W = 28;
+  localparam [CSUM_W-1:0] CSUM_BIAS = 16'd1;
 
   `include "fi_search_corr_tbl.vh"
 
@@ -119,13 +120,15 @@ module fi_search_psum (
     e_buf_reg   <= d_buf_reg;
   end
 
-  wire       pair_done;
-  wire       seg_done;
-  wire [1:0] last_pair;
+  wire              pair_done;
+  wire [PSUM_W-1:0] block_start;
+  wire              seg_done;
+  wire [       1:0] last_pair;
 
   assign last_pair = scs ? 2'd1 : 2'd3;
   assign pair_done = e_valid_reg && e_high_reg;
-  assign seg_done  = pair_done && (e_pair_reg == last_pair);
+  assign block_start = d_high_reg ? {PSUM_W{1'b0}} : 15'd4;
+  assign seg_done = pair_done && (e_pair_reg == last_pair);
 
   // partial sums, pair sums and differences, centre sum of every group
   wire [NGROUP*2*Q_W-1:0] centre_q;
@@ -149,10 +152,16 @@ module fi_search_psum (
         reg         [   Q_W-1:0] cq_im_reg;
         wire signed [STEP_W-1:0] step_re;
         wire signed [STEP_W-1:0] step_im;
+        /* verilator lint_off UNUSEDSIGNAL */  // S and D are cut by 8 before the memory
         wire signed [  SD_W-1:0] s_re;
         wire signed [  SD_W-1:0] s_im;
         wire signed [  SD_W-1:0] d_re;
         wire signed [  SD_W-1:0] d_im;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire signed [ CUT_W-1:0] cut_s_re;
+        wire signed [ CUT_W-1:0] cut_s_im;
+        wire signed [ CUT_W-1:0] cut_d_re;
+        wire signed [ CUT_W-1:0] cut_d_im;
         wire signed [CSUM_W-1:0] csum_re;
         wire signed [CSUM_W-1:0] csum_im;
         wire        [   Q_W-1:0] cq_re;
@@ -182,12 +191,13 @@ module fi_search_psum (
         assign step_re = quad_re_reg[0] + quad_re_reg[1];
         assign step_im = quad_im_reg[0] + quad_im_reg[1];
 
-        // at 30 kHz a block is two steps
+        // At 30 kHz a block is two steps. The low block of a pair starts at 4,
+        // which rounds both S and D before their cut by 8.
         always @(posedge aclk) begin
           if (d_valid_reg) begin
-            acc_re_reg <= (d_first_reg ? {PSUM_W{1'b0}} : acc_re_reg) + {step_re[STEP_W-1], step_re} +
+            acc_re_reg <= (d_first_reg ? block_start : acc_re_reg) + {step_re[STEP_W-1], step_re} +
                 {{(PSUM_W - 5) {1'b0}}, fix_re_reg[u*5+:5]};
-            acc_im_reg <= (d_first_reg ? {PSUM_W{1'b0}} : acc_im_reg) + {step_im[STEP_W-1], step_im} +
+            acc_im_reg <= (d_first_reg ? block_start : acc_im_reg) + {step_im[STEP_W-1], step_im} +
                 {{(PSUM_W - 5) {1'b0}}, fix_im_reg[u*5+:5]};
           end
         end
@@ -196,6 +206,10 @@ module fi_search_psum (
         assign s_im = low_im_reg + acc_im_reg;
         assign d_re = low_re_reg - acc_re_reg;
         assign d_im = low_im_reg - acc_im_reg;
+        assign cut_s_re = s_re[SD_W-1:3];
+        assign cut_s_im = s_im[SD_W-1:3];
+        assign cut_d_re = d_re[SD_W-1:3];
+        assign cut_d_im = d_im[SD_W-1:3];
 
         always @(posedge aclk) begin
           if (e_valid_reg && !e_high_reg) begin
@@ -204,16 +218,16 @@ module fi_search_psum (
           end
         end
 
-        assign csum_re = ((e_pair_reg == 2'd0) ? CSUM_BIAS : csum_re_reg) + {{(CSUM_W - SD_W) {s_re[SD_W-1]}}, s_re};
-        assign csum_im = ((e_pair_reg == 2'd0) ? CSUM_BIAS : csum_im_reg) + {{(CSUM_W - SD_W) {s_im[SD_W-1]}}, s_im};
+        assign csum_re = ((e_pair_reg == 2'd0) ? CSUM_BIAS : csum_re_reg) + {{(CSUM_W - CUT_W) {cut_s_re[CUT_W-1]}}, cut_s_re};
+        assign csum_im = ((e_pair_reg == 2'd0) ? CSUM_BIAS : csum_im_reg) + {{(CSUM_W - CUT_W) {cut_s_im[CUT_W-1]}}, cut_s_im};
 
-        // h = 4 has no rotation, Q = sat13(floor((256 sum S + 2^10) / 2^11)),
-        // with the rounding 4 carried in the sum from its first pair
+        // h = 4 has no rotation, Q = sat12(floor((256 sum S + 2^8) / 2^9)),
+        // with the rounding one carried in the sum from its first pair
         wire signed [CSUM_W-1:0] cround_re;
         wire signed [CSUM_W-1:0] cround_im;
 
-        assign cround_re = csum_re >>> 3;
-        assign cround_im = csum_im >>> 3;
+        assign cround_re = csum_re >>> 1;
+        assign cround_im = csum_im >>> 1;
 
         fi_search_sat #(
             .IN_W (CSUM_W),
@@ -242,7 +256,7 @@ module fi_search_psum (
           end
         end
 
-        assign sd_data[G*64+:64] = {d_im, d_re, s_im, s_re};
+        assign sd_data[G*52+:52] = {cut_d_im, cut_d_re, cut_s_im, cut_s_re};
         assign centre_q[G*2*Q_W+:2*Q_W] = {cq_im_reg, cq_re_reg};
       end
     end

@@ -96,15 +96,15 @@ class SearchModel:
         pi = np.einsum("usbi,asbi->ausb", qr, ri) - np.einsum("usbi,asbi->ausb", qi, rr)
         low = [self.npair - 1 - p for p in range(self.npair)]
         high = [self.npair + p for p in range(self.npair)]
-        s_re = pr[..., low] + pr[..., high]
-        s_im = pi[..., low] + pi[..., high]
-        d_re = pr[..., low] - pr[..., high]
-        d_im = pi[..., low] - pi[..., high]
+        s_re = (pr[..., low] + pr[..., high] + 4) >> 3
+        s_im = (pi[..., low] + pi[..., high] + 4) >> 3
+        d_re = (pr[..., low] - pr[..., high] + 4) >> 3
+        d_im = (pi[..., low] - pi[..., high] + 4) >> 3
         num = np.zeros((3, 9), dtype=np.int64)
 
         def mag(a_re, a_im):
-            q_re = sat((a_re + 1024) >> 11, 13)
-            q_im = sat((a_im + 1024) >> 11, 13)
+            q_re = sat((a_re + 256) >> 9, 12)
+            q_im = sat((a_im + 256) >> 9, 12)
             return (q_re * q_re + q_im * q_im).sum(axis=(0, 2))
 
         num[:, 4] = mag(256 * s_re.sum(axis=3), 256 * s_im.sum(axis=3))
@@ -132,9 +132,9 @@ class SearchModel:
         den = energy * weight
         if energy == 0:
             return 0
-        if 64 * num >= den:
+        if 256 * num >= den:
             return 65535
-        return (num << 22) // den
+        return (num << 24) // den
 
     def run(self, x, index0, window):
         """x: int array [nvec, 4, 2]; returns (peaks, candidates)."""
