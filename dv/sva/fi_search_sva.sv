@@ -13,7 +13,8 @@ module fi_search_sva (
     input logic         job_buf,
     input logic         hist_busy,
     input logic [  1:0] buf_busy,
-    input logic         cand_valid
+    input logic         cand_valid,
+    input logic         defer_clash
 );
 
   logic live;
@@ -60,22 +61,29 @@ module fi_search_sva (
   assert property (@(posedge aclk) disable iff (!aresetn || flush) cand_valid |=> !cand_valid [* 43])
   else $error("fi_search: candidates closer than the rotation schedule");
 
+  // the second run never completes in two frames in a row, so a deferred
+  // magnitude never meets a new one
+  a_defer_free :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) !defer_clash)
+  else $error("fi_search: deferred magnitude met a new completion");
+
 endmodule
 
 bind fi_search fi_search_sva u_fi_search_sva (
-    .aclk      (aclk),
-    .aresetn   (aresetn),
-    .flush     (flush),
-    .srch_start(srch_start),
-    .srch_busy (srch_busy),
-    .srch_done (srch_done),
-    .srch_peaks(srch_peaks),
-    .rep_valid (rep_valid),
-    .rep_ready (rep_ready),
-    .rep_data  (rep_data),
-    .job_start (u_corr.job_start),
-    .job_buf   (u_corr.job_buf),
-    .hist_busy (u_corr.hist_busy),
-    .buf_busy  (u_corr.busy_reg),
-    .cand_valid(u_corr.cand_valid)
+    .aclk       (aclk),
+    .aresetn    (aresetn),
+    .flush      (flush),
+    .srch_start (srch_start),
+    .srch_busy  (srch_busy),
+    .srch_done  (srch_done),
+    .srch_peaks (srch_peaks),
+    .rep_valid  (rep_valid),
+    .rep_ready  (rep_ready),
+    .rep_data   (rep_data),
+    .job_start  (u_corr.job_start),
+    .job_buf    (u_corr.job_buf),
+    .hist_busy  (u_corr.hist_busy),
+    .buf_busy   (u_corr.busy_reg),
+    .cand_valid (u_corr.cand_valid),
+    .defer_clash(u_corr.g_nid[0].u_rot.q_done1_reg && u_corr.g_nid[0].u_rot.defer_reg[3][24])
 );
