@@ -88,23 +88,13 @@ module fi_search (
   end
 
   // decimated sample, requantized to 8 bits
-  reg                     dec_valid_reg;
-  reg     [`FI_VEC_W-1:0] dec_data_reg;
-  reg     [`FI_IDX_W-1:0] dec_index_reg;
-  reg                     q_valid_reg;
-  reg     [         63:0] q_data_reg;
-  reg     [`FI_IDX_W-1:0] q_index_reg;
-  reg                     s_valid_reg;
-  reg     [         63:0] s_data_reg;
-  reg     [     8*16-1:0] s_square_reg;
-  reg     [`FI_IDX_W-1:0] s_index_reg;
-  reg                     e_valid_reg;
-  reg     [         63:0] e_data_reg;
-  reg     [         16:0] e_energy_reg;
-  reg     [`FI_IDX_W-1:0] e_index_reg;
-  reg     [         16:0] energy_sum;
-  integer                 n;
-  reg     [          3:0] round_shift;
+  reg                 dec_valid_reg;
+  reg [`FI_VEC_W-1:0] dec_data_reg;
+  reg [`FI_IDX_W-1:0] dec_index_reg;
+  reg                 q_valid_reg;
+  reg [         63:0] q_data_reg;
+  reg [`FI_IDX_W-1:0] q_index_reg;
+  reg [          3:0] round_shift;
 
   always @(*) begin
     round_shift = 4'd8 - {2'd0, stages[2:1]};
@@ -114,13 +104,9 @@ module fi_search (
     if (!aresetn || flush) begin
       dec_valid_reg <= 1'b0;
       q_valid_reg   <= 1'b0;
-      s_valid_reg   <= 1'b0;
-      e_valid_reg   <= 1'b0;
     end else begin
       dec_valid_reg <= hb_valid[stages];
       q_valid_reg   <= dec_valid_reg;
-      s_valid_reg   <= q_valid_reg;
-      e_valid_reg   <= s_valid_reg;
     end
   end
 
@@ -128,22 +114,6 @@ module fi_search (
     dec_data_reg  <= hb_data[stages*`FI_VEC_W+:`FI_VEC_W];
     dec_index_reg <= hb_index[stages*`FI_IDX_W+:`FI_IDX_W];
     q_index_reg   <= dec_index_reg;
-    s_index_reg   <= q_index_reg;
-    s_data_reg    <= q_data_reg;
-    for (n = 0; n < NCHAN; n = n + 1) begin
-      s_square_reg[n*16+:16] <= fi_square(q_data_reg[n*SAMPLE_W+:SAMPLE_W]);
-    end
-    e_index_reg  <= s_index_reg;
-    e_data_reg   <= s_data_reg;
-    e_energy_reg <= energy_sum;
-  end
-
-  // energy of the sample, squares one stage and their sum the next
-  always @(*) begin
-    energy_sum = 17'd0;
-    for (n = 0; n < NCHAN; n = n + 1) begin
-      energy_sum = energy_sum + {1'b0, s_square_reg[n*16+:16]};
-    end
   end
 
   genvar c;
@@ -174,14 +144,6 @@ module fi_search (
     end
   endgenerate
 
-  function [15:0] fi_square;
-    input [SAMPLE_W-1:0] value;
-    reg signed [SAMPLE_W-1:0] part;
-    begin
-      part      = value;
-      fi_square = part * part;
-    end
-  endfunction
 
   // search control
   localparam [2:0] ST_IDLE = 3'd0;
@@ -291,10 +253,9 @@ module fi_search (
       .aresetn    (aresetn),
       .flush      (flush),
       .scs        (cfg_scs),
-      .in_valid   (e_valid_reg),
-      .in_data    (e_data_reg),
-      .in_energy  (e_energy_reg),
-      .in_tag     (e_index_reg),
+      .in_valid   (q_valid_reg),
+      .in_data    (q_data_reg),
+      .in_tag     (q_index_reg),
       .job_mark   (job_mark),
       .job_start  (job_start),
       .overrun    (overrun),

@@ -7,7 +7,6 @@ module fi_search_hist (
     input  wire                 scs,
     input  wire                 in_valid,
     input  wire [         63:0] in_data,
-    input  wire [         16:0] in_energy,
     input  wire [`FI_IDX_W-1:0] in_tag,
     input  wire [          1:0] buf_busy,
     output wire                 job_start,
@@ -43,7 +42,6 @@ module fi_search_hist (
   // waiting sample
   reg                  pend_valid_reg;
   reg  [         63:0] pend_data_reg;
-  reg  [         16:0] pend_energy_reg;
   reg  [`FI_IDX_W-1:0] pend_tag_reg;
   reg                  pend_restart_reg;
   reg                  restart_reg;
@@ -56,15 +54,15 @@ module fi_search_hist (
   reg                  active_reg;
   reg  [          5:0] pc_reg;
   reg  [         63:0] cur_data_reg;
-  reg  [         16:0] cur_energy_reg;
   reg                  cur_restart_reg;
   reg  [          7:0] wpos_reg;
   reg  [   FILL_W-1:0] fill_reg;
   reg                  evict_valid_reg;
   reg  [ ENERGY_W-1:0] energy_reg;
-  reg  [     8*16-1:0] evict_sq_reg;
+  reg  [     8*16-1:0] square_reg;
+  reg  [ ENERGY_W-1:0] evict_energy_reg;
   reg                  meta_valid_reg;
-  reg  [ ENERGY_W-1:0] evict_sum;
+  reg  [ ENERGY_W-1:0] square_sum;
   reg  [`FI_IDX_W-1:0] meta_tag_reg;
   reg                  go_reg;
 
@@ -100,9 +98,8 @@ module fi_search_hist (
 
   always @(posedge aclk) begin
     if ((start || !pend_valid_reg) && in_valid) begin
-      pend_data_reg   <= in_data;
-      pend_energy_reg <= in_energy;
-      pend_tag_reg    <= in_tag;
+      pend_data_reg <= in_data;
+      pend_tag_reg  <= in_tag;
     end
   end
 
@@ -114,18 +111,19 @@ module fi_search_hist (
 
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
-      active_reg      <= 1'b0;
-      pc_reg          <= 6'd0;
-      wpos_reg        <= 8'd0;
-      fill_reg        <= {FILL_W{1'b0}};
-      evict_valid_reg <= 1'b0;
-      energy_reg      <= {ENERGY_W{1'b0}};
-      meta_valid_reg  <= 1'b0;
-      go_reg          <= 1'b0;
-      next_buf_reg    <= 1'b0;
-      win_buf_reg     <= 1'b0;
+      active_reg       <= 1'b0;
+      pc_reg           <= 6'd0;
+      wpos_reg         <= 8'd0;
+      fill_reg         <= {FILL_W{1'b0}};
+      evict_valid_reg  <= 1'b0;
+      energy_reg       <= {ENERGY_W{1'b0}};
+      evict_energy_reg <= {ENERGY_W{1'b0}};
+      meta_valid_reg   <= 1'b0;
+      go_reg           <= 1'b0;
+      next_buf_reg     <= 1'b0;
+      win_buf_reg      <= 1'b0;
     end else begin
-      meta_valid_reg <= active_reg && (pc_reg == 6'd2);
+      meta_valid_reg <= active_reg && (pc_reg == 6'd3);
       go_reg         <= active_reg && (pc_reg == PC_GO);
       if (start) begin
         active_reg   <= 1'b1;
@@ -144,8 +142,10 @@ module fi_search_hist (
         evict_valid_reg <= !cur_restart_reg && (fill_reg == FILL_FULL);
       end
       if (active_reg && (pc_reg == 6'd2)) begin
-        energy_reg <= (cur_restart_reg ? {ENERGY_W{1'b0}} : energy_reg) +
-            {{(ENERGY_W - 17) {1'b0}}, cur_energy_reg} - (evict_valid_reg ? evict_sum : {ENERGY_W{1'b0}});
+        evict_energy_reg <= evict_valid_reg ? square_sum : {ENERGY_W{1'b0}};
+      end
+      if (active_reg && (pc_reg == 6'd3)) begin
+        energy_reg <= (cur_restart_reg ? {ENERGY_W{1'b0}} : energy_reg) + square_sum - evict_energy_reg;
       end
     end
   end
@@ -153,7 +153,6 @@ module fi_search_hist (
   always @(posedge aclk) begin
     if (start) begin
       cur_data_reg    <= pend_data_reg;
-      cur_energy_reg  <= pend_energy_reg;
       cur_restart_reg <= pend_restart_reg;
       meta_tag_reg    <= pend_tag_reg;
     end
@@ -251,19 +250,20 @@ module fi_search_hist (
       .rdata(rdata_odd)
   );
 
-  // energy of the sample that leaves the window
+  // energies of the sample that leaves the window (squared at pc 1) and of
+  // the new one (squared at pc 2)
   integer c;
 
   always @(*) begin
-    evict_sum = {ENERGY_W{1'b0}};
+    square_sum = {ENERGY_W{1'b0}};
     for (c = 0; c < 8; c = c + 1) begin
-      evict_sum = evict_sum + {{(ENERGY_W - 16) {1'b0}}, evict_sq_reg[c*16+:16]};
+      square_sum = square_sum + {{(ENERGY_W - 16) {1'b0}}, square_reg[c*16+:16]};
     end
   end
 
   always @(posedge aclk) begin
     for (c = 0; c < 8; c = c + 1) begin
-      evict_sq_reg[c*16+:16] <= fi_square8(evicted[c*8+:8]);
+      square_reg[c*16+:16] <= fi_square8(pc_reg[1] ? cur_data_reg[c*8+:8] : evicted[c*8+:8]);
     end
   end
 
