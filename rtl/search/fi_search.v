@@ -88,13 +88,13 @@ module fi_search (
   end
 
   // decimated sample, requantized to 8 bits
-  reg                 dec_valid_reg;
-  reg [`FI_VEC_W-1:0] dec_data_reg;
-  reg [`FI_IDX_W-1:0] dec_index_reg;
-  reg                 q_valid_reg;
-  reg [         63:0] q_data_reg;
-  reg [`FI_IDX_W-1:0] q_index_reg;
-  reg [          3:0] round_shift;
+  wire [`FI_VEC_W-1:0] dec_data;
+  reg                  q_valid_reg;
+  reg  [         63:0] q_data_reg;
+  reg  [`FI_IDX_W-1:0] q_index_reg;
+  reg  [          3:0] round_shift;
+
+  assign dec_data = hb_data[stages*`FI_VEC_W+:`FI_VEC_W];
 
   always @(*) begin
     round_shift = 4'd8 - {2'd0, stages[2:1]};
@@ -102,18 +102,14 @@ module fi_search (
 
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
-      dec_valid_reg <= 1'b0;
-      q_valid_reg   <= 1'b0;
+      q_valid_reg <= 1'b0;
     end else begin
-      dec_valid_reg <= hb_valid[stages];
-      q_valid_reg   <= dec_valid_reg;
+      q_valid_reg <= hb_valid[stages];
     end
   end
 
   always @(posedge aclk) begin
-    dec_data_reg  <= hb_data[stages*`FI_VEC_W+:`FI_VEC_W];
-    dec_index_reg <= hb_index[stages*`FI_IDX_W+:`FI_IDX_W];
-    q_index_reg   <= dec_index_reg;
+    q_index_reg <= hb_index[stages*`FI_IDX_W+:`FI_IDX_W];
   end
 
   genvar c;
@@ -124,7 +120,7 @@ module fi_search (
       wire [SAMPLE_W-1:0] narrow;
 
       assign rounded = $signed(
-          dec_data_reg[c*IQ_W+:IQ_W]
+          dec_data[c*IQ_W+:IQ_W]
       ) + $signed(
           {1'b0, 16'd1 << (round_shift - 1'b1)}
       );

@@ -94,6 +94,7 @@ module fi_search_corr (
   // history and partial sums
   wire         step_valid;
   wire [511:0] step_data;
+  wire [  7:0] step_live;
   wire [  4:0] step_row;
   wire         step_first;
   wire         step_last;
@@ -127,6 +128,7 @@ module fi_search_corr (
       .go_buf     (go_buf),
       .step_valid (step_valid),
       .step_data  (step_data),
+      .step_live  (step_live),
       .step_row   (step_row),
       .step_first (step_first),
       .step_last  (step_last),
@@ -148,6 +150,7 @@ module fi_search_corr (
       .scs         (scs),
       .step_valid  (step_valid),
       .step_data   (step_data),
+      .step_live   (step_live),
       .step_row    (step_row),
       .step_first  (step_first),
       .step_last   (step_last),

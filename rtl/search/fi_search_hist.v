@@ -21,6 +21,7 @@ module fi_search_hist (
     output wire                 go_buf,
     output wire                 step_valid,
     output wire [        511:0] step_data,
+    output wire [          7:0] step_live,
     output wire [          4:0] step_row,
     output wire                 step_first,
     output wire                 step_last,
@@ -276,8 +277,7 @@ module fi_search_hist (
     end
   endfunction
 
-  // read stage: order the sixteen samples of the two rows, keep eight and
-  // blank those from before the history started
+  // read stage: order the sixteen samples of the two rows and keep eight
   reg                rd_valid_reg;
   reg                rd_buf_reg;
   reg                out_buf_reg;
@@ -295,21 +295,19 @@ module fi_search_hist (
 
   assign both = rd_odd_first_reg ? {rdata_even, rdata_odd} : {rdata_odd, rdata_even};
 
-  reg  [  ROW_W-1:0] ordered;
+  reg  [        7:0] live;
+  reg  [        7:0] out_live_reg;
   /* verilator lint_off UNUSEDSIGNAL */  // the upper eight samples are shifted out
   wire [2*ROW_W-1:0] shifted;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign shifted = both >> {rd_lane_reg, 6'd0};
 
+  // samples from before the history started are blanked through the replica
   always @(*) begin
     blank_below = FILL_FULL - fill_reg;
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      if ({1'b0, rd_offset_reg, lane[2:0]} >= blank_below) begin
-        ordered[lane*SAMPLE_W+:SAMPLE_W] = shifted[lane*SAMPLE_W+:SAMPLE_W];
-      end else begin
-        ordered[lane*SAMPLE_W+:SAMPLE_W] = {SAMPLE_W{1'b0}};
-      end
+      live[lane] = {1'b0, rd_offset_reg, lane[2:0]} >= blank_below;
     end
   end
 
@@ -332,7 +330,8 @@ module fi_search_hist (
     out_buf_reg      <= rd_buf_reg;
     out_row_reg      <= rd_offset_reg;
     out_step_reg     <= rd_step_reg;
-    out_data_reg     <= ordered;
+    out_data_reg     <= shifted[ROW_W-1:0];
+    out_live_reg     <= live;
   end
 
   assign job_start   = start;
@@ -349,6 +348,7 @@ module fi_search_hist (
 
   assign step_valid  = out_valid_reg;
   assign step_data   = out_data_reg;
+  assign step_live   = out_live_reg;
   assign step_row    = out_row_reg;
   assign step_first  = !scs || !out_step_reg[0];
   assign step_last   = !scs || out_step_reg[0];

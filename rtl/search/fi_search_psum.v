@@ -7,6 +7,7 @@ module fi_search_psum (
     input  wire         scs,
     input  wire         step_valid,
     input  wire [511:0] step_data,
+    input  wire [  7:0] step_live,
     input  wire [  4:0] step_row,
     input  wire         step_first,
     input  wire         step_last,
@@ -49,7 +50,15 @@ module fi_search_psum (
   genvar i;
   generate
     for (u = 0; u < NID2; u = u + 1) begin : g_rep
-      assign replica[u*48+:48] = srch_replica_row({u[1:0], step_row});
+      localparam [1:0] U = u;
+
+      wire [47:0] row;
+
+      assign row = srch_replica_row({U, step_row});
+
+      for (i = 0; i < 8; i = i + 1) begin : g_live
+        assign replica[u*48+i*6+:6] = step_live[i] ? row[i*6+:6] : 6'd0;
+      end
     end
   endgenerate
 
@@ -140,8 +149,8 @@ module fi_search_psum (
 
         wire signed [TERM_W-1:0] term_re     [0:7];
         wire signed [TERM_W-1:0] term_im     [0:7];
-        reg signed  [QUAD_W-1:0] quad_re_reg [0:1];
-        reg signed  [QUAD_W-1:0] quad_im_reg [0:1];
+        reg signed  [STEP_W-1:0] step_re_reg;
+        reg signed  [STEP_W-1:0] step_im_reg;
         reg signed  [PSUM_W-1:0] acc_re_reg;
         reg signed  [PSUM_W-1:0] acc_im_reg;
         reg signed  [PSUM_W-1:0] low_re_reg;
@@ -182,14 +191,20 @@ module fi_search_psum (
         end
 
         always @(posedge aclk) begin
-          quad_re_reg[0] <= fi_quad(term_re[0], term_re[1], term_re[2], term_re[3]);
-          quad_re_reg[1] <= fi_quad(term_re[4], term_re[5], term_re[6], term_re[7]);
-          quad_im_reg[0] <= fi_quad(term_im[0], term_im[1], term_im[2], term_im[3]);
-          quad_im_reg[1] <= fi_quad(term_im[4], term_im[5], term_im[6], term_im[7]);
+          step_re_reg <= fi_quad(
+              term_re[0], term_re[1], term_re[2], term_re[3]
+          ) + fi_quad(
+              term_re[4], term_re[5], term_re[6], term_re[7]
+          );
+          step_im_reg <= fi_quad(
+              term_im[0], term_im[1], term_im[2], term_im[3]
+          ) + fi_quad(
+              term_im[4], term_im[5], term_im[6], term_im[7]
+          );
         end
 
-        assign step_re = quad_re_reg[0] + quad_re_reg[1];
-        assign step_im = quad_im_reg[0] + quad_im_reg[1];
+        assign step_re = step_re_reg;
+        assign step_im = step_im_reg;
 
         // At 30 kHz a block is two steps. The low block of a pair starts at 4,
         // which rounds both S and D before their cut by 8.
