@@ -105,7 +105,7 @@ Sample input
 
 Each of s_rx0 to s_rx3 carries one antenna at the carrier's sample rate, 2^fft_log2 times the subcarrier spacing, after decimation, DC removal and gain control in the digital front end. The block accepts one beat per lane at most every two cycles and at most one per 2.9 cycles on average, which is 122.88 Msps at 360 MHz. Lanes may be skewed against each other by up to the depth of the lane alignment FIFO (eight beats). A lane that drifts further sets the lane-alignment error status bit, and the lanes are aligned again on the next beat of every lane.
 
-The cell search decimates the vectors to 256 times the subcarrier spacing and accepts at most one decimated sample every 44 cycles at 30 kHz and every 88 cycles at 15 kHz, with one more allowed to wait. The real sample rate of every FFT size stays below this (46.4 cycles a decimated sample at N = 4096, 30 kHz and one beat every 2.9 cycles). A decimated sample that comes faster is dropped, the search history restarts, and the SEARCH record of a search in progress flags the overrun in word 0 bit 20.
+The cell search decimates the vectors to 256 times the subcarrier spacing and starts at most one decimated sample every 44 cycles at 30 kHz and every 88 cycles at 15 kHz, with up to four more waiting. The real sample rate of every FFT size stays below this (46.4 cycles a decimated sample at N = 4096, 30 kHz and one beat every 2.9 cycles). A decimated sample that comes faster is dropped, the search history restarts, and the SEARCH record of a search in progress flags the overrun in word 0 bit 20.
 
 The block numbers the aligned sample vectors with a free-running 32-bit sample index that wraps. Every position in time that firmware reads or writes (search peaks, timeline placement, NCO and slip commands) is such an index.
 

@@ -325,9 +325,10 @@ read from ``srch_peaks``: ``PEAKn_LO`` is bits [31:0] of rank n (the sample
 index of the start of the PSS symbol's useful part) and ``PEAKn_HI`` is bits
 [63:32] (N_ID2 in [1:0], hypothesis in [5:2] for (h-4) x 10 kHz, valid in
 bit 6, normalized metric Q0.16 in [31:16]). Rank 0 is the best peak.
-The search accepts one decimated sample every 44 cycles at 30 kHz and every
-88 cycles at 15 kHz. When samples come faster, some are dropped and the
-SEARCH record of the search sets its overrun bit (word 0 bit 20).
+The search takes one decimated sample every 44 cycles at 30 kHz and every 88
+cycles at 15 kHz and queues up to four more. When samples come faster for
+longer, some are dropped and the SEARCH record of the search sets its overrun
+bit (word 0 bit 20).
 
 CP estimator and loop readback
 ------------------------------

@@ -40,14 +40,18 @@ module fi_search_hist (
   localparam [5:0] PC_GO = 6'd20;
   localparam [FILL_W-1:0] FILL_FULL = 9'd256;
 
-  // waiting sample
-  reg                  pend_valid_reg;
-  reg  [         63:0] pend_data_reg;
-  reg  [`FI_IDX_W-1:0] pend_tag_reg;
-  reg                  pend_restart_reg;
+  // waiting samples: a short queue absorbs bursts of the input pace. A
+  // sample that finds it full is dropped, never held.
+  localparam QUEUE_W = 1 + `FI_IDX_W + 64;
+
   reg                  restart_reg;
   reg                  overrun_reg;
-
+  wire                 queue_ready;
+  wire                 queue_valid;
+  wire [  QUEUE_W-1:0] queue_data;
+  wire                 pend_restart;
+  wire [         63:0] pend_data;
+  wire [`FI_IDX_W-1:0] pend_tag;
   wire                 start;
   wire                 blocked;
 
@@ -71,36 +75,42 @@ module fi_search_hist (
   reg                  next_buf_reg;
   reg                  win_buf_reg;
 
-  assign start   = pend_valid_reg && !active_reg && !buf_busy[next_buf_reg];
-  assign blocked = in_valid && pend_valid_reg && !start;
+  assign start   = queue_valid && !active_reg && !buf_busy[next_buf_reg];
+  assign blocked = in_valid && !queue_ready;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the fill level is not needed here
+  wire [2:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fi_fifo #(
+      .WIDTH     (QUEUE_W),
+      .DEPTH_LOG2(2)
+  ) u_queue (
+      .aclk   (aclk),
+      .aresetn(aresetn && !flush),
+      .s_valid(in_valid && queue_ready),
+      .s_ready(queue_ready),
+      .s_data ({restart_reg, in_tag, in_data}),
+      .m_valid(queue_valid),
+      .m_ready(start),
+      .m_data (queue_data),
+      .count  (queue_count)
+  );
+
+  assign {pend_restart, pend_tag, pend_data} = queue_data;
+
+  // the first sample queued after a dropped one starts a new history
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
-      pend_valid_reg   <= 1'b0;
-      pend_restart_reg <= 1'b0;
-      restart_reg      <= 1'b0;
-      overrun_reg      <= 1'b0;
+      restart_reg <= 1'b0;
+      overrun_reg <= 1'b0;
     end else begin
       overrun_reg <= blocked;
-
-      // the first sample queued after a dropped one starts a new history
-      if (start || !pend_valid_reg) begin
-        pend_valid_reg <= in_valid;
-        if (in_valid) begin
-          pend_restart_reg <= restart_reg;
-          restart_reg      <= 1'b0;
-        end
-      end
       if (blocked) begin
         restart_reg <= 1'b1;
+      end else if (in_valid) begin
+        restart_reg <= 1'b0;
       end
-    end
-  end
-
-  always @(posedge aclk) begin
-    if ((start || !pend_valid_reg) && in_valid) begin
-      pend_data_reg <= in_data;
-      pend_tag_reg  <= in_tag;
     end
   end
 
@@ -153,9 +163,9 @@ module fi_search_hist (
 
   always @(posedge aclk) begin
     if (start) begin
-      cur_data_reg    <= pend_data_reg;
-      cur_restart_reg <= pend_restart_reg;
-      meta_tag_reg    <= pend_tag_reg;
+      cur_data_reg    <= pend_data;
+      cur_restart_reg <= pend_restart;
+      meta_tag_reg    <= pend_tag;
     end
   end
 

@@ -104,8 +104,10 @@ def main():
     # paces in eighths of a cycle: 2.875 cycles at N = 4096 and 30 kHz, and
     # the correlator's own limit of 44 (88 at 15 kHz) cycles a decimated
     # sample elsewhere
+    # and -1, bursts of 80 vectors two cycles apart between 72-cycle pauses
     for name, log2n, scs, pace in (("search_15k", 12, 0, 47), ("search_n256", 8, 1, 352), ("search_n512", 9, 0, 352),
-                                   ("search_n1024", 10, 1, 88), ("search_n2048", 11, 1, 44)):
+                                   ("search_n1024", 10, 1, 88), ("search_n2048", 11, 1, 44),
+                                   ("search_burst", 12, 1, -1)):
         best, i0, ratio = make_case(name, seed, log2n, scs, 1, 30 if scs == 0 else -10, 3.0, 420, pace, seed * 977)
         seed += 1
         names.append(name)

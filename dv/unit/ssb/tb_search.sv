@@ -91,6 +91,16 @@ module tb_search;
   // up for it, as the front end does
   function automatic int next_step(int pace8, bit jitter);
     int step;
+    // a negative pace is the burst pattern: 80 beats two cycles apart, then
+    // a 72-cycle pause, 2.9 cycles a beat on average
+    if (pace8 < 0) begin
+      credit++;
+      if (credit == 80) begin
+        credit = 0;
+        return 74;
+      end
+      return 2;
+    end
     credit += pace8;
     step = credit / 8;
     credit -= 8 * step;
@@ -194,7 +204,7 @@ module tb_search;
       sv_index <= c.index0[31:0] + v;
       @(posedge aclk);
       sv_valid <= 1'b0;
-      repeat (next_step(c.pace, c.pace < 32) - 1) @(posedge aclk);
+      repeat (next_step(c.pace, (c.pace > 0) && (c.pace < 32)) - 1) @(posedge aclk);
     end
     while (!srch_done && case_cycles < WATCHDOG) @(posedge aclk);
     if (!srch_done) begin
