@@ -59,7 +59,9 @@ module fi_search (
   genvar s;
   generate
     for (s = 0; s < NSTAGE; s = s + 1) begin : g_stage
-      fi_search_hb u_hb (
+      fi_search_hb #(
+          .LANES((s == 0) ? 2 : 1)
+      ) u_hb (
           .aclk     (aclk),
           .aresetn  (aresetn),
           .flush    (flush),
@@ -86,23 +88,13 @@ module fi_search (
   end
 
   // decimated sample, requantized to 8 bits
-  reg                     dec_valid_reg;
-  reg     [`FI_VEC_W-1:0] dec_data_reg;
-  reg     [`FI_IDX_W-1:0] dec_index_reg;
-  reg                     q_valid_reg;
-  reg     [         63:0] q_data_reg;
-  reg     [`FI_IDX_W-1:0] q_index_reg;
-  reg                     s_valid_reg;
-  reg     [         63:0] s_data_reg;
-  reg     [     8*16-1:0] s_square_reg;
-  reg     [`FI_IDX_W-1:0] s_index_reg;
-  reg                     e_valid_reg;
-  reg     [         63:0] e_data_reg;
-  reg     [         16:0] e_energy_reg;
-  reg     [`FI_IDX_W-1:0] e_index_reg;
-  reg     [         16:0] energy_sum;
-  integer                 n;
-  reg     [          3:0] round_shift;
+  wire [`FI_VEC_W-1:0] dec_data;
+  reg                  q_valid_reg;
+  reg  [         63:0] q_data_reg;
+  reg  [`FI_IDX_W-1:0] q_index_reg;
+  reg  [          3:0] round_shift;
+
+  assign dec_data = hb_data[stages*`FI_VEC_W+:`FI_VEC_W];
 
   always @(*) begin
     round_shift = 4'd8 - {2'd0, stages[2:1]};
@@ -110,38 +102,14 @@ module fi_search (
 
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
-      dec_valid_reg <= 1'b0;
-      q_valid_reg   <= 1'b0;
-      s_valid_reg   <= 1'b0;
-      e_valid_reg   <= 1'b0;
+      q_valid_reg <= 1'b0;
     end else begin
-      dec_valid_reg <= hb_valid[stages];
-      q_valid_reg   <= dec_valid_reg;
-      s_valid_reg   <= q_valid_reg;
-      e_valid_reg   <= s_valid_reg;
+      q_valid_reg <= hb_valid[stages];
     end
   end
 
   always @(posedge aclk) begin
-    dec_data_reg  <= hb_data[stages*`FI_VEC_W+:`FI_VEC_W];
-    dec_index_reg <= hb_index[stages*`FI_IDX_W+:`FI_IDX_W];
-    q_index_reg   <= dec_index_reg;
-    s_index_reg   <= q_index_reg;
-    s_data_reg    <= q_data_reg;
-    for (n = 0; n < NCHAN; n = n + 1) begin
-      s_square_reg[n*16+:16] <= fi_square(q_data_reg[n*SAMPLE_W+:SAMPLE_W]);
-    end
-    e_index_reg  <= s_index_reg;
-    e_data_reg   <= s_data_reg;
-    e_energy_reg <= energy_sum;
-  end
-
-  // energy of the sample, squares one stage and their sum the next
-  always @(*) begin
-    energy_sum = 17'd0;
-    for (n = 0; n < NCHAN; n = n + 1) begin
-      energy_sum = energy_sum + {1'b0, s_square_reg[n*16+:16]};
-    end
+    q_index_reg <= hb_index[stages*`FI_IDX_W+:`FI_IDX_W];
   end
 
   genvar c;
@@ -152,7 +120,7 @@ module fi_search (
       wire [SAMPLE_W-1:0] narrow;
 
       assign rounded = $signed(
-          dec_data_reg[c*IQ_W+:IQ_W]
+          dec_data[c*IQ_W+:IQ_W]
       ) + $signed(
           {1'b0, 16'd1 << (round_shift - 1'b1)}
       );
@@ -172,14 +140,6 @@ module fi_search (
     end
   endgenerate
 
-  function [15:0] fi_square;
-    input [SAMPLE_W-1:0] value;
-    reg signed [SAMPLE_W-1:0] part;
-    begin
-      part      = value;
-      fi_square = part * part;
-    end
-  endfunction
 
   // search control
   localparam [2:0] ST_IDLE = 3'd0;
@@ -205,8 +165,8 @@ module fi_search (
   wire                 cand_mark;
   wire [`FI_IDX_W-1:0] cand_tag;
   wire [         25:0] cand_energy;
-  wire [          4:0] num_sel;
-  wire [         39:0] num_value;
+  wire [         83:0] cand_num;
+  wire [         11:0] cand_hyp;
   wire                 norm_valid;
   wire                 norm_mark;
   wire [`FI_IDX_W-1:0] norm_tag;
@@ -289,10 +249,9 @@ module fi_search (
       .aresetn    (aresetn),
       .flush      (flush),
       .scs        (cfg_scs),
-      .in_valid   (e_valid_reg),
-      .in_data    (e_data_reg),
-      .in_energy  (e_energy_reg),
-      .in_tag     (e_index_reg),
+      .in_valid   (q_valid_reg),
+      .in_data    (q_data_reg),
+      .in_tag     (q_index_reg),
       .job_mark   (job_mark),
       .job_start  (job_start),
       .overrun    (overrun),
@@ -300,26 +259,26 @@ module fi_search (
       .cand_mark  (cand_mark),
       .cand_tag   (cand_tag),
       .cand_energy(cand_energy),
-      .num_sel    (num_sel),
-      .num_out    (num_value)
+      .cand_num   (cand_num),
+      .cand_hyp   (cand_hyp)
   );
 
   fi_search_norm u_norm (
-      .aclk       (aclk),
-      .aresetn    (aresetn),
-      .flush      (flush),
-      .cand_valid (cand_valid),
-      .cand_mark  (cand_mark),
-      .cand_tag   (cand_tag),
-      .cand_energy(cand_energy),
-      .num_sel    (num_sel),
-      .num_in     (num_value),
-      .out_valid  (norm_valid),
-      .out_mark   (norm_mark),
-      .out_tag    (norm_tag),
-      .out_metric (norm_metric),
-      .out_nid2   (norm_nid2),
-      .out_hyp    (norm_hyp)
+      .aclk      (aclk),
+      .aresetn   (aresetn),
+      .flush     (flush),
+      .in_valid  (cand_valid),
+      .in_num    (cand_num),
+      .in_hyp    (cand_hyp),
+      .in_energy (cand_energy),
+      .in_mark   (cand_mark),
+      .in_tag    (cand_tag),
+      .out_valid (norm_valid),
+      .out_mark  (norm_mark),
+      .out_tag   (norm_tag),
+      .out_metric(norm_metric),
+      .out_nid2  (norm_nid2),
+      .out_hyp   (norm_hyp)
   );
 
   // window end back to the full-rate start of the pss useful part
