@@ -440,7 +440,7 @@ Sequence and table checks
      - the start words, with the lane offset of each N_ID1, give nrSSS for all 1,008 cells
    * - srch_replica_row (rtl/search)
      - each quantized replica correlates at least 0.95 with the PSS waveform of its N_ID2 built from nrPSS, and at most 0.3 with the other two and with its mirror
-   * - SRCH_EQ_REF (rtl/search)
-     - the largest segment energy of the replica
+   * - SRCH_EQ_REF0 to SRCH_EQ_REF2 (rtl/search)
+     - the largest segment energy of the replica of each N_ID2
 
 A table is read either as one wide localparam or as a function with one case per entry. A sequence table that appears under rtl/search or rtl/ssb without a check fails the test. The remaining checks exercise every receiver stage on cases with a known answer: the resampler, frequency offset, timing, clipping and SCO of the synthesis, the CP estimator against the bound, a delayed static channel reproduced by every pattern and kernel, the covariance against the true noise on both residual routes, the time-weight lists, the equalizer on random channels, the EVM floor and the estimation loss on a flat channel, and the comparison commands on the model's own output and on corrupted, incomplete and degraded inputs.

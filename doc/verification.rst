@@ -312,4 +312,4 @@ Disagreements
 Limits
 ------
 
-The model cannot predict which of two readers of one page wins arbitration or in which order records of different units reach m_meas, so records are compared per type and tag. Cycle-timed outcomes (a commit against a page start, an arm against a boundary) are checked for consistency and then modeled as the block decided them.
+The model cannot predict which of two readers of one page wins arbitration or in which order records of different units reach m_meas, so records are compared per type and tag. Cycle-timed outcomes (a commit against a page start, an arm against a boundary) are checked for consistency and then modeled as the block decided them. When a triggered job waits for estimate entries, the order in which fi_ls serves its estimates and those of the jobs behind it depends on how fast fi_eq frees entries, and so on m_eq backpressure. The model cannot predict that order, so directed and random traffic keeps the estimates of two neighbouring slots within the six entries.

@@ -286,7 +286,9 @@ class Search {
   uint32_t mix = 0, phase = 0;
   int32_t cos_t[128], sin_t[128];
   int rep_re[3][256], rep_im[3][256];
-  int32_t rot_c[5][8], rot_s[5][8];
+  int block = 16, pairs = 2;
+  int32_t rot_c[5][4], rot_s[5][4];
+  int64_t rep_energy[3];
   Cplx16 hb[4][4][11];
   uint64_t hb_count[4];
   std::vector<Cplx16> hist[4];

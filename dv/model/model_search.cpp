@@ -46,14 +46,25 @@ void Search::reset(int log2, int scs_code, uint32_t mix_word) {
       rep_im[u][n] = (int)clamp(round_real(x[n].imag() * scale), -2, 2);
     }
   }
-  // hypothesis rotations
+  // pair rotations and replica energies
+  block = scs ? 16 : 8;
+  pairs = 32 / block;
   for (int k = 0; k <= 4; k++)
-    for (int jj = 0; jj < 8; jj++) {
-      int n = scs ? 16 * (jj / 2) - 24 : 8 * jj - 28;
-      double t = k * 10000.0 * n / (256.0 * (scs ? 30000.0 : 15000.0));
-      rot_c[k][jj] = (int32_t)round_real(256 * std::cos(2 * M_PI * t));
-      rot_s[k][jj] = (int32_t)round_real(256 * std::sin(2 * M_PI * t));
+    for (int p = 0; p < pairs; p++) {
+      int m = block * p + block / 2;
+      double t = k * 10000.0 * m / (256.0 * (scs ? 30000.0 : 15000.0));
+      rot_c[k][p] = (int32_t)round_real(256 * std::cos(2 * M_PI * t));
+      rot_s[k][p] = (int32_t)round_real(256 * std::sin(2 * M_PI * t));
     }
+  for (int u = 0; u < 3; u++) {
+    rep_energy[u] = 0;
+    for (int sg = 0; sg < 4; sg++) {
+      int64_t e = 0;
+      for (int n = 64 * sg; n < 64 * sg + 64; n++)
+        e += rep_re[u][n] * rep_re[u][n] + rep_im[u][n] * rep_im[u][n];
+      rep_energy[u] = std::max(rep_energy[u], e);
+    }
+  }
   for (int st = 0; st < 4; st++) {
     hb_count[st] = 0;
     for (int a = 0; a < 4; a++)
@@ -141,62 +152,78 @@ void Search::correlate(uint32_t index) {
   for (int a = 0; a < 4; a++)
     for (int n = 0; n < 256; n++)
       energy += (int64_t)hist[a][n].re * hist[a][n].re + (int64_t)hist[a][n].im * hist[a][n].im;
-  uint64_t best = 0;
+  int nblocks = 64 / block;
+  uint32_t best_metric = 0;
   int best_u = 0, best_h = 0;
-  bool first = true;
   for (int u = 0; u < 3; u++) {
-    int64_t pr[4][32], pi[4][32];
+    // partial sums of every block
+    int64_t pr[4][4][8], pi[4][4][8];
     for (int a = 0; a < 4; a++)
-      for (int j = 0; j < 32; j++) {
-        int64_t sr = 0, si = 0;
-        for (int i = 0; i < 8; i++) {
-          int n = 8 * j + i;
-          int64_t qr = rep_re[u][n], qi = rep_im[u][n];
-          int64_t rr = hist[a][n].re, ri = hist[a][n].im;
-          sr += qr * rr + qi * ri;
-          si += qr * ri - qi * rr;
+      for (int sg = 0; sg < 4; sg++)
+        for (int b = 0; b < nblocks; b++) {
+          int64_t sr = 0, si = 0;
+          for (int i = 0; i < block; i++) {
+            int n = 64 * sg + block * b + i;
+            int64_t qr = rep_re[u][n], qi = rep_im[u][n];
+            int64_t rr = hist[a][n].re, ri = hist[a][n].im;
+            sr += qr * rr + qi * ri;
+            si += qr * ri - qi * rr;
+          }
+          pr[a][sg][b] = sr;
+          pi[a][sg][b] = si;
         }
-        pr[a][j] = sr;
-        pi[a][j] = si;
-      }
+
+    // hypotheses from the mirrored pairs
+    uint64_t num_best = 0;
+    int h_best = 0;
     for (int h = 0; h < 9; h++) {
-      int kk = std::abs(h - 4);
+      int k = std::abs(h - 4);
       uint64_t num = 0;
       for (int a = 0; a < 4; a++)
         for (int sg = 0; sg < 4; sg++) {
           int64_t ar = 0, ai = 0;
-          for (int j = 8 * sg; j < 8 * sg + 8; j++) {
-            int jj = j % 8;
-            int64_t c = rot_c[kk][jj], s = rot_s[kk][jj];
+          for (int p = 0; p < pairs; p++) {
+            int bl = pairs - 1 - p, bh = pairs + p;
+            int64_t sr = (pr[a][sg][bl] + pr[a][sg][bh] + 4) >> 3;
+            int64_t si = (pi[a][sg][bl] + pi[a][sg][bh] + 4) >> 3;
+            int64_t dr = (pr[a][sg][bl] - pr[a][sg][bh] + 4) >> 3;
+            int64_t di = (pi[a][sg][bl] - pi[a][sg][bh] + 4) >> 3;
+            int64_t c = rot_c[k][p], z = rot_s[k][p];
             if (h == 4) {
-              ar += 16 * pr[a][j];
-              ai += 16 * pi[a][j];
+              ar += 256 * sr;
+              ai += 256 * si;
             } else if (h > 4) {
-              ar += (pr[a][j] * c + pi[a][j] * s) >> 4;
-              ai += (pi[a][j] * c - pr[a][j] * s) >> 4;
+              ar += c * sr - z * di;
+              ai += c * si + z * dr;
             } else {
-              ar += (pr[a][j] * c - pi[a][j] * s) >> 4;
-              ai += (pi[a][j] * c + pr[a][j] * s) >> 4;
+              ar += c * sr + z * di;
+              ai += c * si - z * dr;
             }
           }
-          int64_t qr = sat((ar + 8) >> 4, 18), qi = sat((ai + 8) >> 4, 18);
+          int64_t qr = sat((ar + (1 << 8)) >> 9, 12), qi = sat((ai + (1 << 8)) >> 9, 12);
           num += (uint64_t)(qr * qr + qi * qi);
         }
-      if (first || num > best) {
-        best = num;
-        best_u = u;
-        best_h = h;
-        first = false;
+      if (h == 0 || num > num_best) {
+        num_best = num;
+        h_best = h;
       }
     }
+
+    // metric against the replica energy of this N_ID2
+    uint32_t metric;
+    uint64_t scale = (uint64_t)energy * (uint64_t)rep_energy[u];
+    if (energy == 0) metric = 0;
+    else if (256 * num_best >= scale) metric = 65535;
+    else metric = (uint32_t)((num_best << 24) / scale);
+    if (u == 0 || metric > best_metric) {
+      best_metric = metric;
+      best_u = u;
+      best_h = h_best;
+    }
   }
-  uint32_t metric;
-  if (energy == 0) metric = 0;
-  else if (best >= (uint64_t)energy * 266) metric = 65535;
-  else metric = (uint32_t)((best << 16) / ((uint64_t)energy * 266));
   int r = 1 << stages;
   Window w;
-  w.metric = metric;
+  w.metric = best_metric;
   w.nid2 = best_u;
   w.hyp = best_h;
   w.index = index - (uint32_t)(255 * r) - (uint32_t)(5 * (r - 1));

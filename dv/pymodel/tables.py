@@ -12,7 +12,7 @@ import nrseq
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 GOLD_TABLE = "rtl/lib/fi_gold_jump_tbl.vh"
 SEQ_FOLDERS = ("rtl/search", "rtl/ssb")
-CHECKED = {"srch_replica", "srch_eq_ref", "ssb_pss_bits", "ssb_x0_start", "ssb_x1_start"}
+CHECKED = {"srch_replica", "srch_eq_ref0", "srch_eq_ref1", "srch_eq_ref2", "ssb_pss_bits", "ssb_x0_start", "ssb_x1_start"}
 NOT_SEQUENCES = {"srch_rot", "srch_mix_tbl", "srch_rot_row", "srch_mix_entry"}
 # a table is either one wide localparam or a function of a case over its entries
 ENTRY_NAMES = {"srch_replica": "srch_replica_row", "ssb_pss_bits": "ssb_pss_bits",
@@ -197,9 +197,11 @@ def check_ssb_search(report):
         cross = max(c for v, c in enumerate(corr) if v != u)
         report("search replica N_ID2 %d matches nrPSS (corr %.3f, cross %.3f, mirrored %.3f)" % (u, own, cross, mcorr),
                own >= 0.95 and cross <= 0.3 and mcorr <= 0.3)
-    norm = seen["srch_eq_ref"][1]
-    best = max(np.sum(np.abs(q[u, s * 64:(s + 1) * 64]) ** 2) for u in range(3) for s in range(4))
-    report("search energy reference equals the largest segment energy of the replica", int(round(best)) == norm)
+    for u in range(3):
+        norm = seen["srch_eq_ref%d" % u][1]
+        best = max(np.sum(np.abs(q[u, s * 64:(s + 1) * 64]) ** 2) for s in range(4))
+        report("search energy reference of N_ID2 %d equals the largest segment energy of its replica (%d)" % (u, norm),
+               int(round(best)) == norm)
 
 
 def check_model_sequences(report):
