@@ -325,12 +325,14 @@ int cp_of(int scs, int sym);
 std::vector<TlEvent> timeline_open_loop(const TopConfig& cfg, uint32_t place_index, int place_sym,
                                         int place_slot, uint32_t end_index);
 
-// a pilot cfo (kind 1) or first-path timing (kind 2) that fi_ls hands fi_loops
+// what one fi_ls work item hands fi_loops: pilot cfo, first-path timing or both in one cycle
 struct PilotInput {
-  int kind = 1;
   int sym = 0;
   int slot = 0;
-  int32_t value = 0;
+  bool cfo_valid = false;
+  int32_t cfo = 0;
+  bool fpt_valid = false;
+  int32_t fpt = 0;
 };
 
 // firmware step at a vector count: a flush, the base word that fi_loops issues when a flush
@@ -384,8 +386,8 @@ class Top {
   std::vector<FwAction> actions;  // in vector order
   std::vector<uint32_t> in_index;  // target index of every input vector
   std::vector<PilotInput> pilots;  // in fi_ls order
-  // (vector, kind) as the block took them: 0 estimate, 1 pilot cfo, 2 first-path timing, 3 an
-  // estimate that came with a pilot input
+  // (vector, kind) as the block took them: 0 estimate, 1 pilot work item, 3 an estimate that came
+  // with a pilot work item
   std::vector<std::pair<int, int>> seen;
   int order_error = 0;
   int ambiguous = 0;

@@ -174,18 +174,13 @@ void Top::run(int vectors) {
             PilotInput in;
             in.sym = l;
             in.slot = job.slot;
-            if (ent.cfo_valid) {
-              in.kind = 1;
-              in.value = sext(ent.rs_record[5] & 0xffff, 16);
-              pilots.push_back(in);
-            }
-            if (job.type == 2) {
-              int64_t md = sext(ent.rs_record[4] & 0xffff, 16);
-              int64_t ds = sext(ent.rs_record[4] >> 16, 16);
-              in.kind = 2;
-              in.value = (int32_t)clamp(md - ds, -32768, 32767);
-              pilots.push_back(in);
-            }
+            in.cfo_valid = ent.cfo_valid;
+            in.cfo = sext(ent.rs_record[5] & 0xffff, 16);
+            in.fpt_valid = job.type == 2;
+            int64_t md = sext(ent.rs_record[4] & 0xffff, 16);
+            int64_t ds = sext(ent.rs_record[4] >> 16, 16);
+            in.fpt = (int32_t)clamp(md - ds, -32768, 32767);
+            if (in.cfo_valid || in.fpt_valid) pilots.push_back(in);
           }
           est_done[j][i] = true;
           changed = true;
@@ -305,10 +300,10 @@ void Top::run(int vectors) {
           if (kind == 3 && est.gate && (cfg.loop_en & 3)) ambiguous++;
           front.apply(est);
         }
-      } else if (next_pilot < pilots.size() && pilots[next_pilot].kind == seen[next_seen].second) {
+      } else if (next_pilot < pilots.size()) {
         const PilotInput& in = pilots[next_pilot++];
-        if (in.kind == 1) front.apply_pilot(in.value, in.sym, in.slot);
-        else front.apply_fpt(in.value, in.sym, in.slot);
+        if (in.cfo_valid) front.apply_pilot(in.cfo, in.sym, in.slot);
+        if (in.fpt_valid) front.apply_fpt(in.fpt, in.sym, in.slot);
       } else {
         order_error++;
       }

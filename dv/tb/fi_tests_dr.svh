@@ -647,6 +647,14 @@ class fi_test_flush_at extends fi_test_pdsch;
     delay = 2.6;
     snr = 25.0;
     fading = 0;
+    // the grid is filled by PDSCH that is never committed, so that the CP estimates are gated
+    for (int sl = 0; sl < nslots; sl++) begin
+      fi_desc d = pdsch(1, 1, 0, 14'h0004, 0, 17);
+      d.slot = 16'(sl);
+      jobs.push_back(d);
+      qm.push_back(4);
+      late_flag.push_back(1);
+    end
     super.configure();
   endfunction
 

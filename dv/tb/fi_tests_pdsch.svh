@@ -1445,16 +1445,13 @@ class fi_test_fusion extends fi_test_pdsch;
     return lo;
   endfunction
 
-  // every est_valid, pil_cfo_valid and fpt_valid pulse: irq_event with only the EST and PILOT
-  // enables gives the cycle, the status read at once gives the kind, and the pilot readback
-  // registers that changed tell pilot CFO from first-path timing. Only the bits read are
-  // cleared, so that a pulse of the other kind raises irq_event again.
+  // every est_valid pulse and every fi_ls work item that pulses pil_cfo_valid, fpt_valid or both
+  // (in one cycle): irq_event with only the EST and PILOT enables gives the cycle and the status
+  // read at once the kind. Only the bits read are cleared, so that a pulse of the other kind
+  // raises irq_event again.
   task automatic observe();
     bit [31:0] mask = (32'd1 << EVT_EST) | (32'd1 << EVT_PILOT);
-    bit [31:0] v, pil, fpt;
-    bit [31:0] last_pil, last_fpt;
-    fw.rd(R_PIL_CFO, last_pil);
-    fw.rd(R_FPT_TIMING, last_fpt);
+    bit [31:0] v;
     fw.wr(R_EVT_STATUS, mask);
     fw.wr(R_EVT_ENABLE, mask);
     forever begin
@@ -1471,18 +1468,8 @@ class fi_test_fusion extends fi_test_pdsch;
         seen_kind.push_back(v[EVT_PILOT] ? 3 : 0);
       end
       if (v[EVT_PILOT]) begin
-        fw.rd(R_PIL_CFO, pil);
-        fw.rd(R_FPT_TIMING, fpt);
-        if (pil != last_pil) begin
-          seen_vector.push_back(vector);
-          seen_kind.push_back(1);
-        end
-        if (fpt != last_fpt) begin
-          seen_vector.push_back(vector);
-          seen_kind.push_back(2);
-        end
-        last_pil = pil;
-        last_fpt = fpt;
+        seen_vector.push_back(vector);
+        seen_kind.push_back(1);
       end
       repeat (3) @(posedge vif.aclk);
     end
@@ -1553,9 +1540,9 @@ class fi_test_fusion extends fi_test_pdsch;
     drain();
     model_run(len);
     fi_log::info($sformatf(
-                 "%0d estimates and %0d pilot inputs taken, model %0d and %0d",
+                 "%0d estimates and %0d fi_ls pilot work items taken, model %0d and %0d",
                  count_kind(0) + count_kind(3),
-                 count_kind(1) + count_kind(2),
+                 count_kind(1),
                  fm_top_reg(9),
                  fm_top_npilots()
                  ));
@@ -1563,8 +1550,7 @@ class fi_test_fusion extends fi_test_pdsch;
     fi_log::check(fm_top_order_error() == 0 && fm_top_ambiguous() == 0, $sformatf(
                   "%0d gated estimates too close to a pilot input to order", fm_top_ambiguous()));
     fi_log::check(fm_top_order_error() == 0, "the block took inputs that the model had not produced");
-    fi_log::check(count_kind(1) + count_kind(2) == fm_top_npilots(),
-                  "pilot inputs differ from the model");
+    fi_log::check(count_kind(1) == fm_top_npilots(), "pilot work items differ from the model");
     fi_log::check(count_kind(0) + count_kind(3) == fm_top_reg(9), "estimates differ from the model");
     if (name == "loops_fading") residual_cfo();
     cfo_hz += step_cfo;
