@@ -19,15 +19,13 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    as zero and compares only named bits (reg_rw).
 
 9. architecture, Budgets (latency of the last m_eq beat)
-   Stimulus: throughput_4096 (seed 97) and latency_dmrs3 (seed 98).
+   Stimulus: latency_dmrs3 (seed 98), first DMRS in symbol 3, data in symbols 0 to 13.
    Expected: the last m_eq beat leaves within 43,200 cycles (120 us) of the slot's last
-   sample. Design review DR2 expects latency_dmrs3 to miss.
-   Seen: every value agrees with the model. throughput_4096 measures 43,335 cycles. The DMRS
-   page is written 4,164 cycles after the DMRS window ends, its entry completes at 12,654 and
-   the first m_eq beat leaves at 12,843, after which m_eq runs at full duty. fi_ls, fi_finterp
-   and fi_tinterp take 8,472 cycles for the DMRS symbol, where the plan allows about 3,300
-   plus pipeline, because the rows leave fi_finterp at about 0.4 a cycle. latency_dmrs3
-   measures 56,049 cycles with the same breakdown.
+   sample. Design review DR2 shows that this case cannot meet it at one layer a beat.
+   Seen: every value agrees with the model, and the latency is 51,433 cycles. The DMRS page is
+   written 4,164 cycles after the DMRS window ends, its entry completes at 8,023 and the first
+   m_eq beat leaves at 8,227, after which m_eq runs at full duty. throughput_4096 (DMRS in
+   symbol 2) meets the bound with the same breakdown at 38,719 cycles.
 
 11. numerics_chest, Mean delay (RS records with the timing loop on)
    Stimulus: random_1 (seed 201) with +max_jobs=1 +hold_pct=0 +plain +single +clip=0 +cfo=0
