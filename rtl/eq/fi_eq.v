@@ -44,33 +44,40 @@ module fi_eq (
   localparam SIDE_W = `FI_EQSIDE_W;
   localparam SIDE_DEPTH_LOG2 = 8;
   localparam ELEM_W = `FI_EQEL_W;
+  localparam MANT_W = `FI_EQ_MANT_W;
+  localparam EXP_W = `FI_EQ_EXP_W;
+  localparam META_W = `FI_EQMETA_W;
+  localparam SUM_W = 36;
+  localparam Y_W = `FI_NANT * `FI_CPLX_W;
+  localparam H_W = `FI_NLINK * `FI_CPLX_W;
+  localparam X_W = 6 * 2 * 32;
 
   wire work_resetn;
 
   assign work_resetn = aresetn && !flush;
 
   // control, reads and element assembly
-  wire                     fac_in_valid;
-  wire [`FI_COV_REC_W-1:0] fac_in_cov;
-  wire                     fac_in_irc;
-  wire [              5:0] fac_in_yexp;
-  wire                     fac_made;
-  wire                     fac_used;
-  wire                     el_valid;
-  wire                     el_ready;
-  wire [            127:0] el_y;
-  wire [            511:0] el_h;
-  wire [             23:0] el_hexp;
-  wire [             19:0] el_yshift;
-  wire [              5:0] el_yexp;
-  wire [              2:0] el_rank;
-  wire                     el_zf;
-  wire                     el_pair;
-  wire                     el_fail;
-  wire                     el_bstart;
-  wire [             23:0] el_tags;
-  wire                     elem_release;
-  wire                     ctl_busy;
+  wire                            fac_in_valid;
+  wire [       `FI_COV_REC_W-1:0] fac_in_cov;
+  wire                            fac_in_irc;
+  wire [           `FI_EXP_W-1:0] fac_in_yexp;
+  wire                            fac_made;
+  wire                            fac_used;
+  wire                            el_valid;
+  wire                            el_ready;
+  wire [                 Y_W-1:0] el_y;
+  wire [                 H_W-1:0] el_h;
+  wire [`FI_NLAYER*`FI_EXP_W-1:0] el_hexp;
+  wire [          `FI_NANT*5-1:0] el_yshift;
+  wire [           `FI_EXP_W-1:0] el_yexp;
+  wire [   `FI_EQMETA_RANK_W-1:0] el_rank;
+  wire                            el_zf;
+  wire                            el_pair;
+  wire                            el_fail;
+  wire                            el_bstart;
+  wire [           `FI_EQT_W-1:0] el_tags;
+  wire                            elem_release;
+  wire                            ctl_busy;
 
   fi_eq_ctl u_ctl (
       .aclk         (aclk),
@@ -223,22 +230,22 @@ module fi_eq (
   );
 
   // solve
-  wire               ldl_valid;
-  wire [       63:0] ldl_recip;
-  wire [       47:0] ldl_exp;
-  wire [        3:0] ldl_clamp;
-  wire [      383:0] ldl_x;
-  wire [      511:0] q_data;
-  wire [       11:0] q_exp;
-  wire [       11:0] a_exp;
-  wire [        5:0] solve_meta;
+  wire                   ldl_valid;
+  wire [   4*MANT_W-1:0] ldl_recip;
+  wire [    4*EXP_W-1:0] ldl_exp;
+  wire [            3:0] ldl_clamp;
+  wire [        X_W-1:0] ldl_x;
+  wire [16*2*MANT_W-1:0] q_data;
+  wire [      EXP_W-1:0] q_exp;
+  wire [      EXP_W-1:0] a_exp;
+  wire [     META_W-1:0] solve_meta;
 
-  wire               bq_valid;
-  wire [10*2*36-1:0] bq_b;
-  wire [16*2*36-1:0] bq_q;
-  wire [        5:0] bq_meta;
-  wire [       11:0] bq_qbase;
-  wire [   3*12-1:0] bq_lam;
+  wire                   bq_valid;
+  wire [ 10*2*SUM_W-1:0] bq_b;
+  wire [ 16*2*SUM_W-1:0] bq_q;
+  wire [     META_W-1:0] bq_meta;
+  wire [      EXP_W-1:0] bq_qbase;
+  wire [    3*EXP_W-1:0] bq_lam;
 
   fi_eq_gram u_gram (
       .aclk     (aclk),
@@ -275,13 +282,13 @@ module fi_eq (
       .out_meta (solve_meta)
   );
 
-  wire         w_valid;
-  wire [511:0] w_data;
-  wire [ 47:0] w_exp;
-  wire [143:0] w_mse;
-  wire [ 47:0] w_mexp;
-  wire [  3:0] w_clamp;
-  wire [  5:0] w_meta;
+  wire                   w_valid;
+  wire [16*2*MANT_W-1:0] w_data;
+  wire [    4*EXP_W-1:0] w_exp;
+  wire [    4*SUM_W-1:0] w_mse;
+  wire [    4*EXP_W-1:0] w_mexp;
+  wire [            3:0] w_clamp;
+  wire [     META_W-1:0] w_meta;
 
   fi_eq_wgt u_wgt (
       .aclk     (aclk),
