@@ -51,6 +51,7 @@ module fi_finterp_plan #(
   integer g_2;
   integer g_3;
   integer g_4;
+  integer g_5;
 
   function automatic [UNIT_W-1:0] units_of;
     input [8:0] prbs;
@@ -166,9 +167,9 @@ module fi_finterp_plan #(
   reg [       NGROUP-1:0] plan_ready;
 
   always @(*) begin
-    for (g_1 = 0; g_1 < NGROUP; g_1 = g_1 + 1) begin
-      plan_ready[g_1] = !group_used[g_1] ||
-          (recv_reg[UNIT_W*g_1+:UNIT_W] >= plan_needed_reg[UNIT_W*g_1+:UNIT_W]);
+    for (g_5 = 0; g_5 < NGROUP; g_5 = g_5 + 1) begin
+      plan_ready[g_5] = !group_used[g_5] ||
+          (recv_reg[UNIT_W*g_5+:UNIT_W] >= plan_needed_reg[UNIT_W*g_5+:UNIT_W]);
     end
   end
 
