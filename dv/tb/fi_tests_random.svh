@@ -19,6 +19,7 @@ class fi_test_random extends fi_test_pdsch;
   int ahead;
   bit polling;
   bit pressing;
+  bit calm;
 
   // numerology change
   int change_slot;
@@ -37,7 +38,7 @@ class fi_test_random extends fi_test_pdsch;
   fi_beat pre_beats[$];
   fi_record pre_records[$];
 
-  // hold tag of each held slot
+  // plan index of the HOLD of each held slot, and the block's tag of every planned job
   int hold_tag[int];
   int planned_tag[$];
   int refused_late;
@@ -436,10 +437,23 @@ class fi_test_random extends fi_test_pdsch;
   endtask
 
   // flush under traffic, then a new placement two slots on
+  // the outputs are released a while after the flush write, because the flush waits for m_eq
+  // and m_pbch and a read during it is not answered before it ends
   task automatic flush_and_replace();
     bit [31:0] q;
+    bit [1:0] resp;
     int waited = 0;
-    fw.flush();
+    fw.axil.write(R_CTRL, 32'd1, resp);
+    fi_log::check(resp == RESP_OKAY, "flush write refused");
+    env.cycles(rng.range(50, 1500));
+    calm = 1;
+    env.eq.hold_until = 0;
+    env.pbch.hold_until = 0;
+    env.meas.hold_until = 0;
+    env.backpressure(100);
+    fw.rd(R_STATE, q);
+    fw.rd(R_STATE, q);
+    fi_log::check(!q[0], "STATE.FLUSHING still set after the flush");
     do begin
       env.cycles(200);
       waited += 200;
@@ -464,6 +478,7 @@ class fi_test_random extends fi_test_pdsch;
     fw.wr(R_PLACE_INDEX, 32'(replace_index()));
     fw.wr(R_PLACE_POS, {16'(replace_slot), 16'd0});
     fw.wr(R_PLACE_CMD, 32'd1);
+    calm = 0;
   endtask
 
   function longint replace_index();
@@ -513,11 +528,15 @@ class fi_test_random extends fi_test_pdsch;
   task automatic press();
     while (pressing) begin
       longint now = longint'(vif.cycle);
+      if (calm) begin
+        env.cycles(200);
+        continue;
+      end
       env.eq.ready_pct   = rng.range(30, 100);
       env.pbch.ready_pct = rng.range(30, 100);
       env.meas.ready_pct = rng.range(60, 100);
       if (rng.chance(25)) env.eq.hold_until = now + rng.range(100, 3000);
-      if (rng.chance(15)) env.pbch.hold_until = now + rng.range(100, 2000);
+      if (rng.chance(40)) env.pbch.hold_until = now + rng.range(200, 3000);
       if (rng.chance(15)) env.meas.hold_until = now + rng.range(20, 120);
       env.cycles(rng.range(1000, 5000));
     end
@@ -791,5 +810,91 @@ class fi_test_commit_random extends fi_reg_test;
     expect_reg(R_CNT_REFUSED, 32'(causes.size()), 32'hffffffff, "CNT_REFUSED");
     for (int r = 0; r <= RULE_LAST; r++)
       if (seen[r] > 0) fi_log::info($sformatf("rule %0d broken %0d times", r, seen[r]));
+  endtask
+endclass
+
+// status read while two jobs of four estimates compete for the entries, eight HOLD jobs fill the
+// queue and m_eq is held until the ring runs out of pages; then flushes and resets in the quiet
+// states, for the cover points that need them
+class fi_test_status_cover extends fi_test_pdsch;
+  bit polling;
+
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  virtual function void configure();
+    fi_desc d;
+    nslots = 3;
+    d = pdsch(1, 2, 0, 14'h0924, 0, 8);
+    d.tmode = `FI_TIME_LINEAR;
+    jobs.push_back(d);
+    qm.push_back(4);
+    d = pdsch(2, 1, 0, 14'h0924, 8, 9);
+    d.tmode = `FI_TIME_LINEAR;
+    jobs.push_back(d);
+    qm.push_back(4);
+    for (int k = 0; k < 8; k++) begin
+      d = new;
+      d.make_hold(14'h3fff);
+      d.slot = 1;
+      jobs.push_back(d);
+      qm.push_back(2);
+    end
+    super.configure();
+  endfunction
+
+  task automatic poll();
+    bit [31:0] v;
+    while (polling) begin
+      fw.rd(R_STATE, v);
+      fw.rd(R_QUEUE, v);
+      fw.rd(R_JOB_STATE, v);
+      fw.rd(R_RESOURCES, v);
+      fw.rd(R_TL_POS, v);
+      env.cycles(rng.range(100, 400));
+    end
+  endtask
+
+  task automatic actions();
+    bit [1:0] resp;
+    polling = 1;
+    fork
+      poll();
+    join_none
+    env.eq.hold = 1;
+    at_sample(window_start(1, 3));
+    env.eq.hold = 0;
+    at_sample(window_start(1, 10));
+    foreach (acc_jobs[j]) begin
+      if (acc_jobs[j].jtype != `FI_JOB_HOLD) continue;
+      fw.axil.write(R_HOLD_RELEASE, 32'(acc_tags[j]), resp);
+      fi_log::check(resp == RESP_OKAY, $sformatf("release of HOLD tag %0d refused", acc_tags[j]));
+    end
+  endtask
+
+  task run();
+    bit [31:0] v;
+    super.run();
+    polling = 0;
+
+    // flushes with the timeline placed, with nothing at all and with a search running
+    env.cycles(2500);
+    fw.flush();
+    fw.flush();
+    fw.wr(R_SRCH_WINDOW, 32'd4000);
+    fw.wr(R_CTRL, 32'd2);
+    fw.flush();
+
+    // resets with a search running and with the timeline placed
+    fw.wr(R_CTRL, 32'd2);
+    env.reset(4);
+    env.cycles(2);
+    fw.wr(R_PLACE_INDEX, 32'd100);
+    fw.wr(R_PLACE_CMD, 32'd1);
+    env.reset(4);
+    env.cycles(2);
+    fw.rd(R_QUEUE, v);
+    fi_log::check(v == 0, $sformatf("QUEUE %08h after the resets", v));
   endtask
 endclass
