@@ -754,12 +754,15 @@ std::vector<int> Chest::entry_list(const Job& job, int l) {
     out.push_back(latest >= 0 ? latest : 0);
   } else if (job.tmode == 1) {
     if (!job.extrap) {
-      int before = -1, after = -1;
+      int before = -1, after = -1, own = -1;
       for (int i = 0; i < n; i++) {
         if (rs[i] < l) before = i;
         if (rs[i] > l && after < 0) after = i;
+        if (rs[i] == l) own = i;
       }
-      if (before >= 0 && after >= 0) {
+      if (own >= 0) {
+        out.push_back(own);
+      } else if (before >= 0 && after >= 0) {
         out.push_back(before);
         out.push_back(after);
       } else {

@@ -10,7 +10,7 @@ TOP_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module tb_top \
   +incdir+rtl/include +incdir+dv/tb -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model"
 
-.PHONY: test_top build_top cover_top
+.PHONY: test_top build_top evm_floor cover_top
 
 $(TOP_SIM): $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_MODEL_SRC) $(TOP_MODEL_HDR) $(TOP_SVA) $(TOP_RTL_DEPS)
 	mkdir -p $(TOP_BUILD)
@@ -30,6 +30,10 @@ build_top: $(TOP_SIM) $(TOP_BUILD)/seqdump $(TOP_BUILD)/model_check
 
 test_top:
 	$(PYTHON) dv/tb/run_tests.py --jobs $(JOBS)
+
+# the EVM floor target on the bit-true model, outside CI
+evm_floor: $(TOP_BUILD)/model_check
+	$(TOP_BUILD)/model_check floor
 
 # cover points of the test plan: the random seeds and the directed tests that reach the rest
 COVER_BUILD := build/top_cover
