@@ -35,7 +35,10 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_pdsch, "loops_timing")
     `FI_TEST_CASE(fi_test_pdsch, "cfo_half")
     `FI_TEST_CASE(fi_test_pdsch, "loops_carrier")
+    `FI_TEST_CASE(fi_test_fusion, "loops_fusion")
+    `FI_TEST_CASE(fi_test_fusion, "loops_fading")
     `FI_TEST_CASE(fi_test_acq, "acq_ssb")
+    `FI_TEST_CASE(fi_test_acq_pdsch, "acq_pdsch")
     `FI_TEST_CASE(fi_test_hold_late, "hold_late")
     `FI_TEST_CASE(fi_test_commit_race, "commit_race")
     `FI_TEST_CASE(fi_test_flush_holdoff, "flush_holdoff")
@@ -52,17 +55,29 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_pdsch, "pdcch_noise")
     `FI_TEST_CASE(fi_test_pdsch, "throughput_4096")
     `FI_TEST_CASE(fi_test_pdsch, "latency_dmrs3")
+    `FI_TEST_CASE(fi_test_pdsch, "pdsch_2048")
+    `FI_TEST_CASE(fi_test_pdsch, "pdsch_4096")
     `FI_TEST_CASE(fi_test_slip_dmrs, "slip_dmrs")
     `FI_TEST_CASE(fi_test_commit_dataroom, "commit_dataroom")
     `FI_TEST_CASE(fi_test_pdsch, "front_cfo")
     `FI_TEST_CASE(fi_test_pdsch, "front_timing")
     `FI_TEST_CASE(fi_test_pdsch, "front_carrier")
     `FI_TEST_CASE(fi_test_flush_front, "flush_front")
+    `FI_TEST_CASE(fi_test_flush_at, "flush_page")
+    `FI_TEST_CASE(fi_test_flush_at, "flush_boundary")
+    `FI_TEST_CASE(fi_test_flush_at, "flush_slip")
     `FI_TEST_CASE(fi_test_lane_skew, "lane_skew")
     `FI_TEST_CASE(fi_test_lane_error, "lane_error")
     `FI_TEST_CASE(fi_test_meas_drop, "meas_drop")
+    `FI_TEST_CASE(fi_test_meas_hold, "meas_hold")
     `FI_TEST_CASE(fi_test_pdsch, "trs_meas")
     `FI_TEST_CASE(fi_test_pdsch, "pdsch_custom")
+    `FI_TEST_CASE(fi_test_commit_random, "commit_random")
+    `FI_TEST_CASE(fi_test_status_cover, "status_cover")
+    if (name.len() > 7 && name.substr(0, 6) == "random_") begin
+      fi_test_random t = new(vif, name);
+      return t;
+    end
     return null;
   endfunction
 endclass

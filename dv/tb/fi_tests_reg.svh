@@ -662,7 +662,7 @@ class fi_test_commit_fuzz extends fi_reg_test;
     int used = 0;
     int accepted = 0;
     int refused = 0;
-    int ambiguous = 0;
+    int dataroom = 0;
     int seen[12];
     int expected_errors[$];
     fi_record errs[$];
@@ -679,12 +679,7 @@ class fi_test_commit_fuzz extends fi_reg_test;
       want = d.cause(273, used);
       fw.commit(d, resp, tag, cause);
       seen[want]++;
-      // data in rs symbols without room is named by both the mask and the pattern rules,
-      // commit_dataroom holds that case
-      if (want == CAUSE_SYMBOLS && d.dataroom_case() && cause == CAUSE_PATTERN) begin
-        ambiguous++;
-        want = CAUSE_PATTERN;
-      end
+      if (want == CAUSE_SYMBOLS && d.dataroom_case()) dataroom++;
       if (want == CAUSE_NONE) begin
         fi_log::check(resp == RESP_OKAY && tag == used, $sformatf(
                       "commit %0d of %s: resp %0d tag %0d, expected OKAY tag %0d",
@@ -728,7 +723,7 @@ class fi_test_commit_fuzz extends fi_reg_test;
     for (int c = 0; c <= CAUSE_SSB; c++)
       fi_log::info($sformatf("cause %0d seen %0d times", c, seen[c]));
     fi_log::info($sformatf(
-                 "%0d accepted, %0d refused, %0d data-room cases", accepted, refused, ambiguous));
+                 "%0d accepted, %0d refused, %0d data-room cases", accepted, refused, dataroom));
   endtask
 endclass
 

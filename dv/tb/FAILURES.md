@@ -18,23 +18,43 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Expected: unstated whether reserved descriptor bits read back. The testbench writes them
    as zero and compares only named bits (reg_rw).
 
-7. interface, Flush (records that left before it)
-   Stimulus: PDSCH jobs in slots 0 to 3 at N = 256, m_eq held off, CTRL.FLUSH written at
-   slot 1 symbol 8, then a new placement on slot 3 and one job (flush_holdoff, seed 83).
-   Expected: the flush retires the queued jobs, while RS records of symbols measured before
-   it stand. The model sees only what follows the flush.
-   Seen: three RS records, the model expects one. The test pairs records with the model by
-   word 0 (type, tag, symbol), so the record of tag 0 symbol 2 of slot 0, which left before
-   the flush, is compared with the model's record of the new job on slot 3 (word 1, slot 0
-   against 3, and the measurements of another symbol).
-
 9. architecture, Budgets (latency of the last m_eq beat)
-   Stimulus: throughput_4096 (seed 97) and latency_dmrs3 (seed 98).
+   Stimulus: latency_dmrs3 (seed 98), first DMRS in symbol 3, data in symbols 0 to 13.
    Expected: the last m_eq beat leaves within 43,200 cycles (120 us) of the slot's last
-   sample. Design review DR2 expects latency_dmrs3 to miss.
-   Seen: every value agrees with the model. throughput_4096 measures 43,335 cycles. The DMRS
-   page is written 4,164 cycles after the DMRS window ends, its entry completes at 12,654 and
-   the first m_eq beat leaves at 12,843, after which m_eq runs at full duty. fi_ls, fi_finterp
-   and fi_tinterp take 8,472 cycles for the DMRS symbol, where the plan allows about 3,300
-   plus pipeline, because the rows leave fi_finterp at about 0.4 a cycle. latency_dmrs3
-   measures 56,049 cycles with the same breakdown.
+   sample. Design review DR2 shows that this case cannot meet it at one layer a beat.
+   Seen: every value agrees with the model, and the latency is 51,433 cycles. The DMRS page is
+   written 4,164 cycles after the DMRS window ends, its entry completes at 8,023 and the first
+   m_eq beat leaves at 8,227, after which m_eq runs at full duty. throughput_4096 (DMRS in
+   symbol 2) meets the bound with the same breakdown at 38,719 cycles.
+
+11. numerics_chest, Mean delay (RS records with the timing loop on)
+   Stimulus: random_1 (seed 201) with +max_jobs=1 +hold_pct=0 +plain +single +clip=0 +cfo=0
+   +sco=0: N = 256, 11 PRBs, backoff 6, TDL fading, delay 2.27 samples, timing loop on, AFC
+   off, one job per slot. Slot 2 holds a TRS job (tag 0, comb 4, offset 3, RS symbols 7, 9,
+   10 and 13, one PRB).
+   Expected: the model's RS record of tag 0 symbol 10 is 00144779 0010d455 319a03b3 19deff18
+   (the slope of the previous RS symbol moved by the change of the page's timing reference T).
+   Seen: 00144933 0010d670 2cab038b 19edff19. Symbols 7 and 9 agree, symbol 10 and every later
+   RS record differ. With +loop_en=0 the same run agrees on every record, so the difference
+   follows the timing loop (slips, inserts or the ramp and T of the page). Every random seed
+   whose timing loop is on fails this way.
+
+13. registers, MODE (data in an RS symbol with linear weights)
+   Stimulus: random_1 (seed 201) with +max_jobs=1 +hold_pct=0 +plain +single +clip=0 +cfo=0
+   +loop_en=0 +sco=0. Slot 3, tag 1: DMRS type 1, RS symbols 7, 9, 11 and 12, data symbol 11
+   also in the RS mask, rank 2, ZF, TMODE linear, EXTRAP clear.
+   Expected: "a data symbol that is itself the symbol of an RS estimate uses that estimate
+   alone", so data symbol 11 uses the estimate of symbol 11.
+   Seen: the block agrees with the register section. The model interpolated symbol 11 between
+   the RS symbols 9 and 12, so all 132 beats of the symbol differed. The model is being
+   changed.
+
+12. numerics_front, Symbol table and Errors and updates (loop fusion)
+    Stimulus: loops_fusion (seed 105): a TRS job with RS in symbols 2, 6 and 10 in every slot,
+    both loops on, CFO 1500 Hz and delay 1.3 samples with a step of 700 Hz and 1.5 samples at
+    slot 4. loops_fading (seed 106): the same jobs at 0 dB SNR, 300 ns, 100 Hz Doppler.
+    Expected: pilot CFO taken against Fp and first-path timing against Ts of the symbol that
+    pil_sym and pil_slot name, a symbol table of two slots, dropped-input counts in word 7 of
+    an eight-word LOOPS record.
+    Seen: seven-word LOOPS records and loop state that differs from the first slot on (LOOPS
+    record 0 word 2 0x000e2474, model 0x000b3800).
