@@ -99,6 +99,7 @@ def main():
         relocate()
         return
     count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+    control = int(sys.argv[2]) if len(sys.argv) > 2 else count // 2
     rows = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
@@ -119,7 +120,7 @@ def main():
                     unit, kind, path, number, text.strip(), old, new)
                 pool[kind].append(entry)
     picked = []
-    for kind, share in (("control", count // 2), ("data", count - count // 2)):
+    for kind, share in (("control", control), ("data", count - control)):
         shuffled = subprocess.run(
             ["shuf", "-n", str(share)],
             input="\n".join(pool[kind]) + "\n", capture_output=True, text=True,
