@@ -363,4 +363,4 @@ fi_ls reads the PRB range one subcarrier per cycle (both symbols of a double-sym
 
 Within an item the residual unit issues one sample a cycle and drops the rows that no later record can use while it works, so fi_finterp is never held by rows that are not needed. A leave-one-out unit of one CDM group is taken in the cycle the last sample of a unit of the other group issues, and after a unit of its own group one cycle later.
 
-The front end of an item starts only when the item before it has produced its mean-delay slope, because every subcarrier is derotated with that slope. Between two items the front end therefore waits for its own pipeline to drain, for the lag-1 sum to settle and for one vectoring, about 53 cycles whatever the size of the items. The front end must not be idle for more than 64 cycles at any boundary between two items when pages, pilots and the report port do not stall it. Done pulses and RS records leave in item order, and a held report port stalls the next item's measurements and, one item later, its front end.
+The front end of an item starts only when the item before it has produced its mean-delay slope, because every subcarrier is derotated with that slope. Between two items the front end therefore waits for its own pipeline to drain, for the lag-1 sum to settle and for one vectoring, about 53 cycles whatever the size of the items. The measurements of an item start only when those of the item before it are done, so an item whose front end is shorter than the measurements of the item before it (about 40 PRBs of a single-symbol pattern) holds up the slope of the next one, and short items follow each other at the pace of the measurements. When pages, pilots and the report port do not stall fi_ls, the front end must not be idle for more than 64 cycles at a boundary between two items, or for more than 480 cycles where the item before the boundary is shorter than the measurements of the item before it. Done pulses and RS records leave in item order, and a held report port stalls the next item's measurements and, one item later, its front end.

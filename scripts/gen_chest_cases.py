@@ -24,8 +24,10 @@ TIME_HOLD = 0
 TIME_LINEAR = 1
 TIME_WIENER = 2
 
-# idle cycles of the fi_ls front end at each boundary between two streamed items
+# idle cycles of the fi_ls front end at each boundary between two streamed items, and the same
+# when an item's front end is shorter than the measurements of the item before it
 IDLE_PER_BOUNDARY = 64
+IDLE_SHORT_ITEMS = 480
 
 
 def pattern_word(pair, spacing, offset, gstep, ngroup, double, fcc, nodata):
@@ -558,8 +560,11 @@ def stream_cases():
     trs = dict(pattern=pat(dict(pair=0, spacing=4, offset=3, gstep=0, ngroup=1, fcc=0), nodata=1),
                ports=ports_word([(0, 0, 0)]), prb_start=0, prb_count=273, bundle=0, kernel=0,
                type=2, tag=5, entry=2)
+    short = [dict(pdcch, prb_start=6 * k, prb_count=6, tag=6 + k, entry=3 + k) for k in range(3)]
     return [("stream_pdsch_pdcch_trs_273", dict(carrier=273, symbol=2, jobs=[pdsch, pdcch, trs],
-                                                idle_bound=IDLE_PER_BOUNDARY))]
+                                                idle_bound=IDLE_PER_BOUNDARY)),
+            ("stream_pdcch_6prb", dict(carrier=273, symbol=1, jobs=short,
+                                       idle_bound=IDLE_SHORT_ITEMS))]
 
 
 def main():
