@@ -138,8 +138,8 @@ Tests
    * - ``meas_drop``
      - m_meas held off: every record arrives whole or is counted in CNT_MEAS_DROP
      -
-   * - ``meas_hold``
-     - m_meas held off through two slots of twelve PDSCH jobs each: every commit accepted as job records are dropped at MEAS_LIMIT, m_eq and every received record against the model, CNT_MEAS_DROP equal to the records lost
+   * - ``meas_hold``, ``meas_trickle``
+     - m_meas held off, or ready for one cycle in 3,000, through two slots of twelve PDSCH jobs each: every commit accepted as job records are dropped at MEAS_LIMIT, m_eq and every received record against the model, CNT_MEAS_DROP equal to the records lost
      -
    * - ``trs_meas``
      - Two TRS jobs in a delay-spread channel with CFO: every RS record word (noise variance, RSRP, mean delay, delay spread, residual CFO, Doppler) against the model

@@ -70,6 +70,7 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_lane_error, "lane_error")
     `FI_TEST_CASE(fi_test_meas_drop, "meas_drop")
     `FI_TEST_CASE(fi_test_meas_hold, "meas_hold")
+    `FI_TEST_CASE(fi_test_meas_hold, "meas_trickle")
     `FI_TEST_CASE(fi_test_pdsch, "trs_meas")
     `FI_TEST_CASE(fi_test_pdsch, "pdsch_custom")
     `FI_TEST_CASE(fi_test_commit_random, "commit_random")

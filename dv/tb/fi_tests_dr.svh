@@ -501,6 +501,17 @@ class fi_test_meas_hold extends fi_test_pdsch;
     env.meas.hold = 0;
   endtask
 
+  // meas_trickle: m_meas takes one word in every 3000 cycles instead of none
+  task automatic trickle();
+    while (env.meas.hold) begin
+      env.cycles(3000);
+      if (!env.meas.hold) break;
+      env.meas.hold = 0;
+      @(posedge vif.aclk);
+      env.meas.hold = 1;
+    end
+  endtask
+
   task run();
     int len;
     int expected = 0;
@@ -525,6 +536,11 @@ class fi_test_meas_hold extends fi_test_pdsch;
         actions_done = 1;
       end
     join_none
+    if (name == "meas_trickle") begin
+      fork
+        trickle();
+      join_none
+    end
     env.rx.run_to(len, 20 * len + 10000);
     wait (actions_done);
     drain();
@@ -746,6 +762,7 @@ class fi_test_flush_at extends fi_test_pdsch;
     int held = 0;
     int total;
     int chosen = -1;
+    int chosen_word = -1;
     longint call_cycle;
     longint rise = -1;
     longint target;
@@ -800,20 +817,38 @@ class fi_test_flush_at extends fi_test_pdsch;
     expect_reg(R_SV_INDEX, 32'(total - 1) - 32'(slips[15:0]) + 32'(slips[31:16]), 32'hffffffff,
                "SV_INDEX against the samples, slips and inserts");
 
-    // the commands that the flush discarded are the block's choice within its cycle
-    for (int at = rise_beats - 3; at <= rise_beats && chosen < 0; at++) begin
-      model_history(total, at, rise_beats);
-      if (32'(fm_top_reg(2)) == slips && 32'(fm_top_reg(1)) == phase) chosen = at;
+    // the commands that the flush discarded and the first sample on the base word are the
+    // block's choice within a cycle or two
+    for (int word_at = rise_beats; word_at <= rise_beats + 1 && chosen < 0; word_at++)
+      for (int at = rise_beats - 3; at <= rise_beats && chosen < 0; at++) begin
+        model_history(total, at, word_at);
+        if (32'(fm_top_reg(2)) == slips && 32'(fm_top_reg(1)) == phase) begin
+          chosen = at;
+          chosen_word = word_at;
+        end
+      end
+    if (chosen < 0) begin
+      fi_log::error($sformatf(
+                    "SLIP_COUNT %08h NCO_PHASE %08h after the flush match no flush point of the model",
+                    slips,
+                    phase
+                    ));
+      for (int at = rise_beats - 3; at <= rise_beats; at++) begin
+        model_history(total, at, rise_beats + 1);
+        fi_log::info($sformatf(
+                     "model with the flush after vector %0d: SLIP_COUNT %08h NCO_PHASE %08h AFC %08h",
+                     at,
+                     fm_top_reg(2),
+                     fm_top_reg(1),
+                     fm_top_reg(0)
+                     ));
+      end
     end
-    fi_log::check(chosen >= 0, $sformatf(
-                  "SLIP_COUNT %08h NCO_PHASE %08h after the flush match no flush point of the model",
-                  slips,
-                  phase
-                  ));
     fi_log::info($sformatf(
-                 "round %0d: flush after vector %0d (%0d taken at its rise), SLIP_COUNT %08h, placement at %0d",
+                 "round %0d: flush after vector %0d, base word from vector %0d (%0d taken at its rise), SLIP_COUNT %08h, placement at %0d",
                  round,
                  chosen,
+                 chosen_word,
                  rise_beats,
                  slips,
                  lead + (slot + (name == "flush_boundary" ? 2 : 1)) * slot_len - int'(slips[15:0]) +
@@ -823,7 +858,7 @@ class fi_test_flush_at extends fi_test_pdsch;
     act_kind.push_back(1);
     act_index.push_back(0);
     act_slot.push_back(0);
-    act_at.push_back(rise_beats);
+    act_at.push_back(chosen < 0 ? rise_beats : chosen_word);
     act_kind.push_back(2);
     act_index.push_back(0);
     act_slot.push_back(0);

@@ -39,22 +39,14 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    follows the timing loop (slips, inserts or the ramp and T of the page). Every random seed
    whose timing loop is on fails this way.
 
-13. registers, MODE (data in an RS symbol with linear weights)
-   Stimulus: random_1 (seed 201) with +max_jobs=1 +hold_pct=0 +plain +single +clip=0 +cfo=0
-   +loop_en=0 +sco=0. Slot 3, tag 1: DMRS type 1, RS symbols 7, 9, 11 and 12, data symbol 11
-   also in the RS mask, rank 2, ZF, TMODE linear, EXTRAP clear.
-   Expected: "a data symbol that is itself the symbol of an RS estimate uses that estimate
-   alone", so data symbol 11 uses the estimate of symbol 11.
-   Seen: the block agrees with the register section. The model interpolated symbol 11 between
-   the RS symbols 9 and 12, so all 132 beats of the symbol differed. The model is being
-   changed.
-
-12. numerics_front, Symbol table and Errors and updates (loop fusion)
-    Stimulus: loops_fusion (seed 105): a TRS job with RS in symbols 2, 6 and 10 in every slot,
-    both loops on, CFO 1500 Hz and delay 1.3 samples with a step of 700 Hz and 1.5 samples at
-    slot 4. loops_fading (seed 106): the same jobs at 0 dB SNR, 300 ns, 100 Hz Doppler.
-    Expected: pilot CFO taken against Fp and first-path timing against Ts of the symbol that
-    pil_sym and pil_slot name, a symbol table of two slots, dropped-input counts in word 7 of
-    an eight-word LOOPS record.
-    Seen: seven-word LOOPS records and loop state that differs from the first slot on (LOOPS
-    record 0 word 2 0x000e2474, model 0x000b3800).
+12. interface, Flush (front-end state after a flush with the loops running)
+    Stimulus: flush_page (seed 101), flush_boundary (102), flush_slip (103): N = 256, both
+    loops on, 2000 Hz and 2.6 samples of delay, a PDSCH grid in every slot that is never
+    committed, eight flushes each followed by a placement on the waveform's own symbol 0.
+    Expected (interface, Flush and numerics_front, Loop state): samples accepted before the
+    flush are kept, held NCO and slip commands are discarded, and the base word is issued in
+    the first cycle after the flush, so SLIP_COUNT and NCO_PHASE read after the first flush
+    equal the model's with the flush placed within the three vectors before s_rx was held off.
+    Seen: no such flush point of the model gives the SLIP_COUNT and NCO_PHASE that the block
+    shows after the first flush (flush_page: SLIP_COUNT 0x00000002, NCO_PHASE 0x26427f00),
+    while the same tests agreed on every register and record when the grid was empty.
