@@ -51,3 +51,4 @@ include $(UNIT_MK)
 include dv/pymodel/pymodel.mk
 -include dv/tb/top.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk

@@ -53,8 +53,15 @@ enabled=" $* "
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [ "$id" = id ] && continue
   case "$enabled" in *" $unit "*) ;; *) continue ;; esac
+  # a waived row stands only while its equivalence proof passes
   if grep -q "^$id	" dv/mutants/waivers.txt 2>/dev/null; then
-    echo "$id waived $(grep "^$id	" dv/mutants/waivers.txt | cut -f2-)" >"build/mutants/$id.result"
+    lower=$(echo "$id" | tr 'A-Z' 'a-z')
+    proof=$(ls dv/mutants/*/"${lower}"_*.sh 2>/dev/null | head -n 1)
+    if [ -n "$proof" ] && bash "$proof" </dev/null >"build/mutants/$id.proof.log" 2>&1; then
+      echo "$id waived $(grep "^$id	" dv/mutants/waivers.txt | cut -f2-)" >"build/mutants/$id.result"
+    else
+      echo "$id proof-failed ${proof:-no proof script}, see build/mutants/$id.proof.log" >"build/mutants/$id.result"
+    fi
     continue
   fi
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
@@ -74,6 +81,6 @@ for result in build/mutants/*.result; do
     *) other=$((other + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $survived survived, $waived waived, $other not run (gone or not building)"
+echo "mutants: $killed killed, $survived survived, $waived waived, $other not run, not building or unproved"
 [ $((killed + waived + survived + other)) -gt 0 ] || { echo "mutants: nothing ran"; exit 1; }
 [ $survived -eq 0 ] && [ $other -eq 0 ]
