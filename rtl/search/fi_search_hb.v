@@ -21,26 +21,27 @@ module fi_search_hb #(
   localparam TERM_W = PAIR_W + 8;
   localparam ACC_W = TERM_W + 2;
   localparam ROUND_SHIFT = 9;
-  localparam NODD = 6;
-  localparam NEVEN = 3;
   localparam [3:0] COUNT_FULL = 4'd12;
 
-  // polyphase delay line: the odd inputs x0, x2 .. x10 and the even inputs
-  // x1, x3, x5, which shift together on every odd input
-  reg     [`FI_VEC_W-1:0] hold_reg;
-  reg     [`FI_VEC_W-1:0] odd_reg    [ 0:NODD-1];
-  reg     [`FI_VEC_W-1:0] even_reg   [0:NEVEN-1];
-  reg                     phase_reg;
-  reg     [          3:0] count_reg;
-  reg     [          6:0] live_reg;
-  reg     [`FI_IDX_W-1:0] index_reg;
-  reg                     run_reg;
-  reg     [          2:0] step_reg;
+  // Each row of the tap memory holds the delay line of LANES channels: the
+  // odd inputs x2 .. x10 and the even inputs x3, x5. A step reads its row,
+  // filters with the newest pair and writes the row back shifted by one.
+  localparam SLOTS = 7;
+  localparam ROW_W = LANES * SLOTS * IQ_W;
+  localparam RAM_ADDR_W = (LANES == 2) ? 5 : 6;
 
-  wire                    odd_in;
-  wire    [          3:0] count_next;
+  reg  [`FI_VEC_W-1:0] hold_reg;
+  reg  [`FI_VEC_W-1:0] odd_new_reg;
+  reg  [`FI_VEC_W-1:0] even_new_reg;
+  reg                  phase_reg;
+  reg  [          3:0] count_reg;
+  reg  [          6:0] live_reg;
+  reg  [`FI_IDX_W-1:0] index_reg;
+  reg                  run_reg;
+  reg  [          2:0] step_reg;
 
-  integer                 t;
+  wire                 odd_in;
+  wire [          3:0] count_next;
 
   assign odd_in     = in_valid && phase_reg;
   assign count_next = (count_reg == COUNT_FULL) ? COUNT_FULL : count_reg + 1'b1;
@@ -85,17 +86,38 @@ module fi_search_hb #(
       hold_reg <= in_data;
     end
     if (odd_in) begin
-      odd_reg[0]  <= in_data;
-      even_reg[0] <= hold_reg;
-      for (t = 1; t < NODD; t = t + 1) begin
-        odd_reg[t] <= odd_reg[t-1];
-      end
-      for (t = 1; t < NEVEN; t = t + 1) begin
-        even_reg[t] <= even_reg[t-1];
-      end
-      index_reg <= in_index;
+      odd_new_reg  <= in_data;
+      even_new_reg <= hold_reg;
+      index_reg    <= in_index;
     end
   end
+
+  // tap memory
+  wire                  ram_rd_en;
+  wire [RAM_ADDR_W-1:0] ram_rd_addr;
+  wire [RAM_ADDR_W-1:0] ram_wr_addr;
+  wire [     ROW_W-1:0] ram_rd_data;
+  wire [     ROW_W-1:0] ram_wr_data;
+
+  assign ram_rd_en   = odd_in || (run_reg && (step_reg != STEPS[2:0] - 3'd1));
+  assign ram_rd_addr = odd_in ? {RAM_ADDR_W{1'b0}} : {{(RAM_ADDR_W - 3) {1'b0}}, step_reg + 3'd1};
+  assign ram_wr_addr = {{(RAM_ADDR_W - 3) {1'b0}}, step_reg};
+
+  // The depth is padded past the wrapper's flop limit so that the rows are
+  // placed in register-file macros. Only the first STEPS rows are used.
+  fi_ram_1r1w #(
+      .WIDTH (ROW_W),
+      .DEPTH (1 << RAM_ADDR_W),
+      .ADDR_W(RAM_ADDR_W)
+  ) u_taps (
+      .aclk   (aclk),
+      .wr_en  (run_reg),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
 
   // taps 3 0 -25 0 150 256 150 0 -25 0 3 over 512, rounding folded into the
   // centre term
@@ -129,36 +151,49 @@ module fi_search_hb #(
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      reg signed  [PAIR_W-1:0] outer_reg;
-      reg signed  [PAIR_W-1:0] middle_reg;
-      reg signed  [PAIR_W-1:0] inner_reg;
-      reg signed  [PAIR_W-1:0] centre_reg;
-      reg signed  [TERM_W-1:0] outer_term_reg;
-      reg signed  [TERM_W-1:0] middle_term_reg;
-      reg signed  [TERM_W-1:0] inner_term_reg;
-      reg signed  [TERM_W-1:0] centre_term_reg;
-      reg signed  [ ACC_W-1:0] upper_reg;
-      reg signed  [ ACC_W-1:0] lower_reg;
-      wire        [       2:0] chan;
-      wire signed [  IQ_W-1:0] x0;
-      wire signed [  IQ_W-1:0] x2;
-      wire signed [  IQ_W-1:0] x4;
-      wire signed [  IQ_W-1:0] x5;
-      wire signed [  IQ_W-1:0] x6;
-      wire signed [  IQ_W-1:0] x8;
-      wire signed [  IQ_W-1:0] x10;
-      wire signed [ ACC_W-1:0] total;
-      wire signed [ ACC_W-1:0] shifted;
-      wire        [  IQ_W-1:0] result;
+      reg signed  [    PAIR_W-1:0] outer_reg;
+      reg signed  [    PAIR_W-1:0] middle_reg;
+      reg signed  [    PAIR_W-1:0] inner_reg;
+      reg signed  [    PAIR_W-1:0] centre_reg;
+      reg signed  [    TERM_W-1:0] outer_term_reg;
+      reg signed  [    TERM_W-1:0] middle_term_reg;
+      reg signed  [    TERM_W-1:0] inner_term_reg;
+      reg signed  [    TERM_W-1:0] centre_term_reg;
+      reg signed  [     ACC_W-1:0] upper_reg;
+      reg signed  [     ACC_W-1:0] lower_reg;
+      wire        [           2:0] chan;
+      wire signed [      IQ_W-1:0] x0;
+      wire signed [      IQ_W-1:0] x2;
+      wire signed [      IQ_W-1:0] x4;
+      wire signed [      IQ_W-1:0] x5;
+      wire signed [      IQ_W-1:0] x6;
+      wire signed [      IQ_W-1:0] x8;
+      wire signed [      IQ_W-1:0] x10;
+      wire signed [     ACC_W-1:0] total;
+      wire signed [     ACC_W-1:0] shifted;
+      wire        [      IQ_W-1:0] result;
+
+      wire        [SLOTS*IQ_W-1:0] row;
+      wire signed [      IQ_W-1:0] odd_new;
+      wire signed [      IQ_W-1:0] even_new;
 
       assign chan = step_reg * LANES + l;
-      assign x0   = fi_tap(odd_reg[0], chan, live_reg[0]);
-      assign x2   = fi_tap(odd_reg[1], chan, live_reg[1]);
-      assign x4   = fi_tap(odd_reg[2], chan, live_reg[2]);
-      assign x5   = fi_tap(even_reg[2], chan, live_reg[3]);
-      assign x6   = fi_tap(odd_reg[3], chan, live_reg[4]);
-      assign x8   = fi_tap(odd_reg[4], chan, live_reg[5]);
-      assign x10  = fi_tap(odd_reg[5], chan, live_reg[6]);
+      assign row = ram_rd_data[l*SLOTS*IQ_W+:SLOTS*IQ_W];
+      assign odd_new = odd_new_reg[IQ_W*chan+:IQ_W];
+      assign even_new = even_new_reg[IQ_W*chan+:IQ_W];
+
+      // row slots 0 .. 4 hold x2 .. x10, slots 5 and 6 hold x3 and x5
+      assign ram_wr_data[l*SLOTS*IQ_W+:SLOTS*IQ_W] = {
+        row[5*IQ_W+:IQ_W], even_new, row[0+:4*IQ_W], odd_new
+      };
+
+      assign x0 = live_reg[0] ? odd_new : {IQ_W{1'b0}};
+      assign x2 = fi_tap(row, 0, live_reg[1]);
+      assign x4 = fi_tap(row, 1, live_reg[2]);
+      assign x5 = fi_tap(row, 6, live_reg[3]);
+      assign x6 = fi_tap(row, 2, live_reg[4]);
+      assign x8 = fi_tap(row, 3, live_reg[5]);
+      assign x10 = fi_tap(row, 4, live_reg[6]);
 
       always @(posedge aclk) begin
         outer_reg       <= x0 + x10;
@@ -198,11 +233,11 @@ module fi_search_hb #(
   end
 
   function signed [IQ_W-1:0] fi_tap;
-    input [`FI_VEC_W-1:0] word;
-    input [2:0] chan;
+    input [SLOTS*IQ_W-1:0] word;
+    input integer slot;
     input live;
     begin
-      fi_tap = live ? word[IQ_W*chan+:IQ_W] : {IQ_W{1'b0}};
+      fi_tap = live ? word[IQ_W*slot+:IQ_W] : {IQ_W{1'b0}};
     end
   endfunction
 
