@@ -151,6 +151,7 @@ module fi_loops (
   reg         [         15:0] tim_err_reg;
   reg                         loop_rec_valid_reg;
   reg                         reissue_reg;
+  wire                        reissue;
   reg         [`FI_REP_W-1:0] loop_rec_reg;
 
   // shift-and-add multiplier
@@ -422,13 +423,7 @@ module fi_loops (
         armed_reg <= 1'b0;
       end
 
-      // a flush clears F, so the base word alone goes to the nco once it ends
       reissue_reg <= 1'b0;
-      if (reissue_reg) begin
-        nco_valid_reg     <= 1'b1;
-        nco_immediate_reg <= 1'b1;
-        nco_word_reg      <= base_reg;
-      end
 
       // firmware nco word
       if (fw_nco_valid) begin
@@ -736,9 +731,14 @@ module fi_loops (
   assign tl_event      = tl_event_reg;
   assign tl_boundary   = tl_boundary_reg;
   assign tl_running    = running_reg;
-  assign nco_valid     = nco_valid_reg;
-  assign nco_word      = nco_word_reg;
-  assign nco_immediate = nco_immediate_reg;
+
+  // a flush clears F, so the base word alone goes to the nco. It leaves straight from
+  // reissue_reg in the first cycle after the flush, because a beat accepted in that cycle
+  // can be taken in the next one and must be rotated with the base word.
+  assign reissue       = reissue_reg && !flush;
+  assign nco_valid     = nco_valid_reg || reissue;
+  assign nco_word      = reissue ? base_reg : nco_word_reg;
+  assign nco_immediate = nco_immediate_reg || reissue;
   assign nco_index     = nco_index_reg;
   assign slip_valid    = slip_valid_reg;
   assign slip_insert   = slip_insert_reg;

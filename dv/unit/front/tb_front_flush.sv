@@ -261,6 +261,16 @@ module tb_front_flush;
     end
   end
 
+  // base word reissued in the first cycle after every flush
+  reg flush_prev = 1'b0;
+
+  always @(posedge aclk) begin
+    flush_prev <= flush;
+    if (aresetn && flush_prev && !flush && !(nco_valid && nco_immediate && nco_word == 32'd0)) begin
+      fail("base word not issued in the first cycle after the flush");
+    end
+  end
+
   task automatic place(input int unsigned ahead);
     @(posedge aclk);
     place_valid <= 1'b1;
