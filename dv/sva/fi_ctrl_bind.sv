@@ -58,7 +58,9 @@ bind fi_ctrl_jobs fi_ctrl_jobs_sva u_fi_ctrl_jobs_sva (
     .eq_done_valid(eq_done_valid),
     .eq_done_tag  (eq_done_tag),
     .eq_done_take (eq_done_take),
-    .head_done_tag(head_done_tag)
+    .head_done_tag(head_done_tag),
+    .commit_done  (commit_done),
+    .commit_error (commit_error)
 );
 
 bind fi_ctrl_dispatch fi_ctrl_dispatch_sva u_fi_ctrl_dispatch_sva (

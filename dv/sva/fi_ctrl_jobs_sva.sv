@@ -13,7 +13,9 @@ module fi_ctrl_jobs_sva #(
     input logic            eq_done_valid,
     input logic [     3:0] eq_done_tag,
     input logic            eq_done_take,
-    input logic [     3:0] head_done_tag
+    input logic [     3:0] head_done_tag,
+    input logic            commit_done,
+    input logic            commit_error
 );
 
   // a job enters a free tag and leaves it exactly once, through its record
@@ -40,6 +42,10 @@ module fi_ctrl_jobs_sva #(
       ));
     end
   endgenerate
+
+  // a refusal is only signalled with its commit response
+  a_error_with_done :
+  assert property (@(posedge aclk) disable iff (!aresetn) commit_error |-> commit_done);
 
   // fi_eq completes its work items in dispatch order
   a_eq_order :
