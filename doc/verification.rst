@@ -355,7 +355,7 @@ The CFO estimator's bound and the implementation loss are measured by the unit t
 Results
 -------
 
-With every unit in place, 50 of the 58 top-level tests pass. They include the register tests, the front end and both loops bit for bit on their registers and records, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types up to N = 2048, the SSB jobs and the whole acquisition flow (search peaks, coarse NCO, placement, m_pbch and the SSB record), and the design-review cases DR1 (its first trace), DR3 to DR5, DR7 to DR9, DR13 and DR14. The other eight are listed in ``dv/tb/KNOWN_FAILING`` with their cases: the page at N = 4096 (so the throughput test does not yet compare, and its latency is measured at 43,323 cycles, 120.4 us, against 120 us), the order in which two jobs triggered by one page are served, two flush tests stopped by assertions of the front end, the refusal cause of one descriptor rule and the reset of the power readback.
+On the last run of ``make test_top``, 72 of the 78 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, flushes in the cycle of a page start, a slot boundary and a slip, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 133 Hz (0.44% of the spacing) over the second half of its run, and ``throughput_4096`` meets the 120 us bound. ``latency_dmrs3`` is a known failure (``dv/tb/KNOWN_FAILING``). Five constrained-random tests (``random_2``, ``random_3``, ``random_4``, ``random_flush`` and ``status_cover``) fail on RS records after a slip inside a slot with the timing loop on and on a register read that does not complete, which ``dv/tb/FAILURES.md`` records. ``make evm_floor`` gives a worst EVM of -43.3 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
 
 Disagreements
 -------------
