@@ -355,7 +355,7 @@ The CFO estimator's bound and the implementation loss are measured by the unit t
 Results
 -------
 
-On the last run of ``make test_top``, 72 of the 78 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, flushes in the cycle of a page start, a slot boundary and a slip, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 133 Hz (0.44% of the spacing) over the second half of its run, and ``throughput_4096`` meets the 120 us bound. ``latency_dmrs3`` is a known failure (``dv/tb/KNOWN_FAILING``). Five constrained-random tests (``random_2``, ``random_3``, ``random_4``, ``random_flush`` and ``status_cover``) fail on RS records after a slip inside a slot with the timing loop on and on a register read that does not complete, which ``dv/tb/FAILURES.md`` records. ``make evm_floor`` gives a worst EVM of -43.3 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
+On the last run of ``make test_top``, 72 of the 78 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, flushes in the cycle of a page start, a slot boundary and a slip, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 133 Hz (0.44% of the spacing) over the second half of its run, and ``throughput_4096`` meets the 120 us bound. ``latency_dmrs3`` is a known failure (``dv/tb/KNOWN_FAILING``). Five constrained-random tests (``random_2``, ``random_3``, ``random_4``, ``random_flush`` and ``status_cover``) fail, four of them on RS records after a slip inside a slot with the timing loop on (case 11 of ``dv/tb/FAILURES.md``) and ``random_flush`` on a register read that does not complete. ``make evm_floor`` gives a worst EVM of -43.3 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
 
 Disagreements
 -------------
