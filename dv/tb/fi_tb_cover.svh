@@ -379,14 +379,20 @@ class fi_cover;
     end
   endtask
 
+  // a stall is sampled when it ends, or once it reaches 256 cycles
   function void stalls(int which, bit valid, bit ready, ref int length);
     if (valid && !ready) begin
       length++;
+      if (length == 256) begin
+        stream = which;
+        stall = 4;
+        cg_stall.sample();
+      end
       return;
     end
-    if (length > 0) begin
+    if (length > 0 && length < 256) begin
       stream = which;
-      stall  = length == 1 ? 1 : length < 16 ? 2 : length < 256 ? 3 : 4;
+      stall = length == 1 ? 1 : length < 16 ? 2 : 3;
       cg_stall.sample();
     end
     length = 0;

@@ -117,14 +117,24 @@ function automatic void compare_pbch(fi_stream_mon pbch, fi_stream_mon meas);
   fi_beat pkt[$];
   fi_record recs[$];
   int done = 0;
+  int seen[int];
   fi_rec_check::take(meas, `FI_REC_SSB, recs);
+
+  // a tag is reused once its job has ended, so packets and records of one tag go in order
   foreach (pbch.beats[i]) begin
     pkt.push_back(pbch.beats[i]);
     if (pbch.beats[i].last) begin
       int tag = int'(pkt[0].user[27:24]);
       int k = -1;
       int bad = 0;
-      for (int j = 0; j < fm_top_nssb(); j++) if (fm_top_ssb_tag(j) == tag) k = j;
+      int n = 0;
+      if (!seen.exists(tag)) seen[tag] = 0;
+      for (int j = 0; j < fm_top_nssb(); j++) begin
+        if (fm_top_ssb_tag(j) != tag) continue;
+        if (n == seen[tag]) k = j;
+        n++;
+      end
+      seen[tag]++;
       if (k < 0) begin
         fi_log::error($sformatf("m_pbch packet of tag %0d not expected", tag));
       end else begin
@@ -158,8 +168,13 @@ function automatic void compare_pbch(fi_stream_mon pbch, fi_stream_mon meas);
                 "%0d of %0d SSB jobs left m_pbch", done, fm_top_nssb()));
   for (int j = 0; j < fm_top_nssb(); j++) begin
     int found = 0;
+    int earlier = 0;
+    int n = 0;
+    for (int m = 0; m < j; m++) if (fm_top_ssb_tag(m) == fm_top_ssb_tag(j)) earlier++;
     foreach (recs[i]) begin
       if (recs[i].tag() != fm_top_ssb_tag(j)) continue;
+      n++;
+      if (n != earlier + 1) continue;
       found++;
       for (int w = 0; w < 8; w++)
       fi_log::check(w < recs[i].word.size() && recs[i].word[w] == 32'(fm_top_ssb_record(j, w)),

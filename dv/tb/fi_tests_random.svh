@@ -150,21 +150,25 @@ class fi_test_random extends fi_test_pdsch;
     end
   endfunction
 
-  // one job of a slot; the test draws the cover dimensions and the class solves the rest
+  // one job of a slot; the test draws the cover dimensions and the class solves the rest, with
+  // kernel, PRB count and equalizer mode taken in turn so that their crosses fill evenly
+  int draws;
   function fi_rand_job draw_job(int kind, int sl, int when, int carrier, int room);
     fi_rand_job j = new;
     bit plain = $test$plusargs("plain");
     int rank = kind == 0 ? rng.range(1, 4) : 1;
-    int mode = rng.range(0, 2);
-    int kern = rng.range(0, 5);
+    int mode = (draws + int'(seed)) % 3;
+    int kern = (draws + int'(seed)) % 6;
+    int size = (draws / 6 + int'(seed)) % 4;
     int tm = rng.range(0, 2);
     bit ex = rng.chance(40);
     bit two = kind == 0 && rng.chance(25) && !$test$plusargs("single");
     int bund = rng.range(0, 4);
     int side = rng.range(0, 3);
-    int count = rng.chance(30) ? rng.range(1, 3) : rng.range(1, carrier);
+    int count = size == 0 ? 1 : size == 1 ? 2 : size == 2 ? rng.range(3, 7) : rng.range(8, carrier);
     int start = side == 0 ? 0 : side == 1 ? carrier - count : rng.range(0, carrier - count);
     bit ok;
+    draws++;
     if (side == 3) count = carrier;
     if (side == 3) start = 0;
     if (!j.randomize() with {
@@ -443,6 +447,7 @@ class fi_test_random extends fi_test_pdsch;
     bit [31:0] q;
     bit [1:0] resp;
     int waited = 0;
+    longint start;
     fw.axil.write(R_CTRL, 32'd1, resp);
     fi_log::check(resp == RESP_OKAY, "flush write refused");
     env.cycles(rng.range(50, 1500));
@@ -451,9 +456,14 @@ class fi_test_random extends fi_test_pdsch;
     env.pbch.hold_until = 0;
     env.meas.hold_until = 0;
     env.backpressure(100);
+    start = longint'(vif.cycle);
+    env.axil.timeout = 100000;
     fw.rd(R_STATE, q);
     fw.rd(R_STATE, q);
+    env.axil.timeout = 5000;
     fi_log::check(!q[0], "STATE.FLUSHING still set after the flush");
+    fi_log::info($sformatf("flush over %0d cycles after the outputs were released",
+                           longint'(vif.cycle) - start));
     do begin
       env.cycles(200);
       waited += 200;
@@ -536,7 +546,7 @@ class fi_test_random extends fi_test_pdsch;
       env.pbch.ready_pct = rng.range(30, 100);
       env.meas.ready_pct = rng.range(60, 100);
       if (rng.chance(25)) env.eq.hold_until = now + rng.range(100, 3000);
-      if (rng.chance(40)) env.pbch.hold_until = now + rng.range(200, 3000);
+      if (rng.chance(40)) env.pbch.hold_until = now + rng.range(20, 3000);
       if (rng.chance(15)) env.meas.hold_until = now + rng.range(20, 120);
       env.cycles(rng.range(1000, 5000));
     end
@@ -813,8 +823,8 @@ class fi_test_commit_random extends fi_reg_test;
   endtask
 endclass
 
-// status read while two jobs of four estimates compete for the entries, eight HOLD jobs fill the
-// queue and m_eq is held until the ring runs out of pages; then flushes and resets in the quiet
+// status read while two jobs of four estimates compete for the entries and eight HOLD jobs of
+// slot 1 fill the queue and keep its pages into slot 2; then flushes and resets in the quiet
 // states, for the cover points that need them
 class fi_test_status_cover extends fi_test_pdsch;
   bit polling;
@@ -827,13 +837,19 @@ class fi_test_status_cover extends fi_test_pdsch;
     fi_desc d;
     nslots = 3;
     d = pdsch(1, 2, 0, 14'h0924, 0, 8);
-    d.tmode = `FI_TIME_LINEAR;
+    d.tmode = `FI_TIME_WIENER;
+    d.tset = 1;
     jobs.push_back(d);
     qm.push_back(4);
     d = pdsch(2, 1, 0, 14'h0924, 8, 9);
     d.tmode = `FI_TIME_LINEAR;
     jobs.push_back(d);
     qm.push_back(4);
+    for (int l = 0; l < 14; l++)
+    for (int pos = 0; pos < 4; pos++) begin
+      coef_addr.push_back(2048 + 64 + 4 * l + pos);
+      coef_data.push_back(pos == 0 ? 700 : 108);
+    end
     for (int k = 0; k < 8; k++) begin
       d = new;
       d.make_hold(14'h3fff);
@@ -862,10 +878,7 @@ class fi_test_status_cover extends fi_test_pdsch;
     fork
       poll();
     join_none
-    env.eq.hold = 1;
-    at_sample(window_start(1, 3));
-    env.eq.hold = 0;
-    at_sample(window_start(1, 10));
+    at_sample(window_start(2, 8));
     foreach (acc_jobs[j]) begin
       if (acc_jobs[j].jtype != `FI_JOB_HOLD) continue;
       fw.axil.write(R_HOLD_RELEASE, 32'(acc_tags[j]), resp);
@@ -875,8 +888,20 @@ class fi_test_status_cover extends fi_test_pdsch;
 
   task run();
     bit [31:0] v;
+    fi_record errs[$];
+    bit [1:0] resp;
     super.run();
     polling = 0;
+
+    // an error record held on m_meas for 400 cycles
+    env.meas.records.delete();
+    env.meas.hold = 1;
+    fw.axil.read(16'h0030, v, resp);
+    env.cycles(400);
+    env.meas.hold = 0;
+    records(`FI_REC_ERROR, errs, 200);
+    fi_log::check(errs.size() == 1 && fi_rec_check::is_error(errs[0], ERRREC_BUS), $sformatf(
+                  "%0d error records after an unmapped read with m_meas held", errs.size()));
 
     // flushes with the timeline placed, with nothing at all and with a search running
     env.cycles(2500);

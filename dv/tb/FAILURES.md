@@ -29,27 +29,19 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    plus pipeline, because the rows leave fi_finterp at about 0.4 a cycle. latency_dmrs3
    measures 56,049 cycles with the same breakdown.
 
-11. numerics_chest, Mean delay (RS records with the timing loop on)
+11. numerics_chest, Mean delay (RS records with a loop on)
    Stimulus: random_1 (seed 201) with +max_jobs=1 +hold_pct=0 +plain +single +clip=0 +cfo=0
    +sco=0: N = 256, 11 PRBs, backoff 6, TDL fading, delay 2.27 samples, timing loop on, AFC
    off, one job per slot. Slot 2 holds a TRS job (tag 0, comb 4, offset 3, RS symbols 7, 9,
-   10 and 13, one PRB).
-   Expected: the model's RS record of tag 0 symbol 10 is 00144779 0010d455 319a03b3 19deff18
-   (the slope of the previous RS symbol moved by the change of the page's timing reference T).
-   Seen: 00144933 0010d670 2cab038b 19edff19. Symbols 7 and 9 agree, symbol 10 and every later
-   RS record differ. With +loop_en=0 the same run agrees on every record, so the difference
-   follows the timing loop (slips, inserts or the ramp and T of the page). Every random seed
-   whose timing loop is on fails this way.
-
-13. registers, MODE (data in an RS symbol with linear weights)
-   Stimulus: random_1 (seed 201) with +max_jobs=1 +hold_pct=0 +plain +single +clip=0 +cfo=0
-   +loop_en=0 +sco=0. Slot 3, tag 1: DMRS type 1, RS symbols 7, 9, 11 and 12, data symbol 11
-   also in the RS mask, rank 2, ZF, TMODE linear, EXTRAP clear.
-   Expected: "a data symbol that is itself the symbol of an RS estimate uses that estimate
-   alone", so data symbol 11 uses the estimate of symbol 11.
-   Seen: the block agrees with the register section. The model interpolated symbol 11 between
-   the RS symbols 9 and 12, so all 132 beats of the symbol differed. The model is being
-   changed.
+   10 and 13, one PRB). random_2 (seed 202) with the same plusargs has the AFC loop on alone.
+   Expected: the model's RS record of tag 0 symbol 13 is 00143144 001248fe 0c68035a 0606ffb1,
+   and in random_2 tag 1 symbol 9 starts 00163a38 001220ce 7fff4540.
+   Seen: 00142d05 0012486d 0d12039a 0665ffac, and 00163a6b 001220eb 7fff454d. The earlier RS
+   symbols agree. With +loop_en=0 both runs agree on every record and beat, so the difference
+   follows a loop update (the page's timing reference and phase, or the slope carried between
+   RS symbols). The loops take the pilot CFO and first-path timing of these RS symbols, so
+   this is likely the case of entry 12 seen through the pages. random_2, random_3 and
+   random_4 fail this way.
 
 12. numerics_front, Symbol table and Errors and updates (loop fusion)
     Stimulus: loops_fusion (seed 105): a TRS job with RS in symbols 2, 6 and 10 in every slot,
