@@ -138,8 +138,8 @@ Tests
    * - ``meas_drop``
      - m_meas held off: every record arrives whole or is counted in CNT_MEAS_DROP
      -
-   * - ``meas_hold``
-     - m_meas held off through two slots of twelve PDSCH jobs each: every commit accepted as job records are dropped at MEAS_LIMIT, m_eq and every received record against the model, CNT_MEAS_DROP equal to the records lost
+   * - ``meas_hold``, ``meas_trickle``
+     - m_meas held off, or ready for one cycle in 3,000, through two slots of twelve PDSCH jobs each: every commit accepted as job records are dropped at MEAS_LIMIT, m_eq and every received record against the model, CNT_MEAS_DROP equal to the records lost
      -
    * - ``trs_meas``
      - Two TRS jobs in a delay-spread channel with CFO: every RS record word (noise variance, RSRP, mean delay, delay spread, residual CFO, Doppler) against the model
@@ -365,4 +365,4 @@ Disagreements
 Limits
 ------
 
-The model cannot predict which of two readers of one page wins arbitration or in which order records of different units reach m_meas, so records are compared per type and tag. Cycle-timed outcomes (a commit against a page start, an arm against a boundary) are checked for consistency and then modeled as the block decided them.
+The model cannot predict which of two readers of one page wins arbitration or in which order records of different units reach m_meas, so records are compared per type and tag. Cycle-timed outcomes (a commit against a page start, an arm against a boundary) are checked for consistency and then modeled as the block decided them. When a triggered job waits for estimate entries, the order in which fi_ls serves its estimates and those of the jobs behind it depends on how fast fi_eq frees entries, and so on m_eq backpressure. The model cannot predict that order, so directed and random traffic keeps the estimates of two neighbouring slots within the six entries.

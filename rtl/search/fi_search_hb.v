@@ -1,6 +1,8 @@
 `include "fi_defs.vh"
 
-module fi_search_hb (
+module fi_search_hb #(
+    parameter LANES = 1
+) (
     input  wire                 aclk,
     input  wire                 aresetn,
     input  wire                 flush,
@@ -14,83 +16,184 @@ module fi_search_hb (
 
   localparam IQ_W = `FI_IQ_W;
   localparam NCHAN = 2 * `FI_NANT;
-  localparam NTAP = 11;
+  localparam STEPS = NCHAN / LANES;
   localparam PAIR_W = IQ_W + 1;
   localparam TERM_W = PAIR_W + 8;
   localparam ACC_W = TERM_W + 2;
   localparam ROUND_SHIFT = 9;
+  localparam [3:0] COUNT_FULL = 4'd12;
 
-  reg     [`FI_VEC_W-1:0] tap_reg      [0:NTAP-1];
-  reg                     phase_reg;
-  reg     [          4:0] valid_reg;
-  reg     [`FI_IDX_W-1:0] index_reg    [     0:4];
-  reg     [`FI_VEC_W-1:0] out_data_reg;
+  // Each row of the tap memory holds the delay line of LANES channels: the
+  // odd inputs x2 .. x10 and the even inputs x3, x5. A step reads its row,
+  // filters with the newest pair and writes the row back shifted by one.
+  localparam SLOTS = 7;
+  localparam ROW_W = LANES * SLOTS * IQ_W;
+  localparam RAM_ADDR_W = (LANES == 2) ? 5 : 6;
 
-  integer                 t;
+  reg  [`FI_VEC_W-1:0] hold_reg;
+  reg  [`FI_VEC_W-1:0] odd_new_reg;
+  reg  [`FI_VEC_W-1:0] even_new_reg;
+  reg                  phase_reg;
+  reg  [          3:0] count_reg;
+  reg  [          6:0] live_reg;
+  reg  [`FI_IDX_W-1:0] index_reg;
+  reg                  run_reg;
+  reg  [          2:0] step_reg;
 
-  // delay line, newest in tap 0
+  wire                 odd_in;
+  wire [          3:0] count_next;
+
+  assign odd_in     = in_valid && phase_reg;
+  assign count_next = (count_reg == COUNT_FULL) ? COUNT_FULL : count_reg + 1'b1;
+
+  // The taps are not reset. live_reg blanks those older than the first
+  // input after reset or flush.
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
-      for (t = 0; t < NTAP; t = t + 1) begin
-        tap_reg[t] <= {`FI_VEC_W{1'b0}};
-      end
       phase_reg <= 1'b0;
-      valid_reg <= 5'd0;
+      count_reg <= 4'd0;
+      live_reg  <= 7'd0;
+      run_reg   <= 1'b0;
+      step_reg  <= 3'd0;
     end else begin
       if (in_valid) begin
-        tap_reg[0] <= in_data;
-        for (t = 1; t < NTAP; t = t + 1) begin
-          tap_reg[t] <= tap_reg[t-1];
-        end
         phase_reg <= !phase_reg;
+        count_reg <= count_next;
       end
-      valid_reg <= {valid_reg[3:0], in_valid && phase_reg};
+      if (odd_in) begin
+        live_reg <= {
+          count_next >= 4'd12,
+          count_next >= 4'd10,
+          count_next >= 4'd8,
+          count_next >= 4'd6,
+          count_next >= 4'd6,
+          count_next >= 4'd4,
+          1'b1
+        };
+        run_reg <= 1'b1;
+        step_reg <= 3'd0;
+      end else if (run_reg) begin
+        step_reg <= step_reg + 1'b1;
+        if (step_reg == STEPS[2:0] - 3'd1) begin
+          run_reg <= 1'b0;
+        end
+      end
     end
   end
 
   always @(posedge aclk) begin
-    if (in_valid) begin
-      index_reg[0] <= in_index;
+    if (in_valid && !phase_reg) begin
+      hold_reg <= in_data;
     end
-    index_reg[1] <= index_reg[0];
-    index_reg[2] <= index_reg[1];
-    index_reg[3] <= index_reg[2];
-    index_reg[4] <= index_reg[3];
+    if (odd_in) begin
+      odd_new_reg  <= in_data;
+      even_new_reg <= hold_reg;
+      index_reg    <= in_index;
+    end
   end
+
+  // tap memory
+  wire                  ram_rd_en;
+  wire [RAM_ADDR_W-1:0] ram_rd_addr;
+  wire [RAM_ADDR_W-1:0] ram_wr_addr;
+  wire [     ROW_W-1:0] ram_rd_data;
+  wire [     ROW_W-1:0] ram_wr_data;
+
+  assign ram_rd_en   = odd_in || (run_reg && (step_reg != STEPS[2:0] - 3'd1));
+  assign ram_rd_addr = odd_in ? {RAM_ADDR_W{1'b0}} : {{(RAM_ADDR_W - 3) {1'b0}}, step_reg + 3'd1};
+  assign ram_wr_addr = {{(RAM_ADDR_W - 3) {1'b0}}, step_reg};
+
+  // The depth is padded past the wrapper's flop limit so that the rows are
+  // placed in register-file macros. Only the first STEPS rows are used.
+  fi_ram_1r1w #(
+      .WIDTH (ROW_W),
+      .DEPTH (1 << RAM_ADDR_W),
+      .ADDR_W(RAM_ADDR_W)
+  ) u_taps (
+      .aclk   (aclk),
+      .wr_en  (run_reg),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
 
   // taps 3 0 -25 0 150 256 150 0 -25 0 3 over 512, rounding folded into the
   // centre term
-  genvar c;
-  generate
-    for (c = 0; c < NCHAN; c = c + 1) begin : g_chan
-      reg signed  [PAIR_W-1:0] outer_reg;
-      reg signed  [PAIR_W-1:0] middle_reg;
-      reg signed  [PAIR_W-1:0] inner_reg;
-      reg signed  [PAIR_W-1:0] centre_reg;
-      reg signed  [TERM_W-1:0] outer_term_reg;
-      reg signed  [TERM_W-1:0] middle_term_reg;
-      reg signed  [TERM_W-1:0] inner_term_reg;
-      reg signed  [TERM_W-1:0] centre_term_reg;
-      reg signed  [ ACC_W-1:0] upper_reg;
-      reg signed  [ ACC_W-1:0] lower_reg;
-      wire signed [  IQ_W-1:0] x0;
-      wire signed [  IQ_W-1:0] x2;
-      wire signed [  IQ_W-1:0] x4;
-      wire signed [  IQ_W-1:0] x5;
-      wire signed [  IQ_W-1:0] x6;
-      wire signed [  IQ_W-1:0] x8;
-      wire signed [  IQ_W-1:0] x10;
-      wire signed [ ACC_W-1:0] total;
-      wire signed [ ACC_W-1:0] shifted;
-      wire        [  IQ_W-1:0] result;
+  reg [          3:1] valid_pipe_reg;
+  reg [`FI_IDX_W-1:0] out_index_reg;
+  reg [          2:0] step_pipe_reg  [1:3];
+  reg [`FI_VEC_W-1:0] out_data_reg;
+  reg                 out_valid_reg;
 
-      assign x0  = tap_reg[0][IQ_W*c+:IQ_W];
-      assign x2  = tap_reg[2][IQ_W*c+:IQ_W];
-      assign x4  = tap_reg[4][IQ_W*c+:IQ_W];
-      assign x5  = tap_reg[5][IQ_W*c+:IQ_W];
-      assign x6  = tap_reg[6][IQ_W*c+:IQ_W];
-      assign x8  = tap_reg[8][IQ_W*c+:IQ_W];
-      assign x10 = tap_reg[10][IQ_W*c+:IQ_W];
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      valid_pipe_reg <= 3'd0;
+      out_valid_reg  <= 1'b0;
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[2:1], run_reg};
+      out_valid_reg  <= valid_pipe_reg[3] && (step_pipe_reg[3] == STEPS[2:0] - 3'd1);
+    end
+  end
+
+  always @(posedge aclk) begin
+    step_pipe_reg[1] <= step_reg;
+    step_pipe_reg[2] <= step_pipe_reg[1];
+    step_pipe_reg[3] <= step_pipe_reg[2];
+    if (run_reg && (step_reg == STEPS[2:0] - 3'd1)) begin
+      out_index_reg <= index_reg;
+    end
+  end
+
+  wire [LANES*IQ_W-1:0] results;
+
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      reg signed  [    PAIR_W-1:0] outer_reg;
+      reg signed  [    PAIR_W-1:0] middle_reg;
+      reg signed  [    PAIR_W-1:0] inner_reg;
+      reg signed  [    PAIR_W-1:0] centre_reg;
+      reg signed  [    TERM_W-1:0] outer_term_reg;
+      reg signed  [    TERM_W-1:0] middle_term_reg;
+      reg signed  [    TERM_W-1:0] inner_term_reg;
+      reg signed  [    TERM_W-1:0] centre_term_reg;
+      reg signed  [     ACC_W-1:0] upper_reg;
+      reg signed  [     ACC_W-1:0] lower_reg;
+      wire        [           2:0] chan;
+      wire signed [      IQ_W-1:0] x0;
+      wire signed [      IQ_W-1:0] x2;
+      wire signed [      IQ_W-1:0] x4;
+      wire signed [      IQ_W-1:0] x5;
+      wire signed [      IQ_W-1:0] x6;
+      wire signed [      IQ_W-1:0] x8;
+      wire signed [      IQ_W-1:0] x10;
+      wire signed [     ACC_W-1:0] total;
+      wire signed [     ACC_W-1:0] shifted;
+      wire        [      IQ_W-1:0] result;
+
+      wire        [SLOTS*IQ_W-1:0] row;
+      wire signed [      IQ_W-1:0] odd_new;
+      wire signed [      IQ_W-1:0] even_new;
+
+      assign chan = step_reg * LANES + l;
+      assign row = ram_rd_data[l*SLOTS*IQ_W+:SLOTS*IQ_W];
+      assign odd_new = odd_new_reg[IQ_W*chan+:IQ_W];
+      assign even_new = even_new_reg[IQ_W*chan+:IQ_W];
+
+      // row slots 0 .. 4 hold x2 .. x10, slots 5 and 6 hold x3 and x5
+      assign ram_wr_data[l*SLOTS*IQ_W+:SLOTS*IQ_W] = {
+        row[5*IQ_W+:IQ_W], even_new, row[0+:4*IQ_W], odd_new
+      };
+
+      assign x0 = live_reg[0] ? odd_new : {IQ_W{1'b0}};
+      assign x2 = fi_tap(row, 0, live_reg[1]);
+      assign x4 = fi_tap(row, 1, live_reg[2]);
+      assign x5 = fi_tap(row, 6, live_reg[3]);
+      assign x6 = fi_tap(row, 2, live_reg[4]);
+      assign x8 = fi_tap(row, 3, live_reg[5]);
+      assign x10 = fi_tap(row, 4, live_reg[6]);
 
       always @(posedge aclk) begin
         outer_reg       <= x0 + x10;
@@ -116,11 +219,27 @@ module fi_search_hb (
           .out_data(result)
       );
 
-      always @(posedge aclk) begin
-        out_data_reg[IQ_W*c+:IQ_W] <= result;
-      end
+      assign results[l*IQ_W+:IQ_W] = result;
     end
   endgenerate
+
+  integer k;
+  always @(posedge aclk) begin
+    if (valid_pipe_reg[3]) begin
+      for (k = 0; k < LANES; k = k + 1) begin
+        out_data_reg[IQ_W*(step_pipe_reg[3]*LANES+k)+:IQ_W] <= results[k*IQ_W+:IQ_W];
+      end
+    end
+  end
+
+  function signed [IQ_W-1:0] fi_tap;
+    input [SLOTS*IQ_W-1:0] word;
+    input integer slot;
+    input live;
+    begin
+      fi_tap = live ? word[IQ_W*slot+:IQ_W] : {IQ_W{1'b0}};
+    end
+  endfunction
 
   function signed [ACC_W-1:0] fi_widen;
     input signed [TERM_W-1:0] value;
@@ -129,8 +248,8 @@ module fi_search_hb (
     end
   endfunction
 
-  assign out_valid = valid_reg[4];
+  assign out_valid = out_valid_reg;
   assign out_data  = out_data_reg;
-  assign out_index = index_reg[4];
+  assign out_index = out_index_reg;
 
 endmodule

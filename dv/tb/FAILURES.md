@@ -19,15 +19,13 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    as zero and compares only named bits (reg_rw).
 
 9. architecture, Budgets (latency of the last m_eq beat)
-   Stimulus: throughput_4096 (seed 97) and latency_dmrs3 (seed 98).
+   Stimulus: latency_dmrs3 (seed 98), first DMRS in symbol 3, data in symbols 0 to 13.
    Expected: the last m_eq beat leaves within 43,200 cycles (120 us) of the slot's last
-   sample. Design review DR2 expects latency_dmrs3 to miss.
-   Seen: every value agrees with the model. throughput_4096 measures 43,335 cycles. The DMRS
-   page is written 4,164 cycles after the DMRS window ends, its entry completes at 12,654 and
-   the first m_eq beat leaves at 12,843, after which m_eq runs at full duty. fi_ls, fi_finterp
-   and fi_tinterp take 8,472 cycles for the DMRS symbol, where the plan allows about 3,300
-   plus pipeline, because the rows leave fi_finterp at about 0.4 a cycle. latency_dmrs3
-   measures 56,049 cycles with the same breakdown.
+   sample. Design review DR2 shows that this case cannot meet it at one layer a beat.
+   Seen: every value agrees with the model, and the latency is 51,433 cycles. The DMRS page is
+   written 4,164 cycles after the DMRS window ends, its entry completes at 8,023 and the first
+   m_eq beat leaves at 8,227, after which m_eq runs at full duty. throughput_4096 (DMRS in
+   symbol 2) meets the bound with the same breakdown at 38,719 cycles.
 
 11. numerics_chest, Mean delay (RS records with a loop on)
    Stimulus: random_1 (seed 201) with +max_jobs=1 +hold_pct=0 +plain +single +clip=0 +cfo=0
@@ -38,17 +36,18 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    and in random_2 tag 1 symbol 9 starts 00163a38 001220ce 7fff4540.
    Seen: 00142d05 0012486d 0d12039a 0665ffac, and 00163a6b 001220eb 7fff454d. The earlier RS
    symbols agree. With +loop_en=0 both runs agree on every record and beat, so the difference
-   follows a loop update (the page's timing reference and phase, or the slope carried between
-   RS symbols). The loops take the pilot CFO and first-path timing of these RS symbols, so
-   this is likely the case of entry 12 seen through the pages. random_2, random_3 and
-   random_4 fail this way.
+   follows a loop update (the page's timing reference, ramp and phase, or the slope carried
+   between RS symbols). The loops also take the pilot CFO and first-path timing of these RS
+   symbols. random_1, random_2 and random_4 fail this way.
 
-12. numerics_front, Symbol table and Errors and updates (loop fusion)
-    Stimulus: loops_fusion (seed 105): a TRS job with RS in symbols 2, 6 and 10 in every slot,
-    both loops on, CFO 1500 Hz and delay 1.3 samples with a step of 700 Hz and 1.5 samples at
-    slot 4. loops_fading (seed 106): the same jobs at 0 dB SNR, 300 ns, 100 Hz Doppler.
-    Expected: pilot CFO taken against Fp and first-path timing against Ts of the symbol that
-    pil_sym and pil_slot name, a symbol table of two slots, dropped-input counts in word 7 of
-    an eight-word LOOPS record.
-    Seen: seven-word LOOPS records and loop state that differs from the first slot on (LOOPS
-    record 0 word 2 0x000e2474, model 0x000b3800).
+12. interface, Flush (front-end state after a flush with the loops running)
+    Stimulus: flush_page (seed 101), flush_boundary (102), flush_slip (103): N = 256, both
+    loops on, 2000 Hz and 2.6 samples of delay, a PDSCH grid in every slot that is never
+    committed, eight flushes each followed by a placement on the waveform's own symbol 0.
+    Expected (interface, Flush and numerics_front, Loop state): samples accepted before the
+    flush are kept, held NCO and slip commands are discarded, and the base word is issued in
+    the first cycle after the flush, so SLIP_COUNT and NCO_PHASE read after the first flush
+    equal the model's with the flush placed within the three vectors before s_rx was held off.
+    Seen: no such flush point of the model gives the SLIP_COUNT and NCO_PHASE that the block
+    shows after the first flush (flush_page: SLIP_COUNT 0x00000002, NCO_PHASE 0x26427f00),
+    while the same tests agreed on every register and record when the grid was empty.
