@@ -246,6 +246,9 @@ Tests
    * - ``random_1`` .. ``random_5``
      - Random slot plans at N = 256 and 512 with mixed jobs, HOLD jobs, commits during traffic and random backpressure, against the model
      -
+   * - ``status_cover``
+     - Two jobs of four estimates waiting for entries and eight HOLD jobs that fill the queue and keep the ring's pages, with the status registers read throughout, an error record held on m_meas, then flushes and resets in the quiet states, against the model
+     -
    * - ``random_numerology``, ``random_flush``, ``random_reset``
      - The same with a narrower carrier armed under traffic, a flush under traffic, a reset under traffic
      - DR5, DR6
@@ -319,7 +322,24 @@ The points above are reached by construction of the tests. The covergroups of ``
 
 ``make cover_top`` builds ``build/top_cover`` with ``--coverage-user``, runs the random seeds and the directed tests that reach the other bins (each writes its own data file), merges them with ``verilator_coverage`` and reports the bins hit with ``dv/tb/cover_report.py``. The target fails when the merged file is missing, cannot be parsed or holds no covergroup bins. A test that fails still counts, and one stopped by an assertion writes no data.
 
-RESULTS_PLACEHOLDER
+On the fixed seeds of ``dv/tb/TESTS``, ``make cover_top`` hits 164 of the 170 bins. These bins were never hit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bin
+     - Reason
+   * - ``cg_estimate.x_kernel_alloc.cubic_x_one_prb``
+     - Kernel and PRB count are taken in turn, but the entry budget leaves a seed fewer RS jobs than the 24 combinations, and no fixed seed paired the cubic kernel with one PRB.
+   * - ``cg_estimate.x_bundle_edge.prb16_x_both``
+     - Bundle code and range are drawn apart, and no fixed seed drew 16-PRB bundles over the whole carrier.
+   * - ``cg_event.x_event_state.flush_x_streaming``
+     - The flush of ``random_flush`` (seed 207) fell between outputs. ``flush_holdoff`` flushes with m_eq held, which the monitor counts as jobs queued because no beat is taken.
+   * - ``cg_event.x_event_state.reset_x_queued``
+     - ``random_reset`` and ``reset_jobs`` reset while output flows, and no test resets with jobs queued and no output.
+   * - ``cg_stall.x_stream_stall.m_pbch_x_long_run``, ``m_pbch_x_hold_off``
+     - No directed test holds m_pbch, and the random hold-offs of m_pbch seldom meet an SSB packet.
 
 Targets
 -------
