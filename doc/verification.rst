@@ -74,7 +74,7 @@ Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS
 Random stimulus
 ---------------
 
-Every descriptor rule is a constraint of ``fi_rand_desc``, guarded so that ``fi_rand_bad`` can negate one of them. Each job and each channel scenario is randomized once. The tests pass the dimensions that the cover points count (kind, rank, equalizer mode, kernel, time mode, extrapolation, double symbol, bundle and the position of the PRB range) as inline constraints drawn from the test's own seeded generator, and the solver completes the pattern, the layer map and the rest. This is done because the solver of Verilator 5.052 draws unevenly and treats ``dist`` as a hard choice of one range, which would fight the inline constraints. The c_init words are filled in ``post_randomize`` from TS 38.211 clause 7.4.1.1.1.
+Every descriptor rule is a constraint of ``fi_rand_desc``, guarded so that ``fi_rand_bad`` can negate one of them. Each job and each channel scenario is randomized once. The tests pass the dimensions that the cover points count (kind, rank, equalizer mode, kernel, time mode, extrapolation, double symbol, bundle and the position of the PRB range) as inline constraints drawn from the test's own seeded generator (kernel, PRB count and equalizer mode are taken in turn, so that their crosses fill evenly), and the solver completes the pattern, the layer map and the rest. This is done because the solver of Verilator 5.052 draws unevenly and treats ``dist`` as a hard choice of one range, which would fight the inline constraints. The c_init words are filled in ``post_randomize`` from TS 38.211 clause 7.4.1.1.1.
 
 A random test plans every slot before the first sample. A slot holds one to five jobs of random kinds (PDSCH, PDCCH, TRS, SSB where the carrier is wide enough, HOLD). Jobs of slots 0 and 1 are committed before the samples start, later ones one or two slots ahead while samples flow. A slot under a HOLD gets its RS jobs committed late, inside the slot and in the order of their first RS symbol, so that the block triggers them in page order as the model does. HOLD jobs are released inside their slot. The RS estimates of two neighbouring slots are kept within the six entries. A job that waits for entries is reserved when fi_eq has finished older data symbols, which depends on m_eq backpressure, and the model cannot predict the fi_ls order that follows, so waits are left to ``deadlock_two``. A commit refused for a full queue is repeated, and a LATE refusal is accepted only when the slot has started. The samples run at 2.9 cycles per beat at N = 256 or 512, which compresses a slot to 11,000 or 22,000 cycles. The ready level of m_eq and m_pbch changes between 30 and 100 percent every few thousand cycles with hold-off windows of up to 3,000 cycles. m_meas stays between 60 and 100 percent with windows of at most 120 cycles, so that its record FIFO cannot overflow, and ``CNT_MEAS_DROP`` must equal the PAGE_DROP error records that were lost. Every m_eq beat, every RS, EQ, SSB and job record and the m_pbch stream are compared with the model.
 
