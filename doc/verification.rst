@@ -74,7 +74,7 @@ Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS
 Random stimulus
 ---------------
 
-Every descriptor rule is a constraint of ``fi_rand_desc``, guarded so that ``fi_rand_bad`` can negate one of them. Each job and each channel scenario is randomized once. The tests pass the dimensions that the cover points count (kind, rank, equalizer mode, kernel, time mode, extrapolation, double symbol, bundle and the position of the PRB range) as inline constraints drawn from the test's own seeded generator, and the solver completes the pattern, the layer map and the rest. This is done because the solver of Verilator 5.052 draws unevenly and treats ``dist`` as a hard choice of one range, which would fight the inline constraints. The c_init words are filled in ``post_randomize`` from TS 38.211 clause 7.4.1.1.1.
+Every descriptor rule is a constraint of ``fi_rand_desc``, guarded so that ``fi_rand_bad`` can negate one of them. Each job and each channel scenario is randomized once. The tests pass the dimensions that the cover points count (kind, rank, equalizer mode, kernel, time mode, extrapolation, double symbol, bundle and the position of the PRB range) as inline constraints drawn from the test's own seeded generator (kernel, PRB count and equalizer mode are taken in turn, so that their crosses fill evenly), and the solver completes the pattern, the layer map and the rest. This is done because the solver of Verilator 5.052 draws unevenly and treats ``dist`` as a hard choice of one range, which would fight the inline constraints. The c_init words are filled in ``post_randomize`` from TS 38.211 clause 7.4.1.1.1.
 
 A random test plans every slot before the first sample. A slot holds one to five jobs of random kinds (PDSCH, PDCCH, TRS, SSB where the carrier is wide enough, HOLD). Jobs of slots 0 and 1 are committed before the samples start, later ones one or two slots ahead while samples flow. A slot under a HOLD gets its RS jobs committed late, inside the slot and in the order of their first RS symbol, so that the block triggers them in page order as the model does. HOLD jobs are released inside their slot. The RS estimates of two neighbouring slots are kept within the six entries. A job that waits for entries is reserved when fi_eq has finished older data symbols, which depends on m_eq backpressure, and the model cannot predict the fi_ls order that follows, so waits are left to ``deadlock_two``. A commit refused for a full queue is repeated, and a LATE refusal is accepted only when the slot has started. The samples run at 2.9 cycles per beat at N = 256 or 512, which compresses a slot to 11,000 or 22,000 cycles. The ready level of m_eq and m_pbch changes between 30 and 100 percent every few thousand cycles with hold-off windows of up to 3,000 cycles. m_meas stays between 60 and 100 percent with windows of at most 120 cycles, so that its record FIFO cannot overflow, and ``CNT_MEAS_DROP`` must equal the PAGE_DROP error records that were lost. Every m_eq beat, every RS, EQ, SSB and job record and the m_pbch stream are compared with the model.
 
@@ -246,6 +246,9 @@ Tests
    * - ``random_1`` .. ``random_5``
      - Random slot plans at N = 256 and 512 with mixed jobs, HOLD jobs, commits during traffic and random backpressure, against the model
      -
+   * - ``status_cover``
+     - Two jobs of four estimates waiting for entries and eight HOLD jobs that fill the queue and keep the ring's pages, with the status registers read throughout, an error record held on m_meas, then flushes and resets in the quiet states, against the model
+     -
    * - ``random_numerology``, ``random_flush``, ``random_reset``
      - The same with a narrower carrier armed under traffic, a flush under traffic, a reset under traffic
      - DR5, DR6
@@ -319,7 +322,24 @@ The points above are reached by construction of the tests. The covergroups of ``
 
 ``make cover_top`` builds ``build/top_cover`` with ``--coverage-user``, runs the random seeds and the directed tests that reach the other bins (each writes its own data file), merges them with ``verilator_coverage`` and reports the bins hit with ``dv/tb/cover_report.py``. The target fails when the merged file is missing, cannot be parsed or holds no covergroup bins. A test that fails still counts, and one stopped by an assertion writes no data.
 
-RESULTS_PLACEHOLDER
+On the fixed seeds of ``dv/tb/TESTS``, ``make cover_top`` hits 164 of the 170 bins. These bins were never hit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bin
+     - Reason
+   * - ``cg_estimate.x_kernel_alloc.cubic_x_one_prb``
+     - Kernel and PRB count are taken in turn, but the entry budget leaves a seed fewer RS jobs than the 24 combinations, and no fixed seed paired the cubic kernel with one PRB.
+   * - ``cg_estimate.x_bundle_edge.prb16_x_both``
+     - Bundle code and range are drawn apart, and no fixed seed drew 16-PRB bundles over the whole carrier.
+   * - ``cg_event.x_event_state.flush_x_streaming``
+     - The flush of ``random_flush`` (seed 207) fell between outputs. ``flush_holdoff`` flushes with m_eq held, which the monitor counts as jobs queued because no beat is taken.
+   * - ``cg_event.x_event_state.reset_x_queued``
+     - ``random_reset`` and ``reset_jobs`` reset while output flows, and no test resets with jobs queued and no output.
+   * - ``cg_stall.x_stream_stall.m_pbch_x_long_run``, ``m_pbch_x_hold_off``
+     - No directed test holds m_pbch, and the random hold-offs of m_pbch seldom meet an SSB packet.
 
 Targets
 -------
