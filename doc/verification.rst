@@ -370,7 +370,7 @@ Targets
      - ``loops_fading``, figure in its log
      - ``make test_top``
 
-The CFO estimator's bound and the implementation loss are measured by the unit tests and the double-precision model and are not repeated here.
+The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss of the bit-true chain against the double-precision model has not been measured (README, known issues).
 
 Results
 -------

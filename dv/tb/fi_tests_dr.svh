@@ -817,9 +817,9 @@ class fi_test_flush_at extends fi_test_pdsch;
     expect_reg(R_SV_INDEX, 32'(total - 1) - 32'(slips[15:0]) + 32'(slips[31:16]), 32'hffffffff,
                "SV_INDEX against the samples, slips and inserts");
 
-    // the commands that the flush discarded and the first sample on the base word are the
-    // block's choice within a cycle or two
-    for (int word_at = rise_beats; word_at <= rise_beats + 1 && chosen < 0; word_at++)
+    // the commands that the flush discarded are the block's choice within a cycle or two, and
+    // every beat accepted after the flush is rotated with the base word
+    for (int word_at = rise_beats; word_at <= rise_beats && chosen < 0; word_at++)
       for (int at = rise_beats - 3; at <= rise_beats && chosen < 0; at++) begin
         model_history(total, at, word_at);
         if (32'(fm_top_reg(2)) == slips && 32'(fm_top_reg(1)) == phase) begin
