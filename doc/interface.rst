@@ -259,7 +259,7 @@ Errors
 Flush
 -----
 
-Writing the flush bit starts a datapath flush, and the bit reads 1 until it completes. During the flush no port accepts a transfer: s_rx tready and the AXI4-Lite ready signals are low. A beat already offered on m_eq or m_pbch completes its handshake. Each open m_eq and m_pbch packet is then closed with one TLAST beat flagged aborted, and the open m_meas record is finished. Every queued job is retired with a flushed status record, and pages, estimate entries and the timeline are cleared. Registers keep their values. Input samples that were accepted before the flush are not lost, so the sample index and the NCO phase keep counting input samples across it, while held NCO and slip commands are discarded. Every sample accepted after the flush is rotated with the base NCO word alone, because the loop state that refined it is cleared. After the flush, the first access behaves as after reset except for the register contents and the sample index.
+Writing the flush bit starts a datapath flush, and the bit reads 1 until it completes. During the flush no port accepts a transfer: s_rx tready and the AXI4-Lite ready signals are low. A beat already offered on m_eq or m_pbch completes its handshake. Each open m_eq and m_pbch packet is then closed with one TLAST beat flagged aborted, and the open m_meas record is finished. Every queued job is retired with a flushed status record, and pages, estimate entries and the timeline are cleared. Registers keep their values. Input samples that were accepted before the flush are not lost, so the sample index and the NCO phase keep counting input samples across it, while held NCO and slip commands are discarded. Every sample accepted after the flush is rotated with the base NCO word alone, because the loop state that refined it is cleared. A sample accepted before the flush whose vector leaves the derotator while the flush runs is neither measured nor searched. After the flush, the first access behaves as after reset except for the register contents and the sample index.
 
 Requests that meet
 ------------------
