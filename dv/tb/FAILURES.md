@@ -38,15 +38,3 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    RS record differ. With +loop_en=0 the same run agrees on every record, so the difference
    follows the timing loop (slips, inserts or the ramp and T of the page). Every random seed
    whose timing loop is on fails this way.
-
-12. interface, Flush (front-end state after a flush with the loops running)
-    Stimulus: flush_page (seed 101), flush_boundary (102), flush_slip (103): N = 256, both
-    loops on, 2000 Hz and 2.6 samples of delay, a PDSCH grid in every slot that is never
-    committed, eight flushes each followed by a placement on the waveform's own symbol 0.
-    Expected (interface, Flush and numerics_front, Loop state): samples accepted before the
-    flush are kept, held NCO and slip commands are discarded, and the base word is issued in
-    the first cycle after the flush, so SLIP_COUNT and NCO_PHASE read after the first flush
-    equal the model's with the flush placed within the three vectors before s_rx was held off.
-    Seen: no such flush point of the model gives the SLIP_COUNT and NCO_PHASE that the block
-    shows after the first flush (flush_page: SLIP_COUNT 0x00000002, NCO_PHASE 0x26427f00),
-    while the same tests agreed on every register and record when the grid was empty.
