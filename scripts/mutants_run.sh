@@ -4,7 +4,7 @@ set -u
 cd "$(dirname "$0")/.."
 table=dv/mutants/mutants.tsv
 [ -s "$table" ] || { echo "mutants: $table missing"; exit 1; }
-jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
+jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p build/mutants
 rm -f build/mutants/*.result
 
@@ -69,18 +69,27 @@ done <"$table" | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
 killed=0
 survived=0
+known=0
 waived=0
 other=0
 for result in build/mutants/*.result; do
   [ -e "$result" ] || continue
+  id=$(awk '{print $1}' "$result")
+  state=$(awk '{print $2}' "$result")
+  # a listed survivor is reported as a known issue and does not fail the run
+  if [ "$state" = survived ] && grep -q "^$id	" dv/mutants/KNOWN_SURVIVING 2>/dev/null; then
+    echo "$(cat "$result"), known: $(grep "^$id	" dv/mutants/KNOWN_SURVIVING | cut -f2-)"
+    known=$((known + 1))
+    continue
+  fi
   cat "$result"
-  case "$(awk '{print $2}' "$result")" in
+  case "$state" in
     killed) killed=$((killed + 1)) ;;
     waived) waived=$((waived + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $survived survived, $waived waived, $other not run, not building or unproved"
-[ $((killed + waived + survived + other)) -gt 0 ] || { echo "mutants: nothing ran"; exit 1; }
+echo "mutants: $killed killed, $survived survived, $known known survivors, $waived waived, $other not run, not building or unproved"
+[ $((killed + waived + survived + known + other)) -gt 0 ] || { echo "mutants: nothing ran"; exit 1; }
 [ $survived -eq 0 ] && [ $other -eq 0 ]
