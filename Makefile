@@ -12,7 +12,7 @@ UNIT_MK := $(sort $(wildcard dv/unit/*/unit.mk))
 UNITS := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_MK))
 TEST_TARGETS := $(addprefix test_,$(UNITS)) test_pymodel $(if $(wildcard dv/tb/top.mk),test_top)
 
-.PHONY: all lint lint_verilator lint_slang test elab synth pnr mutants clean $(TEST_TARGETS)
+.PHONY: all lint lint_verilator lint_slang test elab synth pnr gate_check mutants clean $(TEST_TARGETS)
 
 # units whose own tests pass, so their share of the mutant table runs in CI
 MUTANT_UNITS ?= lib ctrl ingress cpml loops fft pilot ls finterp tinterp eq search ssb
@@ -40,6 +40,9 @@ synth:
 
 pnr:
 	bash syn/pnr.sh
+
+gate_check:
+	bash syn/gate_check.sh
 
 mutants:
 	bash scripts/mutants_run.sh $(MUTANT_UNITS)
