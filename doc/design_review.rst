@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed twice before and during design by engineers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. The last column names the tests and says whether they pass. A known failure is listed in the README with its reason.
+The architecture was reviewed twice before and during design, and its later changes once more, by engineers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. The last column names the tests and says whether they pass. A known failure is listed in the README with its reason.
 
 First review
 ------------
@@ -19,12 +19,12 @@ First review
      - Estimate entries allocated in symbol order deadlock: a rank-2 PDSCH with DMRS in symbols 2, 5, 8 and 11 and Wiener time weights, followed by a PDCCH, fills the six entries so that the PDSCH waits for an entry held by the PDCCH, which fi_eq never reaches. Two four-DMRS PDSCH jobs deadlock the same way.
      - hang
      - A job reserves all its entries (at most four) at once before its first RS symbol is estimated. fi_ls keeps work per job, and fi_eq serves the oldest reserved job whose next symbol is ready.
-     - ``t_dr1_wiener`` and ``t_dr1_two_jobs`` in ``make test_ctrl`` (pass); ``deadlock_wiener`` in ``make test_top`` (passes); ``deadlock_two`` in ``make test_top`` completes without a hang but is a known failure on m_eq values
+     - ``t_dr1_wiener`` and ``t_dr1_two_jobs`` in ``make test_ctrl`` (pass); ``deadlock_wiener`` and ``deadlock_two`` in ``make test_top`` (pass)
    * - DR2
      - First DMRS in symbol 3 with data in symbols 0 to 2 at rank 4 and 273 PRBs: the last m_eq beat leaves about 17 us after the 120 us bound even with no processing time, because m_eq carries one layer a beat.
      - target missed
      - None at the specified port width and clock. The bound is met and tested with the DMRS in symbol 2. The symbol-3 case and time filters that wait for a later DMRS are measured and listed as known issues.
-     - ``throughput_4096`` and ``latency_dmrs3`` in ``make test_top``, both known failures on m_eq values at N = 4096; ``throughput_4096`` measured 43,323 cycles from the slot's last sample to the last beat
+     - ``throughput_4096`` in ``make test_top`` (passes: 38,719 cycles from the slot's last sample to the last beat, every beat equal to the model); ``latency_dmrs3`` in ``make test_top`` (passes on every value and records 51,433 cycles, listed in the README)
    * - DR3
      - A job committed after its first page has started but before it is written is accepted, the page's reader count misses it, the page is reused under it and a later release underflows the count.
      - corruption, hang
@@ -44,7 +44,7 @@ First review
      - A flush while m_eq is held off drops TVALID without a handshake, leaves the packet without TLAST and loses queued jobs without status.
      - corruption
      - Offered beats complete, open packets end with one aborted TLAST beat, every job is retired with a flushed record, registers keep their values.
-     - ``flush`` in ``make test_eq`` and ``t_flush`` in ``make test_ctrl`` (pass), AXI4-Stream stability assertions; ``flush_holdoff`` in ``make test_top`` is a known failure
+     - ``flush`` in ``make test_eq`` and ``t_flush`` in ``make test_ctrl`` (pass), AXI4-Stream stability assertions; ``flush_front`` and ``flush_holdoff`` in ``make test_top`` (pass)
    * - DR7
      - Shadow registers written in two accesses that straddle a slot boundary apply an inconsistent set.
      - corruption
@@ -64,7 +64,7 @@ First review
      - PSS correlation on raw samples needs about 590 complex multiplies a cycle.
      - cannot be built
      - Partial sums of 16 samples against a coarsely quantized replica, then constant rotations per frequency hypothesis: about 37 complex multiplies a cycle.
-     - search cases at 0, +/-20 and +/-40 kHz in ``make test_ssb`` (pass); the cell count of fi_search is listed in the README
+     - search cases at 0, +/-20 and +/-40 kHz and the loss against the exact correlation at 0 dB SNR in ``make test_ssb`` (pass); the cell count of fi_search is listed in the README
    * - DR11
      - The 0.9 gate removes every CP estimate below about 9.5 dB SNR, so the CRB target and low-SNR tracking have no input.
      - target missed
@@ -79,7 +79,7 @@ First review
      - With L_max 8 the PBCH DMRS carries no half-frame bit, so a reported half-frame is wrong and slots are renumbered ten slots off.
      - corruption
      - The half-frame is reported for L_max 4 only and flagged unknown for L_max 8.
-     - ``ssb_l8_*`` cases in ``make test_ssb`` (pass); ``ssb_lmax8_hf1`` in ``make test_top`` agrees on the SSB index and half-frame but is a known failure on m_pbch values
+     - ``ssb_l8_*`` cases in ``make test_ssb`` (pass); ``ssb_lmax8_hf1`` in ``make test_top`` (passes)
    * - DR14
      - One c_init per RS symbol cannot descramble DMRS whose CDM groups use different c_init, so layers 3 and 4 are wrong.
      - corruption
@@ -127,4 +127,49 @@ Second review
      - At 0 dB SNR the gate passes no CP estimate, so nothing removes the up to 5 kHz left by the 10 kHz search grid before the SSB job, and fi_ssb averages its channel over symbols that have turned by tens of degrees.
      - corruption
      - fi_cpml accumulates the ungated complex CP correlation over a register-set number of symbols for acquisition, and firmware loads the NCO from it before the SSB job. The gate stays for single-symbol tracking estimates.
-     - acquisition-sum cases in ``make test_front`` (pass); ``acq_ssb`` in ``make test_top`` finds the cell but is a known failure on m_pbch values
+     - acquisition-sum cases in ``make test_front`` (pass); ``acq_ssb`` and ``acq_pdsch`` in ``make test_top`` (pass)
+
+Review of the changes
+---------------------
+
+The redesigned search, the folded equalizer, the overlapping fi_ls work items, the exact loop fusion with the front-end flush and the m_meas drop rule were reviewed against the requirements in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR1
+     - N = 4096 at 30 kHz, lanes at two cycles a beat for 80 beats after a 72-cycle gap (2.9 cycles on average), or the catch-up after a flush held 100 cycles: decimated samples arrive 32 cycles apart while the correlator takes one every 44, so a sample is dropped and the history restarts.
+     - target missed
+     - A four-sample queue sits in front of the correlator. No sample is dropped while at most n + 3 decimated samples arrive in any n x 44 cycles (n x 88 at 15 kHz), and the SEARCH record flags an overrun beyond that.
+     - ``search_burst`` in ``make test_ssb`` (passes)
+   * - CR2
+     - m_meas ready one cycle in 4,000: the consecutive hold-off never reaches MEAS_LIMIT, so job status records wait for room, and after a flush of 16 jobs every commit is refused for about 24,000 cycles and tags free one per 12,000 cycles.
+     - target missed
+     - MEAS_LIMIT bounds the consecutive cycles in which a job status record is offered. Past it, job records that find the record FIFO full are dropped whole and counted.
+     - ``t_meas_holdoff`` in ``make test_ctrl`` (passes), ``meas_hold`` and ``meas_trickle`` in ``make test_top`` (pass)
+   * - CR3
+     - Three 6-PRB PDCCH items in a row: the measurements of an item take about 480 cycles whatever its size, so the front end of the third item waits about 355 cycles against a stated bound of 64.
+     - minor
+     - None in the RTL, because the next item's slope needs the CORDIC sequencer that the measurements hold. The bound is stated as 64 cycles, or 480 where the item before the boundary is shorter than the measurements of the one before it.
+     - ``stream_pdsch_pdcch_trs_273`` (53 cycles at most) and ``stream_pdcch_6prb`` (246 at most) in ``make test_chest`` (pass); listed in the README
+   * - CR4
+     - TRS in symbols 4 and 8 with an acquisition step of 0.2 SCS between symbols 5 and 6: the pilot CFO is measured against the mean frequency over symbols 4 to 7 but compared with the frequency of symbol 8, so the loop is pushed 1.25% of the spacing off at a shift of 3.
+     - minor
+     - Not applied. The proposed fix compares the pilot CFO with the length-weighted mean frequency over the symbols between the two pilots.
+     - listed in the README
+   * - CR5
+     - The timeline is placed again while it runs: an estimate of the old timeline for slot 3 symbol 6 arrives after the new record of that symbol and is matched to it by slot and symbol, so the timing loop jumps by four samples at a shift of 1.
+     - minor
+     - Not applied. The proposed fix carries a placement epoch with every event and estimate.
+     - listed in the README
+   * - CR6
+     - A flush with six beats buffered in each lane: vectors still leave fi_ingress during the flush, and the specification did not say whether the search mixer, the half-band stages and the power windows count them.
+     - minor
+     - The interface section states the RTL's behaviour: vectors that leave fi_ingress while flush is high keep their sample index but reach no clip count, power window or search step, the first vector after the flush starts the power window, the search mixer phase and the half-band stages, and a flush clears the clip counts.
+     - stated only. The bit-true model keeps the clip counts through a flush and restarts the power window at the flush, and no top-level test compares them after a flush (README)

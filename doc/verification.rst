@@ -372,10 +372,19 @@ Targets
 
 The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss of the bit-true chain against the double-precision model has not been measured (README, known issues).
 
+Line coverage
+-------------
+
+``make coverage`` rebuilds every unit test of dv/unit with Verilator line coverage (line and branch points) in a copy of the repository under build/coverage, in which the files are links to the repository. Each simulation run writes its own coverage file, the files are merged with verilator_coverage, and the RTL figures are computed per unit and for the whole RTL, with testbench files left out. A point counts once per source position, whichever instance reached it. The target closes with ``coverage: line X%, branch Y%`` and fails when either figure is under 90%, listing the worst files. It also fails when a unit test writes no coverage data.
+
+Exclusions are listed in dv/coverage/exclusions.txt, each with its reason. A target is a file, a line range or the body of a named function. Only code that cannot run in hardware is excluded: constant functions evaluated while parameters are elaborated, the table read only by them, and the top level, which contains only instances. Constant tables read by the hardware are counted like any other code, so every entry that no test looks up is reported as missed.
+
+The last run, on an earlier revision of the RTL, reached 83.6% of the lines and 98.1% of the branches. The missed lines were mostly entries of the constant tables of fi_ls, fi_finterp and fi_tinterp, which the unit tests look up only in part. The target has not been run on this revision and is not part of CI.
+
 Results
 -------
 
-On the last run of ``make test_top``, 72 of the 78 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, flushes in the cycle of a page start, a slot boundary and a slip, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 133 Hz (0.44% of the spacing) over the second half of its run, and ``throughput_4096`` meets the 120 us bound. ``latency_dmrs3`` is a known failure (``dv/tb/KNOWN_FAILING``). Five constrained-random tests (``random_2``, ``random_3``, ``random_4``, ``random_flush`` and ``status_cover``) fail, four of them on RS records after a slip inside a slot with the timing loop on (case 11 of ``dv/tb/FAILURES.md``) and ``random_flush`` on a register read that does not complete. ``make evm_floor`` gives a worst EVM of -43.3 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
+On the last run of ``make test_top``, 75 of the 78 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, flushes in the cycle of a page start, a slot boundary and a slip, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds without a running loop, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 133 Hz (0.44% of the spacing) over the second half of its run, and ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). Three tests are known failures (``dv/tb/KNOWN_FAILING``): ``random_1``, ``random_2`` and ``random_4``, whose test does not record the order in which the block takes CP estimates and pilot inputs, so the model drops the pilot inputs (case 11 of ``dv/tb/FAILURES.md``). ``make evm_floor`` gives a worst EVM of -43.3 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
 
 Disagreements
 -------------

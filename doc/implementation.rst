@@ -1,0 +1,347 @@
+Implementation
+==============
+
+Flatiron-IRX is implemented in the ASAP7 predictive PDK with RVT standard cells and one clock, aclk, at a period of 2,778 ps (360 MHz). Setup is signed off at the slow corner (SS, 0.63 V, 100 C) and hold at both the slow and the fast corner (FF, 0.77 V, 25 C). Every writable array over 4,096 bits is a fakeram or fakeregfile macro behind fi_ram_sp or fi_ram_1r1w, and the macros enter synthesis and timing as blackboxes from their Liberty files.
+
+Constraints
+-----------
+
+syn/constraint.sdc is the one constraint file for synthesis, timing and layout of every unit. The units register their outputs and take their inputs into a short decision at most, so a fifth of the period is left for the wiring on each side of a unit boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constraint
+     - Value
+     - Applies to
+   * - Clock period
+     - 2,778 ps
+     - aclk
+   * - Input delay, maximum
+     - 555.6 ps
+     - every input except aclk
+   * - Input delay, minimum
+     - 20 ps
+     - every input except aclk
+   * - Output delay, maximum
+     - 555.6 ps
+     - every output
+   * - Output delay, minimum
+     - 20 ps
+     - every output
+
+The layout run has no timing exception. The synthesis timing run sets one false path from aresetn, because the reset net has no buffer tree before placement and would otherwise hide every other path. The layout flow buffers that net and times it.
+
+Synthesis
+---------
+
+``make synth`` synthesizes each unit on its own and then links them under the top-level wiring. Each unit is read by Yosys with read_slang from its own file list (rtl/lib/lib.f and rtl/<unit>/<unit>.f) with SYNTHESIS defined and assertions ignored, flattened and mapped onto the slow-corner libraries. Adders use Kogge-Stone carry logic, flops are mapped with dfflibmap and the rest with ABC at a delay target of one clock period.
+
+A synchronous reset or set is kept as one AND2 or OR2 gate directly in front of its flop, outside the logic that ABC restructures. Folded into the next-state logic, a reset can come out as ``q & ~q`` on the flop's own output, which a gate-level simulation started from X never resolves although the silicon would. The gates cost about one cell per reset flop.
+
+The netlist is then timed by OpenROAD at the slow corner. Before the timing report, repair_design buffers high-fanout nets and resizes gates without placement, as the layout flow does before placement, because the mapper sees neither the macro pins nor the flops behind the reset gates as loads. Without placement there are no wire lengths, so wire delay is not part of these figures. The whole-design run links the buffered unit netlists under a netlist of fi_irx in which every unit is a box with the ports of its own RTL, and times the whole block without further repair. A unit that fails to synthesize is left as an empty box, and the run fails.
+
+The default effort skips SAT-based resource sharing and maps in one ABC round, so that most units finish within half an hour (fi_eq takes much longer). ``EFFORT=full`` adds resource sharing and the five-round speed script of the layout flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Command
+     - Function
+   * - ``make synth``
+     - Every unit, then the whole design linked from them
+   * - ``make synth UNIT=fi_eq``
+     - One unit
+   * - ``make synth UNIT=lib``
+     - The leaf modules of rtl/lib at the parameters the units use most
+   * - ``make synth UNIT=fi_cmul_16``
+     - One of those leaf configurations, named as in the summary
+   * - ``make gate_check``
+     - Gate-level reset check of fi_ingress in Icarus
+   * - ``make pnr``
+     - Layout unit by unit, ``PNR_UNITS`` selects the units
+
+``SYNTH_JOBS`` (default 3) sets how many units are synthesized at once, ``SYNTH_MEM_GB`` (default 8) caps the memory of each run and ``SYNTH_TIMEOUT`` (default 10,800 s) its time. Every run writes into build/synth/<run>/.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - netlist.v
+     - Mapped netlist from Yosys
+   * - netlist_timed.v
+     - Netlist after buffering and resizing, used for the whole-design link
+   * - stat.txt
+     - Cells and area by type
+   * - timing.txt
+     - Worst setup slack before and after buffering, total negative slack, violating endpoints, the 40 worst endpoints, the worst path of each class (register, input, output) and, for fi_irx, of each unit
+   * - setup_paths.txt, hold_paths.txt
+     - Full reports of the five worst setup and hold paths
+   * - drv.txt
+     - Slew, capacitance and fanout violations left after buffering
+   * - memories.txt
+     - Arrays that Yosys inferred, with their size and write ports
+
+build/synth/summary_<target>.txt holds one line per run. A writable array over 4,096 bits that is left as flops is reported as ``SYNTH_BIG_MEMORY``.
+
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD flow on each unit from syn/config.mk and syn/constraint.sdc. The whole block is far above 40,000 cells, so the layout is run unit by unit. ``NUM_CORES`` (default 3) sets the threads of the flow. After the flow, syn/pnr_check.tcl reads the final database with its extracted parasitics and writes build/pnr/<unit>/summary.txt, and the unit passes when both corners have no negative setup or hold slack, every signal net is routed and the detailed router left no violation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - SYNTH_HDL_FRONTEND, SYNTH_ARGS
+     - slang, ``-noabc``
+   * - CORNER, CORNERS
+     - WC, ``WC BC``
+   * - WC_LIB_FILES, BC_LIB_FILES
+     - the platform's NLDM libraries of the corner and the macro libraries
+   * - ADDITIONAL_LEFS, ADDITIONAL_LIBS
+     - the nine fakeram and three fakeregfile macros
+   * - MACRO_PLACE_HALO
+     - 2 2
+   * - GDS_ALLOW_EMPTY
+     - ``fake.*``
+   * - ADDER_MAP_FILE
+     - empty
+   * - SYNTH_MEMORY_MAX_BITS
+     - 65536
+   * - CORE_UTILIZATION, PLACE_DENSITY
+     - 40, 0.55
+
+SYNTH_MEMORY_MAX_BITS is raised because the flow counts constant tables as memories. The tables are inferred as ROMs and end up as gates, and make synth fails on any writable array over 4,096 bits, which the RAM wrappers never leave.
+
+Gate-level check
+----------------
+
+``make gate_check`` simulates the fi_ingress netlist of make synth with the ASAP7 standard-cell models in Icarus. Every flop starts at X, the data inputs stay X throughout and the valid inputs are low. After 16 cycles of reset the testbench requires s_rx0_tready to s_rx3_tready low, and then for 64 cycles after reset it requires every handshake, flag and counter output (s_rx*_tready, sv_valid, clip_valid, lane_err, pwr_valid, slip_count, insert_count, nco_phase, clip_count) to be 0 or 1. sv_index and the data outputs are qualified by their valid and are not checked. The target is outside CI.
+
+Results
+-------
+
+The figures below are from the revision of the RTL present when they were measured. Synthesis figures are at the slow corner with the default effort. Cells are the mapped cells from Yosys before buffering, and areas include the macros.
+
+Units
+~~~~~
+
+Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup slack after buffering. Cells include the macros, and flops are flop cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 12 12 14
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Flops
+     - Macros
+     - Slack (ps)
+   * - fi_ingress
+     - 62,094
+     - 8,245
+     - 4,919
+     - 0
+     - +1,292.2
+   * - fi_search
+     - 154,251
+     - 29,807
+     - 14,496
+     - 29
+     - +827.6
+   * - fi_cpml
+     - 91,029
+     - 17,336
+     - 8,146
+     - 40
+     - +1,225.4
+   * - fi_loops
+     - 28,734
+     - 3,892
+     - 4,251
+     - 0
+     - +1,178.2
+   * - fi_fft
+     - 408,565
+     - 421,741
+     - 31,801
+     - 1,045
+     - +1,098.4
+   * - fi_ssb
+     - 118,397
+     - 16,160
+     - 11,249
+     - 0
+     - +1,255.2
+   * - fi_pilot
+     - 17,650
+     - 2,304
+     - 1,017
+     - 0
+     - +1,321.8
+   * - fi_ls
+     - 416,139
+     - 64,879
+     - 32,603
+     - 76
+     - +907.8
+   * - fi_finterp
+     - 398,090
+     - 52,955
+     - 20,220
+     - 12
+     - +951.8
+   * - fi_tinterp
+     - 410,374
+     - 496,585
+     - 16,311
+     - 396
+     - +994.0
+   * - fi_ctrl
+     - 122,189
+     - 16,261
+     - 12,565
+     - 12
+     - +307.5
+   * - fi_eq
+     - not measured
+     -
+     -
+     -
+     -
+
+Every synthesized unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (307.5 ps). fi_search had 501,338 cells before its redesign. The fi_ls line is from the revision before the last change to its residual stage, whose paths had 927 ps of slack in that run. fi_eq did not finish synthesis: both the run before its solver was folded and the run after it stopped in the fine mapping step at the 8 GB memory cap of ``syn/synth.sh``, after about an hour. Its elaborated word-level counts (read_slang, ``synth -run :fine``, ``memory_map``) fell from 31,118 cells, 1,115 multipliers and 191,516 flop bits to 27,361 cells, 713 multipliers and 167,729 flop bits with the fold, with 207 fakeregfile_32x46 and 10 fakeregfile_128x64 macros in both.
+
+Leaf modules
+~~~~~~~~~~~~
+
+Measured with ``make synth UNIT=lib``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 33 10 10 10 15
+
+   * - Run
+     - Parameters
+     - Cells
+     - Macros
+     - Area (um2)
+     - Slack (ps)
+   * - fi_fifo_64x16
+     - WIDTH 64, DEPTH_LOG2 4
+     - 5,234
+     - 0
+     - 760
+     - 1,792.8
+   * - fi_fifo_128x64
+     - WIDTH 128, DEPTH_LOG2 6
+     - 1,490
+     - 2
+     - 673
+     - 1,719.0
+   * - fi_reg_slice_128
+     - WIDTH 128
+     - 1,038
+     - 0
+     - 176
+     - 1,965.7
+   * - fi_ram_sp_128x3276
+     - WIDTH 128, DEPTH 3276
+     - 2,735
+     - 52
+     - 18,148
+     - 1,766.9
+   * - fi_ram_1r1w_64x128
+     - WIDTH 64, DEPTH 128
+     - 2
+     - 1
+     - 275
+     - 2,004.4
+   * - fi_cmul_16
+     - 16 x 16, OUT_W 16, SHIFT 15
+     - 7,387
+     - 0
+     - 905
+     - 940.6
+   * - fi_cordic_rot
+     - W 18, ITER 16, rotation
+     - 11,970
+     - 0
+     - 1,772
+     - 1,444.2
+   * - fi_cordic_vec
+     - W 18, ITER 16, vectoring
+     - 11,727
+     - 0
+     - 1,705
+     - 1,574.1
+   * - fi_recip_16
+     - W 16
+     - 2,237
+     - 0
+     - 287
+     - 1,669.7
+   * - fi_norm_32
+     - W 32, SHIFT_W 5
+     - 576
+     - 0
+     - 90
+     - 1,919.7
+   * - fi_gold
+     - 
+     - 2,827
+     - 0
+     - 377
+     - 1,795.8
+
+Every leaf module meets timing, so none of them needed a further pipeline stage.
+
+Layout
+~~~~~~
+
+fi_loops was laid out with ``make pnr`` (``PNR_UNITS=fi_loops``) on a copy of an earlier revision of the tree, before the numerology conversion states were added to fi_loops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - fi_loops
+   * - Standard cells after layout (without fill and tap cells)
+     - 20,845
+   * - Cell area, utilization
+     - 2,678.5 um2, 45.5 %
+   * - Setup slack, WC
+     - 770.2 ps
+   * - Hold slack, WC
+     - 62.9 ps
+   * - Setup slack, BC
+     - 1,587.3 ps
+   * - Hold slack, BC
+     - 24.2 ps
+   * - Signal nets, unrouted
+     - 21,138, 0
+   * - Detailed router violations
+     - 0
+   * - Run time, peak memory
+     - 2 h 8 min on 3 threads, 6.4 GB (detailed routing)
+
+The timing is from the extracted parasitics of the final layout with propagated clocks.
+
+Gate-level check
+~~~~~~~~~~~~~~~~
+
+``make gate_check`` passed on the fi_ingress netlist: every checked output was known in all 65 checked cycles and every tready was low in reset.
+
+Not run
+~~~~~~~
+
+The whole design was not linked and timed, because fi_eq has no netlist. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress only.

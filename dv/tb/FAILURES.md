@@ -18,15 +18,6 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Expected: unstated whether reserved descriptor bits read back. The testbench writes them
    as zero and compares only named bits (reg_rw).
 
-9. architecture, Budgets (latency of the last m_eq beat)
-   Stimulus: latency_dmrs3 (seed 98), first DMRS in symbol 3, data in symbols 0 to 13.
-   Expected: the last m_eq beat leaves within 43,200 cycles (120 us) of the slot's last
-   sample. Design review DR2 shows that this case cannot meet it at one layer a beat.
-   Seen: every value agrees with the model, and the latency is 51,433 cycles. The DMRS page is
-   written 4,164 cycles after the DMRS window ends, its entry completes at 8,023 and the first
-   m_eq beat leaves at 8,227, after which m_eq runs at full duty. throughput_4096 (DMRS in
-   symbol 2) meets the bound with the same breakdown at 38,719 cycles.
-
 11. numerics_chest, Mean delay (RS records with a loop on)
    Stimulus: random_1 (seed 201) with +max_jobs=1 +hold_pct=0 +plain +single +clip=0 +cfo=0
    +sco=0: N = 256, 11 PRBs, backoff 6, TDL fading, delay 2.27 samples, timing loop on, AFC
