@@ -45,6 +45,11 @@ class fi_test_random extends fi_test_pdsch;
   int refused_full;
   int refused_unfit;
 
+  // order in which fi_loops took estimates and pilot inputs
+  longint accept[$];
+  int seen_vector[$];
+  int seen_kind[$];
+
   function new(vif_t vif, string name);
     super.new(vif, name);
   endfunction
@@ -503,6 +508,8 @@ class fi_test_random extends fi_test_pdsch;
     polling  = 1;
     pressing = 1;
     fork
+      record_beats();
+      observe();
       poll();
       press();
     join_none
@@ -533,6 +540,74 @@ class fi_test_random extends fi_test_pdsch;
     end
   endtask
 
+  function int count_kind(int kind);
+    int n = 0;
+    foreach (seen_kind[i]) if (seen_kind[i] == kind) n++;
+    return n;
+  endfunction
+
+  task automatic record_beats();
+    forever begin
+      @(posedge vif.aclk);
+      if (vif.aresetn && vif.rx_tvalid[0] && vif.rx_tready[0]) accept.push_back(longint'(vif.cycle));
+    end
+  endtask
+
+  // input vectors taken by fi_ingress when a pulse came, two cycles before irq_event
+  function int vectors_before(longint pulse);
+    int lo = 0;
+    int hi = accept.size();
+    while (lo < hi) begin
+      int mid = (lo + hi) / 2;
+      if (accept[mid] < pulse) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo;
+  endfunction
+
+  // Only the status bits read are cleared, so that a pulse of the other kind raises irq_event
+  // again. An estimate that came with a pilot input in the same cycle is kind 3.
+  task automatic observe();
+    bit [31:0] mask = (32'd1 << EVT_EST) | (32'd1 << EVT_PILOT);
+    bit [31:0] v;
+    fw.wr(R_EVT_STATUS, mask);
+    fw.wr(R_EVT_ENABLE, mask);
+    forever begin
+      longint pulse;
+      int vector;
+      while (!vif.irq_event) @(posedge vif.aclk);
+      pulse = longint'(vif.cycle) - 2;
+      fw.rd(R_EVT_STATUS, v);
+      v &= mask;
+      fw.wr(R_EVT_STATUS, v);
+      vector = vectors_before(pulse);
+      if (v[EVT_EST]) begin
+        seen_vector.push_back(vector);
+        seen_kind.push_back(v[EVT_PILOT] ? 3 : 0);
+      end
+      if (v[EVT_PILOT]) begin
+        seen_vector.push_back(vector);
+        seen_kind.push_back(1);
+      end
+      repeat (3) @(posedge vif.aclk);
+    end
+  endtask
+
+  task automatic check_order();
+    fi_log::info($sformatf(
+                 "%0d estimates and %0d fi_ls pilot work items taken, model %0d and %0d",
+                 count_kind(0) + count_kind(3),
+                 count_kind(1),
+                 fm_top_reg(9),
+                 fm_top_npilots()
+                 ));
+    fi_log::check(fm_top_order_error() == 0 && fm_top_ambiguous() == 0, $sformatf(
+                  "%0d gated estimates too close to a pilot input to order", fm_top_ambiguous()));
+    fi_log::check(fm_top_order_error() == 0, "the block took inputs that the model had not produced");
+    fi_log::check(count_kind(1) == fm_top_npilots(), "pilot work items differ from the model");
+    fi_log::check(count_kind(0) + count_kind(3) == fm_top_reg(9), "estimates differ from the model");
+  endtask
+
   // random ready levels and hold-off windows on the three outputs; m_meas is held only briefly
   // so that its record FIFO does not overflow
   task automatic press();
@@ -558,6 +633,7 @@ class fi_test_random extends fi_test_pdsch;
     if (change_slot > 0)
       fm_top_cfg_at(change_slot, new_n_prb, new_backoff, int'(carrier_step), clip_thr);
     if (flushed) fm_top_place(int'(replace_index()), 0, replace_slot);
+    if (loop_en & 3) foreach (seen_vector[i]) fm_top_seen(seen_vector[i], seen_kind[i]);
 
     // an SSB job that lost one of its symbols ends FAILED
     foreach (acc_jobs[j]) begin
@@ -578,6 +654,8 @@ class fi_test_random extends fi_test_pdsch;
     super.run();
     pressing = 0;
     polling  = 0;
+    // the model counts estimates and pilot inputs only while a loop takes them
+    if (loop_en & 3) check_order();
     if (flush_slot > 0) check_before_flush();
     check_drops();
     expect_reg(R_CNT_LANE_ERR, 0, 32'hffffffff, "CNT_LANE_ERR");
