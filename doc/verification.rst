@@ -384,7 +384,7 @@ The last run, on an earlier revision of the RTL, reached 83.6% of the lines and 
 Results
 -------
 
-On the last run of ``make test_top``, 75 of the 78 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, flushes in the cycle of a page start, a slot boundary and a slip, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds without a running loop, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 133 Hz (0.44% of the spacing) over the second half of its run, and ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). Three tests are known failures (``dv/tb/KNOWN_FAILING``): ``random_1``, ``random_2`` and ``random_4``, whose test does not record the order in which the block takes CP estimates and pilot inputs, so the model drops the pilot inputs (case 11 of ``dv/tb/FAILURES.md``). ``make evm_floor`` gives a worst EVM of -43.3 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
+On the last run of ``make test_top``, all 78 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, flushes in the cycle of a page start, a slot boundary and a slip, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 133 Hz (0.44% of the spacing) over the second half of its run, and ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -43.3 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
 
 Disagreements
 -------------

@@ -107,7 +107,6 @@ The whole design was not linked and timed, because fi_eq has no netlist. fi_sear
 
 Features, targets and tests that are not finished, each with its reason.
 
-- Top-level tests that fail are listed in `dv/tb/KNOWN_FAILING` with their cases in `dv/tb/FAILURES.md`. They are the random seeds `random_1`, `random_2` and `random_4`, whose test does not pass the order in which the block takes CP estimates and pilot inputs to the model, so the model drops the pilot inputs that the block applies (case 11).
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - The implementation loss of the bit-true chain against the double-precision model (0.25 dB) has not been measured. The double model and its sweeps exist (`make accuracy`), but the comparison on the same waveforms and job sets has not been built.
 - fi_eq does not finish synthesis within the 8 GB memory cap of `syn/synth.sh`. Two runs, before and after the solver was folded, stopped in the fine mapping step after about an hour, so its area and timing at 2,778 ps are unmeasured and the whole design has not been linked and timed. Its elaborated counts are in doc/implementation.rst. fi_eq still holds about 168,000 flop bits, and its block-normalization shifters, A loading and MSE stage work once per solve, so they idle every other cycle at ranks 3 and 4.
