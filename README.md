@@ -57,6 +57,7 @@ The test command is `make lint elab test mutants`, which is also what `.ci/run` 
 | `make cover_top` | cover points of the top-level testbench from Verilator's `--coverage-user` data (outside CI) |
 | `make accuracy` | accuracy sweeps of the double-precision model (outside CI) |
 | `make synth` | synthesis of every unit at the slow corner, then the whole design linked from the unit netlists; `make synth UNIT=<unit>` runs one unit |
+| `make gate_check` | gate-level reset check of the fi_ingress netlist from X in Icarus (outside CI) |
 | `make pnr` | OpenROAD flow in ASAP7, unit by unit from one config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`), because the whole block is far above 40,000 cells |
 
 ## Measured results
@@ -80,7 +81,7 @@ Each figure names the make target that measured it.
 | bit-true model: EVM floor, 256QAM, -12 dBFS, no noise or fading, ranks 1 to 4, every equalizer mode, N up to 4096 | worst -43.3 dB (N = 4096, rank 4, MMSE-IRC) | at most -40 dB | `make evm_floor` |
 | fi_loops residual CFO after convergence, 0 dB SNR, 300 ns exponential profile, 100 Hz Doppler | at most 133 Hz (0.44% of the spacing), rms 77 Hz | under 2% of the spacing | `make test_top` (`loops_fading`) |
 
-`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run.
+`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. On the last run of `make test` all 78 top-level tests and every unit test passed (`test: 4861 passed, 0 failed`), and `dv/tb/KNOWN_FAILING` is empty.
 
 ### Synthesis
 
