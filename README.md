@@ -81,7 +81,7 @@ Each figure names the make target that measured it.
 | bit-true model: EVM floor, 256QAM, -12 dBFS, no noise or fading, ranks 1 to 4, every equalizer mode, N up to 4096 | worst -43.3 dB (N = 4096, rank 4, MMSE-IRC) | at most -40 dB | `make evm_floor` |
 | fi_loops residual CFO after convergence, 0 dB SNR, 300 ns exponential profile, 100 Hz Doppler | at most 133 Hz (0.44% of the spacing), rms 77 Hz | under 2% of the spacing | `make test_top` (`loops_fading`) |
 
-`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. On the last run of `make test` all 78 top-level tests and every unit test passed (`test: 4861 passed, 0 failed`), and `dv/tb/KNOWN_FAILING` is empty.
+`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. On the last run of `make test` all 78 top-level tests and every unit test passed (`test: 4861 passed, 0 failed`), and `dv/tb/KNOWN_FAILING` is empty. `.ci/run` took 25 minutes on eight cores, of which `make mutants` took about 13.
 
 ### Synthesis
 
@@ -113,7 +113,7 @@ Features, targets and tests that are not finished, each with its reason.
 - fi_eq does not finish synthesis within the 8 GB memory cap of `syn/synth.sh`. Two runs, before and after the solver was folded, stopped in the fine mapping step after about an hour, so its area and timing at 2,778 ps are unmeasured and the whole design has not been linked and timed. Its elaborated counts are in doc/implementation.rst. fi_eq still holds about 168,000 flop bits, and its block-normalization shifters, A loading and MSE stage work once per solve, so they idle every other cycle at ranks 3 and 4.
 - `make pnr` has not been run on this revision. Only fi_loops was laid out, on an earlier revision, and the gate-level check from X (`make gate_check`) has been run on an earlier fi_ingress netlist only. The synthesized netlists have not run a top-level test.
 - Line and branch coverage of the unit tests is not in CI and was last measured at 83.6% of lines and 98.1% of branches, under the 90% target, by `make coverage` on an earlier revision. Formal proofs (`make formal`, 20 checks passing) stay out of CI until coverage joins it. `make cover_top` hits 164 of 170 cover points, and the bins never hit are listed with their reasons in doc/verification.rst.
-- `make mutants` does not meet its target. Of the 30 rows of `dv/mutants/mutants.tsv`, five survive their tests and are listed in `dv/mutants/KNOWN_SURVIVING` (M20, M26, M29, M34, M35), each believed equivalent for the reason given there, but none proved with eqy or mcy. Listed survivors are reported and do not fail the run. M06 and M19 are the two waivers (`dv/mutants/waivers.txt`), each proved equivalent by a script that `make mutants` runs before it counts the waiver. M19 is proved at 257 x 16, the smallest delay line kept in RAM, and the proof at the largest instance (542 x 50) did not finish within an hour. Five rows whose lines were rewritten left the table and five new rows were drawn.
+- `make mutants` does not meet its target. Its last run gave 23 killed, 2 waived and 5 known survivors of the 30 rows of `dv/mutants/mutants.tsv`. The five survive their tests and are listed in `dv/mutants/KNOWN_SURVIVING` (M20, M26, M29, M34, M35), each believed equivalent for the reason given there, but none proved with eqy or mcy. Listed survivors are reported and do not fail the run. M06 and M19 are the two waivers (`dv/mutants/waivers.txt`), each proved equivalent by a script that `make mutants` runs before it counts the waiver. M19 is proved at 257 x 16, the smallest delay line kept in RAM, and the proof at the largest instance (542 x 50) did not finish within an hour. Five rows whose lines were rewritten left the table and five new rows were drawn.
 - fi_ls items shorter than the measurements of the item before them leave its front end idle up to 480 cycles at a boundary (design review CR3), because the next item's slope needs the sequencer that the measurements hold. Items of about 40 PRBs and more stream with at most 64 idle cycles. A held report port stalls the next item's measurements.
 - fi_loops compares a pilot CFO with the frequency of the later pilot symbol rather than the mean frequency over the symbols between the two pilots, which can push the loop by about 1.25% of the spacing after a frequency step (design review CR4). After the timeline is placed again while it runs, an estimate of the old timeline can be matched to the new record of the same slot and symbol (CR5).
 - The bit-true model keeps CLIP0 to CLIP3 through a flush and restarts the power window at the flush point, while the interface section (design review CR6) clears the clip counts and starts the window at the first vector after the flush. No top-level test reads them after a flush, so the difference is not checked.
