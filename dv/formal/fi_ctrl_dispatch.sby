@@ -17,8 +17,8 @@ prove_mode: abc pdr
 cover_mode: smtbmc yices
 
 [script]
-fair: read_slang --single-unit -D FAIR +incdir+rtl/include rtl/include/fi_defs.vh fi_ctrl_sizes.vh rtl/ctrl/fi_ctrl_list.v rtl/ctrl/fi_ctrl_dispatch.v fi_ctrl_dispatch_formal.sv --top fi_ctrl_dispatch_formal
-~fair: read_slang --single-unit +incdir+rtl/include rtl/include/fi_defs.vh fi_ctrl_sizes.vh rtl/ctrl/fi_ctrl_list.v rtl/ctrl/fi_ctrl_dispatch.v fi_ctrl_dispatch_formal.sv --top fi_ctrl_dispatch_formal
+fair: read_slang --single-unit -D FAIR +incdir+rtl/include +incdir+rtl/ctrl rtl/include/fi_defs.vh fi_ctrl_sizes.vh rtl/ctrl/fi_ctrl_list.v rtl/ctrl/fi_ctrl_dispatch.v fi_ctrl_dispatch_formal.sv --top fi_ctrl_dispatch_formal
+~fair: read_slang --single-unit +incdir+rtl/include +incdir+rtl/ctrl rtl/include/fi_defs.vh fi_ctrl_sizes.vh rtl/ctrl/fi_ctrl_list.v rtl/ctrl/fi_ctrl_dispatch.v fi_ctrl_dispatch_formal.sv --top fi_ctrl_dispatch_formal
 prep -flatten -top fi_ctrl_dispatch_formal
 memory_map
 techmap
@@ -31,5 +31,6 @@ keep_progress: chformal -assert -remove t:$check c:*_progress %d
 rtl/include/fi_defs.vh rtl/include/fi_defs.vh
 rtl/ctrl/fi_ctrl_list.v rtl/ctrl/fi_ctrl_list.v
 rtl/ctrl/fi_ctrl_dispatch.v rtl/ctrl/fi_ctrl_dispatch.v
+rtl/ctrl/fi_ctrl_functions.vh rtl/ctrl/fi_ctrl_functions.vh
 fi_ctrl_sizes.vh dv/formal/fi_ctrl_sizes.vh
 fi_ctrl_dispatch_formal.sv dv/formal/fi_ctrl_dispatch_formal.sv

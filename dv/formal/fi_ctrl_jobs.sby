@@ -17,7 +17,7 @@ prove_mode: abc pdr
 bmc_mode: abc bmc3
 
 [script]
-read_slang --single-unit +incdir+rtl/include rtl/include/fi_defs.vh fi_ctrl_sizes.vh rtl/ctrl/fi_ctrl_list.v rtl/ctrl/fi_ctrl_pages.v rtl/ctrl/fi_ctrl_commit.v rtl/ctrl/fi_ctrl_events.v rtl/ctrl/fi_ctrl_release.v rtl/ctrl/fi_ctrl_record.v rtl/ctrl/fi_ctrl_dispatch.v rtl/ctrl/fi_ctrl_jobs.v fi_ctrl_jobs_formal.sv --top fi_ctrl_jobs_formal
+read_slang --single-unit +incdir+rtl/include +incdir+rtl/ctrl rtl/include/fi_defs.vh fi_ctrl_sizes.vh rtl/ctrl/fi_ctrl_list.v rtl/ctrl/fi_ctrl_pages.v rtl/ctrl/fi_ctrl_commit.v rtl/ctrl/fi_ctrl_events.v rtl/ctrl/fi_ctrl_release.v rtl/ctrl/fi_ctrl_record.v rtl/ctrl/fi_ctrl_dispatch.v rtl/ctrl/fi_ctrl_jobs.v fi_ctrl_jobs_formal.sv --top fi_ctrl_jobs_formal
 prep -flatten -top fi_ctrl_jobs_formal
 memory_map
 techmap

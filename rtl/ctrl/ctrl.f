@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+rtl/ctrl
 rtl/ctrl/fi_ctrl_axil.v
 rtl/ctrl/fi_ctrl_shadow.v
 rtl/ctrl/fi_ctrl_regs.v

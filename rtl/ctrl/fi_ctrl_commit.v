@@ -64,39 +64,7 @@ module fi_ctrl_commit (
   integer j;
   integer l;
 
-  function automatic slot_before;
-    input [SLOT_W-1:0] slot_a;
-    input [SYM_W-1:0] sym_a;
-    input [SLOT_W-1:0] slot_b;
-    input [SYM_W-1:0] sym_b;
-    reg [SLOT_W-1:0] diff;
-    begin
-      diff = slot_a - slot_b;
-      if (slot_a != slot_b) begin
-        slot_before = diff[SLOT_W-1];
-      end else begin
-        slot_before = (sym_a < sym_b);
-      end
-    end
-  endfunction
-
-  function automatic [PAGE_W-1:0] page_of;
-    input [NSYM*PAGE_W-1:0] map;
-    input [SYM_W-1:0] sym;
-    begin
-      page_of = map[PAGE_W*sym+:PAGE_W];
-    end
-  endfunction
-
-  function automatic [1:0] reader_amount;
-    input ls_bit;
-    input eq_bit;
-    input ssb_bit;
-    input hold_bit;
-    begin
-      reader_amount = {1'b0, ls_bit} + {1'b0, eq_bit} + {1'b0, ssb_bit} + {1'b0, hold_bit};
-    end
-  endfunction
+  `include "fi_ctrl_functions.vh"
 
   // job table views
   reg [SLOT_W-1:0] job_slot[0:NJOB-1];

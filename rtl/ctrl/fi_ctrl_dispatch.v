@@ -115,13 +115,7 @@ module fi_ctrl_dispatch (
   integer l;
   integer e;
 
-  function automatic [PAGE_W-1:0] page_of;
-    input [NSYM*PAGE_W-1:0] map;
-    input [SYM_W-1:0] sym;
-    begin
-      page_of = map[PAGE_W*sym+:PAGE_W];
-    end
-  endfunction
+  `include "fi_ctrl_functions.vh"
 
   // job table views
   reg [TYPE_W-1:0] job_type[0:NJOB-1];

@@ -48,13 +48,7 @@ module fi_ctrl_release (
   integer j;
   integer l;
 
-  function automatic [PAGE_W-1:0] page_of;
-    input [NSYM*PAGE_W-1:0] map;
-    input [SYM_W-1:0] sym;
-    begin
-      page_of = map[PAGE_W*sym+:PAGE_W];
-    end
-  endfunction
+  `include "fi_ctrl_functions.vh"
 
   function automatic [NPAGE-1:0] page_onehot;
     input [PAGE_W-1:0] page;
