@@ -13,7 +13,8 @@ module fi_fft_inbuf_sva (
     input logic        sdf_restart,
     input logic        pipe_idle,
     input logic        entry,
-    input logic        chain
+    input logic        chain,
+    input logic        select_reg
 );
 
   localparam int BUFFER_WORDS = 2048;
@@ -43,6 +44,16 @@ module fi_fft_inbuf_sva (
   assert property (@(posedge aclk) disable iff (!aresetn || flush) entry && !chain && !pipe_idle |=> !sdf_restart)
   else $error("fi_fft_inbuf: pipeline restarted while busy");
 
+  // every window holds an even number of vectors, so the half select returns
+  // to the low half at its end and is not cleared again at entry
+  a_entry_low_half :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) entry && !chain |-> !select_reg)
+  else $error("fi_fft_inbuf: transform entered on the high half of a word");
+
+  a_chain_high_half :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) chain |-> select_reg)
+  else $error("fi_fft_inbuf: chained transform follows a window that ended on the low half");
+
 endmodule
 
 bind fi_fft_inbuf fi_fft_inbuf_sva u_fi_fft_inbuf_sva (
@@ -60,5 +71,6 @@ bind fi_fft_inbuf fi_fft_inbuf_sva u_fi_fft_inbuf_sva (
     .sdf_restart     (sdf_restart),
     .pipe_idle       (pipe_idle),
     .entry           (entry),
-    .chain           (chain)
+    .chain           (chain),
+    .select_reg      (select_reg)
 );

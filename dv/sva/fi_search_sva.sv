@@ -1,7 +1,10 @@
+`include "fi_defs.vh"
+
 module fi_search_sva (
     input logic         aclk,
     input logic         aresetn,
     input logic         flush,
+    input logic [  3:0] cfg_fft_log2,
     input logic         srch_start,
     input logic         srch_busy,
     input logic         srch_done,
@@ -25,6 +28,12 @@ module fi_search_sva (
       {srch_busy, srch_done, rep_valid}
   ))
   else $error("fi_search: unknown control output");
+
+  // the decimation depth is taken from the low bits of the size
+  a_size_legal :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      cfg_fft_log2 >= `FI_FFT_LOG2_MIN && cfg_fft_log2 <= `FI_FFT_LOG2_MAX)
+  else $error("fi_search: FFT size 2^%0d outside the supported sizes", cfg_fft_log2);
 
   // record handshake
   a_rep_stable :
@@ -73,6 +82,7 @@ bind fi_search fi_search_sva u_fi_search_sva (
     .aclk       (aclk),
     .aresetn    (aresetn),
     .flush      (flush),
+    .cfg_fft_log2(cfg_fft_log2),
     .srch_start (srch_start),
     .srch_busy  (srch_busy),
     .srch_done  (srch_done),

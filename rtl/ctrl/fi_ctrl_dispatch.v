@@ -109,6 +109,7 @@ module fi_ctrl_dispatch (
   localparam QUEUE_DEPTH = 1 << QUEUE_LOG2;
   localparam INFLIGHT_W = TAG_W + SYM_W + PAGE_W + 1 + MAX_RS + MAX_RS * ENTRY_W;
   localparam [1:0] EQ_COOLDOWN = 2'd2;
+  localparam [SYM_W-1:0] LAST_SYM = NSYM - 1;
 
   integer j;
   integer i;
@@ -280,16 +281,19 @@ module fi_ctrl_dispatch (
   // next data symbol per job and its entry list
   reg  [ SYM_W-1:0] next_sym_comb [0:NJOB-1];
   reg  [  NJOB-1:0] next_has_comb;
+  reg  [  NSYM-1:0] next_open;
   wire [MAX_RS-1:0] next_list_comb[0:NJOB-1];
 
+  // the last symbol is taken when no earlier one is open, and a job with no
+  // open symbol is never offered because next_has is low
   always @(*) begin
     for (j = 0; j < NJOB; j = j + 1) begin
-      next_sym_comb[j] = {SYM_W{1'b0}};
-      next_has_comb[j] = 1'b0;
-      for (l = NSYM - 1; l >= 0; l = l - 1) begin
-        if (job_need_eq[j][l] && !job_eq_sent[j][l]) begin
+      next_open = job_need_eq[j] & ~job_eq_sent[j];
+      next_has_comb[j] = |next_open;
+      next_sym_comb[j] = LAST_SYM;
+      for (l = NSYM - 2; l >= 0; l = l - 1) begin
+        if (next_open[l]) begin
           next_sym_comb[j] = l[SYM_W-1:0];
-          next_has_comb[j] = 1'b1;
         end
       end
     end

@@ -612,10 +612,10 @@ module fi_ctrl_regs (
         tl_running,
         flush_reg
       };
-      A_EVT_STATUS: rd_data = {{(32 - NSTATUS) {1'b0}}, evt_status_reg};
-      A_ERR_STATUS: rd_data = {{(32 - NSTATUS) {1'b0}}, err_status_reg};
-      A_EVT_ENABLE: rd_data = {{(32 - NSTATUS) {1'b0}}, evt_enable_reg};
-      A_ERR_ENABLE: rd_data = {{(32 - NSTATUS) {1'b0}}, err_enable_reg};
+      A_EVT_STATUS: rd_data[NSTATUS-1:0] = evt_status_reg;
+      A_ERR_STATUS: rd_data[NSTATUS-1:0] = err_status_reg;
+      A_EVT_ENABLE: rd_data[NSTATUS-1:0] = evt_enable_reg;
+      A_ERR_ENABLE: rd_data[NSTATUS-1:0] = err_enable_reg;
       A_SLIP_COUNT: rd_data = {insert_count, slip_count};
       A_NCO_PHASE: rd_data = nco_phase;
       A_MEAS_LIMIT: rd_data = {16'd0, meas_limit_reg};
@@ -655,7 +655,7 @@ module fi_ctrl_regs (
       A_JOB_STATE: rd_data = job_state;
       A_HOLD_RELEASE: rd_data = 32'd0;
       A_RESOURCES: rd_data = {10'd0, entry_used, job_reserved};
-      A_PAGE_FREE: rd_data = {{(32 - `FI_NPAGE) {1'b0}}, page_free};
+      A_PAGE_FREE: rd_data[`FI_NPAGE-1:0] = page_free;
       default: begin
         if (rd_is_peak) begin
           rd_data = srch_peaks[32*peak_word+:32];

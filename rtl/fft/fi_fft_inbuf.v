@@ -203,7 +203,6 @@ module fi_fft_inbuf #(
             mask_reg       <= head_mask;
             words_left_reg <= {1'b0, head_mask[COUNT_W-1:1]} + 1'b1;
             count_reg      <= {COUNT_W{1'b0}};
-            select_reg     <= 1'b0;
           end
         end
         ST_FRAME: begin

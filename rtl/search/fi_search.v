@@ -8,7 +8,9 @@ module fi_search (
     input  wire [           `FI_VEC_W-1:0] sv_data,
     input  wire [           `FI_IDX_W-1:0] sv_index,
     input  wire                            cfg_scs,
+    /* verilator lint_off UNUSEDSIGNAL */  // the size is taken from its low bits
     input  wire [      `FI_FFT_LOG2_W-1:0] cfg_fft_log2,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [         `FI_PHASE_W-1:0] cfg_ssb_mix,
     input  wire                            srch_start,
     input  wire [                    23:0] srch_window,
@@ -75,17 +77,11 @@ module fi_search (
     end
   endgenerate
 
-  reg [2:0] stages;
+  // sizes of 256 to 4096 points need zero to four stages, which are the low
+  // three bits of their log2 size. The shadow registers refuse other sizes.
+  wire [2:0] stages;
 
-  always @(*) begin
-    if (cfg_fft_log2 <= 4'd8) begin
-      stages = 3'd0;
-    end else if (cfg_fft_log2 >= 4'd12) begin
-      stages = 3'd4;
-    end else begin
-      stages = cfg_fft_log2[2:0];
-    end
-  end
+  assign stages = cfg_fft_log2[2:0];
 
   // decimated sample, requantized to 8 bits
   wire [`FI_VEC_W-1:0] dec_data;
