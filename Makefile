@@ -45,7 +45,7 @@ gate_check:
 	bash syn/gate_check.sh
 
 mutants:
-	bash scripts/mutants_run.sh $(MUTANT_UNITS)
+	MUTANT_JOBS=$(JOBS) bash scripts/mutants_run.sh $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,9 +1,10 @@
 """Draws mutant lines with shuf and picks a fault for each from a fixed operator list.
 
 Rows are appended to dv/mutants/mutants.tsv. With --relocate, rows whose line
-moved are given its new file and line (the text must occur exactly once in the
-unit's folder), and rows whose line is gone leave the table; nothing else in a
-row is ever changed.
+moved are given its new file and line, and rows whose line is gone leave the
+table; nothing else in a row is ever changed. A line whose text occurs more
+than once in the unit's folder is placed by the lines around it in the revision
+given after --relocate (by default the last commit of the table).
 """
 import os
 import re
@@ -53,7 +54,40 @@ def candidate_lines(path):
     return out
 
 
-def relocate():
+CONTEXT = 4
+
+
+def old_context(revision, path, number):
+    """Lines around a row's line in the revision where the row was placed."""
+    shown = subprocess.run(["git", "show", "%s:%s" % (revision, path)],
+                           capture_output=True, text=True)
+    if shown.returncode != 0:
+        return {}
+    lines = shown.stdout.split("\n")
+    around = {}
+    for offset in range(-CONTEXT, CONTEXT + 1):
+        index = number - 1 + offset
+        if offset != 0 and 0 <= index < len(lines) and lines[index].strip():
+            around[offset] = lines[index].strip()
+    return around
+
+
+def context_score(path, number, around):
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    score = 0
+    for offset, text in around.items():
+        index = number - 1 + offset
+        if 0 <= index < len(lines) and lines[index].strip() == text:
+            score += 1
+    return score
+
+
+def relocate(revision):
+    if revision is None:
+        revision = subprocess.run(
+            ["git", "log", "-1", "--format=%H", "--", TABLE],
+            capture_output=True, text=True, check=True).stdout.strip() or "HEAD"
     with open(TABLE) as handle:
         rows = handle.readlines()[1:]
     kept = []
@@ -72,13 +106,21 @@ def relocate():
         hits = []
         folder = os.path.join("rtl", unit)
         for name in sorted(os.listdir(folder)):
-            if not name.endswith(".v"):
+            if not name.endswith((".v", ".vh")):
                 continue
             candidate = os.path.join(folder, name)
             with open(candidate) as handle:
                 for index, text in enumerate(handle, 1):
                     if text.strip() == old:
                         hits.append((candidate, index))
+        if len(hits) > 1:
+            around = old_context(revision, path, number)
+            scored = sorted(((context_score(p, n, around), p, n) for p, n in hits),
+                            reverse=True)
+            if around and scored[0][0] > 0 and scored[0][0] > scored[1][0]:
+                print("%s placed by %d of %d lines around it" % (
+                    fields[0], scored[0][0], len(around)))
+                hits = [(scored[0][1], scored[0][2])]
         if len(hits) == 1:
             fields[3], fields[4] = hits[0][0], str(hits[0][1])
             print("%s moved to %s:%d" % (fields[0], hits[0][0], hits[0][1]))
@@ -94,9 +136,22 @@ def relocate():
         handle.writelines(kept)
 
 
+def used_ids(rows):
+    """Numbers of the rows in the table now and in every committed version."""
+    numbers = {int(r.split("\t")[0][1:]) for r in rows}
+    revisions = subprocess.run(
+        ["git", "log", "--format=%H", "--", TABLE],
+        capture_output=True, text=True).stdout.split()
+    for revision in revisions:
+        shown = subprocess.run(["git", "show", "%s:%s" % (revision, TABLE)],
+                               capture_output=True, text=True).stdout
+        numbers.update(int(m) for m in re.findall(r"^M(\d+)\t", shown, re.M))
+    return numbers
+
+
 def main():
     if len(sys.argv) > 1 and sys.argv[1] == "--relocate":
-        relocate()
+        relocate(sys.argv[2] if len(sys.argv) > 2 else None)
         return
     count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
     control = int(sys.argv[2]) if len(sys.argv) > 2 else count // 2
@@ -126,7 +181,7 @@ def main():
             input="\n".join(pool[kind]) + "\n", capture_output=True, text=True,
             check=True).stdout.splitlines()
         picked.extend(shuffled)
-    next_id = 1 + max([int(r.split("\t")[0][1:]) for r in rows] or [0])
+    next_id = 1 + max(used_ids(rows) or [0])
     with open(TABLE, "w") as handle:
         handle.write(HEADER)
         handle.writelines(rows)

@@ -6,7 +6,7 @@ table=dv/mutants/mutants.tsv
 [ -s "$table" ] || { echo "mutants: $table missing"; exit 1; }
 jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p build/mutants
-rm -f build/mutants/*.result
+rm -f build/mutants/*.result build/mutants/*.proof.rc
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
@@ -50,22 +50,56 @@ PY
 export -f run_one
 
 enabled=" $* "
+start=$(date +%s)
+
+# rows of the enabled units, waived rows apart
+rows=()
+waived_ids=()
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [ "$id" = id ] && continue
   case "$enabled" in *" $unit "*) ;; *) continue ;; esac
-  # a waived row stands only while its equivalence proof passes
   if grep -q "^$id	" dv/mutants/waivers.txt 2>/dev/null; then
-    lower=$(echo "$id" | tr 'A-Z' 'a-z')
-    proof=$(ls dv/mutants/*/"${lower}"_*.sh 2>/dev/null | head -n 1)
-    if [ -n "$proof" ] && bash "$proof" </dev/null >"build/mutants/$id.proof.log" 2>&1; then
-      echo "$id waived $(grep "^$id	" dv/mutants/waivers.txt | cut -f2-)" >"build/mutants/$id.result"
-    else
-      echo "$id proof-failed ${proof:-no proof script}, see build/mutants/$id.proof.log" >"build/mutants/$id.result"
-    fi
+    waived_ids+=("$id")
+  else
+    rows+=("$id" "$unit" "$file" "$line" "$old" "$new" "$test")
+  fi
+done <"$table"
+
+# a waived row stands only while its equivalence proof passes, and the proofs
+# run beside the build pool
+proof_pids=()
+for id in "${waived_ids[@]}"; do
+  lower=$(echo "$id" | tr 'A-Z' 'a-z')
+  proof=$(ls dv/mutants/*/"${lower}"_*.sh 2>/dev/null | head -n 1)
+  if [ -z "$proof" ]; then
+    echo "$id proof-failed no proof script" >"build/mutants/$id.result"
+    proof_pids+=("")
     continue
   fi
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done <"$table" | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+  (
+    timeout --kill-after=60 "${MUTANT_PROOF_TIMEOUT:-3600}" bash "$proof" </dev/null \
+      >"build/mutants/$id.proof.log" 2>&1
+    echo $? >"build/mutants/$id.proof.rc"
+  ) &
+  proof_pids+=("$!")
+done
+
+if [ ${#rows[@]} -gt 0 ]; then
+  printf '%s\0' "${rows[@]}" | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+fi
+
+for index in "${!waived_ids[@]}"; do
+  id=${waived_ids[$index]}
+  pid=${proof_pids[$index]}
+  [ -n "$pid" ] || continue
+  wait "$pid"
+  rc=$(cat "build/mutants/$id.proof.rc" 2>/dev/null)
+  if [ "$rc" = 0 ]; then
+    echo "$id waived $(grep "^$id	" dv/mutants/waivers.txt | cut -f2-)" >"build/mutants/$id.result"
+  else
+    echo "$id proof-failed (exit ${rc:-none}), see build/mutants/$id.proof.log" >"build/mutants/$id.result"
+  fi
+done
 
 killed=0
 survived=0
@@ -90,6 +124,7 @@ for result in build/mutants/*.result; do
     *) other=$((other + 1)) ;;
   esac
 done
+echo "mutants: run took $(($(date +%s) - start)) s"
 echo "mutants: $killed killed, $survived survived, $known known survivors, $waived waived, $other not run, not building or unproved"
 [ $((killed + waived + survived + known + other)) -gt 0 ] || { echo "mutants: nothing ran"; exit 1; }
 [ $survived -eq 0 ] && [ $other -eq 0 ]
