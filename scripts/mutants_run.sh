@@ -58,6 +58,9 @@ waived_ids=()
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [ "$id" = id ] && continue
   case "$enabled" in *" $unit "*) ;; *) continue ;; esac
+  if [ -n "${MUTANT_IDS:-}" ]; then
+    case " $MUTANT_IDS " in *" $id "*) ;; *) continue ;; esac
+  fi
   if grep -q "^$id	" dv/mutants/waivers.txt 2>/dev/null; then
     waived_ids+=("$id")
   else
