@@ -133,18 +133,15 @@ module fi_eq_mse (
     integer b;
     for (a = 0; a < 4; a = a + 1) begin
       for (b = 0; b < 4; b = b + 1) begin
-        if (b == a) begin
-          mterm_6_reg[a][b] <= {recip_5[a*MANT_W+:MANT_W], {MANT_W{1'b0}}};
-          mexp_6_reg[a][b]  <= $signed(rexp_5[a*EXP_W+:EXP_W]) - 12'sd16;
-          mkeep_6_reg[a][b] <= 1'b1;
-        end else if (b > a) begin
+        if (b > a) begin
           mterm_6_reg[a][b] <= nsq_mant_5_reg[b-1+((a==0)?0 : a+1)] * recip_5[b*MANT_W+:MANT_W];
           mexp_6_reg[a][b] <= nsq_exp_5_reg[b-1+((a==0)?0 : a+1)] + $signed(rexp_5[b*EXP_W+:EXP_W]);
           mkeep_6_reg[a][b] <= active_5[b] && !nsq_zero_5_reg[b-1+((a==0)?0 : a+1)];
         end else begin
-          mterm_6_reg[a][b] <= {(2 * MANT_W) {1'b0}};
-          mexp_6_reg[a][b]  <= {EXP_W{1'b0}};
-          mkeep_6_reg[a][b] <= 1'b0;
+          // the lower triangle repeats the diagonal term and is dropped by its keep flag
+          mterm_6_reg[a][b] <= {recip_5[a*MANT_W+:MANT_W], {MANT_W{1'b0}}};
+          mexp_6_reg[a][b]  <= $signed(rexp_5[a*EXP_W+:EXP_W]) - 12'sd16;
+          mkeep_6_reg[a][b] <= (b == a);
         end
       end
     end
