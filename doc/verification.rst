@@ -381,6 +381,54 @@ Exclusions are listed in dv/coverage/exclusions.txt, each with its reason. A tar
 
 The last run, on an earlier revision of the RTL, reached 83.6% of the lines and 98.1% of the branches. The missed lines were mostly entries of the constant tables of fi_ls, fi_finterp and fi_tinterp, which the unit tests look up only in part. The target has not been run on this revision and is not part of CI.
 
+Mutants
+-------
+
+``make mutants`` checks that the unit tests catch faults in the RTL. The table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic and 15 in the datapath, each with its file, line, original text, faulty text and the test that must catch it. ``scripts/mutants_draw.py`` draws the lines with shuf from the units' RTL and gives each the first operator of a fixed list that applies to it (for example ``==`` to ``!=``, ``&&`` to ``||``, ``+`` to ``-`` or a flipped one-bit constant). A line is classed as control when it names a valid, ready, state, count, pointer, page, tag or similar signal. Draws only add rows, and a row number is never given twice.
+
+Each row is applied to its own copy of the tree in ``build/mutants`` and its test is run there, ``JOBS`` copies at a time. Only the units in ``MUTANT_UNITS`` of the Makefile take part, and ``MUTANT_IDS`` restricts a run to the rows it names. The outcome of a row is one of the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Outcome
+     - Condition
+   * - killed
+     - The test reports a failure, an assertion fires, the simulation crashes or the testbench's cycle watchdog ends it.
+   * - survived
+     - The test passes. The run fails unless the row is listed in ``dv/mutants/KNOWN_SURVIVING``.
+   * - waived
+     - The row is listed in ``dv/mutants/waivers.txt`` with its reason, and its equivalence proof passes in this run.
+   * - proof-failed
+     - The proof of a waived row fails, has no script, or does not finish within ``MUTANT_PROOF_TIMEOUT`` (3,600 s). The run fails.
+   * - not building
+     - The copy does not compile. The row leaves the table.
+   * - gone
+     - The table's line is no longer found at its place. The run fails until the table is relocated.
+
+A wall-clock time-out of the test (1,200 s) is reported as a survivor, never as a kill. The equivalence proofs of waived rows run beside the pool of copies from the start of the run, and their results are collected when the pool has finished. The run closes with its time and ``mutants: K killed, S survived, N known survivors, W waived, X not run, not building or unproved``.
+
+When a fault survives because its line carries logic that never decides, the logic is removed from the RTL and the row leaves the table with its line. New rows are then drawn in the same class. After RTL edits, ``python3 scripts/mutants_draw.py --relocate`` moves every row whose text has moved to its new file and line. A text that occurs more than once in the unit is placed where the lines around it match those of the revision in which the table was last committed (or of a revision given after ``--relocate``). A row whose text is gone leaves the table.
+
+At most two rows may be waived, each proved equivalent with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Row
+     - Fault
+     - Proof
+   * - M06
+     - busy of the fi_loops multiplier reset to one
+     - ``dv/mutants/sby/m06_sby.sh``, unbounded (ABC PDR) on a miter of the two multipliers. Busy is read only after a start, which loads it.
+   * - M19
+     - write address of the fi_eq RAM delay line reset to all ones
+     - ``dv/mutants/eqy/m19_eqy.sh`` at 257 x 16, the smallest line kept in RAM. The proof at 542 x 50 did not finish within an hour.
+
+M26 (one more turn of the antenna loop of fi_ls_front) survives ``test_chest`` and is listed in ``dv/mutants/KNOWN_SURVIVING``. The extra turn reads past the antenna vector and writes past the end of ``z_next``, and both accesses are dropped. ``dv/mutants/eqy/m26_eqy.sh`` proves the fault equivalent with eqy, but the row cannot be waived while M06 and M19 hold the two waivers, and ``make mutants`` does not run that proof.
+
 Results
 -------
 
