@@ -429,6 +429,8 @@ At most two rows may be waived, each proved equivalent with its reason.
 
 M26 (one more turn of the antenna loop of fi_ls_front) survives ``test_chest`` and is listed in ``dv/mutants/KNOWN_SURVIVING``. The extra turn reads past the antenna vector and writes past the end of ``z_next``, and both accesses are dropped. ``dv/mutants/eqy/m26_eqy.sh`` proves the fault equivalent with eqy, but the row cannot be waived while M06 and M19 hold the two waivers, and ``make mutants`` does not run that proof.
 
+On the last run of ``make JOBS=4 mutants``, 27 rows were killed, M06 and M19 were waived with both proofs passing, and M26 was the one known survivor (``mutants: 27 killed, 0 survived, 1 known survivors, 2 waived, 0 not run, not building or unproved``). The run took 2,712 s on a machine shared with other jobs.
+
 Results
 -------
 
