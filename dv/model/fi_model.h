@@ -32,6 +32,8 @@ struct Vector {
   uint32_t index = 0;
   Cplx16 s[4];
   uint8_t clip = 0;
+  bool quiet = false;    // left while flush was high
+  bool restart = false;  // first vector measured after a flush
 };
 
 // one symbol page of the ring
@@ -162,6 +164,14 @@ class Ingress {
   bool slip_insert = false;
   uint32_t slip_index = 0;
 
+  // output indices that leave while flush is high, from first up to restart, as the test saw them
+  struct Quiet {
+    uint32_t first;
+    uint32_t restart;
+  };
+  std::vector<Quiet> quiet;
+  bool restart_next = false;
+
   Vector last;
   std::vector<Vector> out;
 
@@ -169,7 +179,7 @@ class Ingress {
   static Cplx16 rotate(Cplx16 x, int32_t cs, int32_t sn);
 
   void reset(int window);
-  void flush();
+  void flush(bool restart_now);
   void nco_now(uint32_t w) { word = w; }
   void nco_at(uint32_t index, uint32_t w);
   void slip_at(uint32_t index, bool insert);
@@ -177,7 +187,7 @@ class Ingress {
   void input(const uint32_t raw[4]);
 
  private:
-  void emit(const Vector& v);
+  void emit(Vector v);
 };
 
 
@@ -344,6 +354,9 @@ struct FwAction {
   uint32_t index = 0;
   int sym = 0;
   int slot = 0;
+  bool quiet = false;
+  uint32_t quiet_first = 0;
+  uint32_t restart = 0;
 };
 
 struct Packet {
@@ -391,6 +404,7 @@ class Top {
   std::vector<std::pair<int, int>> seen;
   int order_error = 0;
   int ambiguous = 0;
+  int unordered = 0;  // pilot inputs with a loop enabled and no order given
 
   void reset();
   void add_job(const uint32_t w[24], int tag);

@@ -203,6 +203,18 @@ void fm_top_flush_at(int vectors) {
   top.actions.push_back(a);
 }
 
+// output indices of the last flush: vectors from first on left while flush was high, the one
+// at restart was the first after it
+void fm_top_flush_quiet(int first, int restart) {
+  for (auto it = top.actions.rbegin(); it != top.actions.rend(); ++it)
+    if (it->flush) {
+      it->quiet = true;
+      it->quiet_first = (uint32_t)first;
+      it->restart = (uint32_t)restart;
+      break;
+    }
+}
+
 void fm_top_base_word_at(int vectors) {
   fim::FwAction a;
   a.at = vectors;
@@ -227,6 +239,8 @@ int fm_top_npilots() { return (int)top.pilots.size(); }
 int fm_top_order_error() { return top.order_error; }
 
 int fm_top_ambiguous() { return top.ambiguous; }
+
+int fm_top_unordered() { return top.unordered; }
 
 int fm_top_nevents() { return (int)top.events.size(); }
 

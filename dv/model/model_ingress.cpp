@@ -57,13 +57,14 @@ void Ingress::reset(int window) {
   log2win = window;
 }
 
-// held commands, the insert copy and the power window do not survive a flush
-void Ingress::flush() {
+// held commands and the insert copy do not survive a flush. Clip counts and the power window
+// restart with the first vector that leaves after it, which is the next one unless the test
+// gave the indices that left during the flush.
+void Ingress::flush(bool restart_now) {
   nco_pending = false;
   slip_pending = false;
   last = Vector();
-  for (int a = 0; a < 4; a++) pwr_sum[a] = 0;
-  pwr_fill = 0;
+  if (restart_now) restart_next = true;
 }
 
 void Ingress::nco_at(uint32_t index, uint32_t w) {
@@ -78,9 +79,27 @@ void Ingress::slip_at(uint32_t index, bool insert) {
   slip_index = index;
 }
 
-void Ingress::emit(const Vector& v) {
+void Ingress::emit(Vector v) {
+  v.quiet = false;
+  for (const Quiet& q : quiet) {
+    if ((int32_t)(v.index - q.first) >= 0 && (int32_t)(v.index - q.restart) < 0) v.quiet = true;
+    if (v.index == q.restart) restart_next = true;
+  }
+  v.restart = false;
   out.push_back(v);
   last = v;
+  out_index++;
+  if (v.quiet) return;
+
+  if (restart_next) {
+    restart_next = false;
+    out.back().restart = true;
+    for (int a = 0; a < 4; a++) {
+      clip_count[a] = 0;
+      pwr_sum[a] = 0;
+    }
+    pwr_fill = 0;
+  }
   for (int a = 0; a < 4; a++) {
     if ((v.clip >> a) & 1) clip_count[a]++;
     pwr_sum[a] += (uint64_t)((int64_t)v.s[a].re * v.s[a].re + (int64_t)v.s[a].im * v.s[a].im);
@@ -93,7 +112,6 @@ void Ingress::emit(const Vector& v) {
     pwr_fill = 0;
     pwr_windows++;
   }
-  out_index++;
 }
 
 void Ingress::input(const uint32_t raw[4]) {

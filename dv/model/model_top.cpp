@@ -85,6 +85,8 @@ void Top::run(int vectors) {
   order_error = 0;
   ambiguous = 0;
   search.reset(cfg.log2, cfg.scs, ssb_mix);
+  for (const FwAction& a : actions)
+    if (a.flush && a.quiet) ingress.quiet.push_back({a.quiet_first, a.restart});
   size_t searched = 0;
   if (search_at == 0) search.start(search_window);
   const std::vector<Vector>& vec = ingress.out;
@@ -248,7 +250,7 @@ void Top::run(int vectors) {
         int count[4] = {0, 0, 0, 0};
         for (uint32_t i = e.start; i != e.start + (uint32_t)(e.cp + n) && i < end; i++)
           for (int a = 0; a < 4; a++)
-            if ((vec[i].clip >> a) & 1) count[a]++;
+            if (!vec[i].quiet && ((vec[i].clip >> a) & 1)) count[a]++;
         for (int a = 0; a < 4; a++)
           if (count[a] >= thr) p.clip |= 1 << a;
       }
@@ -320,7 +322,7 @@ void Top::run(int vectors) {
       if (a.base_word) {
         ingress.nco_now(front.base);
       } else if (a.flush) {
-        ingress.flush();
+        ingress.flush(!a.quiet);
         front.flush();
         placed = false;
         next_est = events.size();
@@ -337,8 +339,11 @@ void Top::run(int vectors) {
     for (int a = 0; a < 4; a++) raw[a] = wave.sample(a, n);
     in_index.push_back(ingress.out_index);
     ingress.input(raw);
+    // fi_search is held in reset while flush is high
     while (searched < vec.size()) {
-      search.input(vec[searched++]);
+      const Vector& v = vec[searched++];
+      if (v.restart) search.reset(cfg.log2, cfg.scs, ssb_mix);
+      if (!v.quiet) search.input(v);
       if (search_at > 0 && (int)searched == search_at) search.start(search_window);
     }
     if (vec.empty() || !placed) continue;
@@ -394,6 +399,10 @@ void Top::run(int vectors) {
   // estimates that arrive after the last event still update the loops
   if (seen.empty())
     while (applied < estimates.size()) front.apply(estimates[applied++]);
+
+  // pilot inputs reach the loops only through the order that the test recorded
+  unordered = 0;
+  if (seen.empty() && (cfg.loop_en & 3)) unordered = (int)pilots.size();
   make_pages(end, true);
   for (size_t k = 0; k < events.size(); k++) check_fit(events[k]);
   for (size_t j = 0; j < jobs.size(); j++)

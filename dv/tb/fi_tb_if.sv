@@ -55,6 +55,10 @@ interface fi_tb_if (
   logic                                         ls_done_valid;
   logic                                         eq_wi_taken;
 
+  // vectors leaving fi_ingress, to tell which ones a flush covered
+  logic                                         sv_valid;
+  logic            [       `FI_IDX_W-1:0]       sv_index;
+
   // free-running cycle count for logs and deadlines
   longint unsigned                              cycle;
 endinterface

@@ -154,6 +154,10 @@ package fi_tb_pkg;
     int load_nco
   );
   import "DPI-C" function void fm_top_flush_at(int vectors);
+  import "DPI-C" function void fm_top_flush_quiet(
+    int first,
+    int restart
+  );
   import "DPI-C" function void fm_top_base_word_at(int vectors);
   import "DPI-C" function void fm_top_place_at(
     int vectors,
@@ -168,6 +172,8 @@ package fi_tb_pkg;
   import "DPI-C" function int fm_top_npilots();
   import "DPI-C" function int fm_top_order_error();
   import "DPI-C" function int fm_top_ambiguous();
+  import "DPI-C" function int fm_top_unordered();
+  import "DPI-C" function int fm_top_search_done();
   import "DPI-C" function int fm_top_nevents();
   import "DPI-C" function int fm_top_event(
     int k,

@@ -66,3 +66,11 @@ class fi_rng;
     return range(0, 99) < pct;
   endfunction
 endclass
+
+// a model run whose loops would take pilot inputs in no recorded order fails
+function automatic void fi_model_run(int vectors);
+  fm_top_run(vectors);
+  fi_log::check(fm_top_unordered() == 0, $sformatf(
+                "%0d pilot inputs reach an enabled loop with no order given to the model",
+                fm_top_unordered()));
+endfunction

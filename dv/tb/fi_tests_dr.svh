@@ -372,7 +372,7 @@ class fi_test_slip_dmrs extends fi_test_pdsch;
         for (int n = 0; n < 24; n++) fm_top_desc(n, int'(jobs[j].word(n)));
         fm_top_commit(j);
       end
-      fm_top_run(len);
+      fi_model_run(len);
       for (int sl = 1; sl < nslots; sl++) if (fm_top_slip_at(sl, 2) != 0) found = 1;
     end
     fi_log::check(found, "no drift in the list slips at a DMRS symbol");
@@ -693,7 +693,7 @@ class fi_test_flush_at extends fi_test_pdsch;
       endcase
     if (flush_at >= 0) fm_top_flush_at(flush_at);
     if (word_at >= 0) fm_top_base_word_at(word_at);
-    fm_top_run(vectors);
+    fi_model_run(vectors);
   endtask
 
   function int event_index(int slot, int sym);
@@ -962,5 +962,227 @@ class fi_test_flush_at extends fi_test_pdsch;
     end
     fi_log::info($sformatf("%0d of %0d flushes in the cycle aimed at", hits, Rounds));
     fi_log::check(hits > 0, "no flush fell in the cycle aimed at");
+  endtask
+endclass
+
+// a clipping burst through a flush in traffic: the vectors that leave while flush is high are in
+// no count, window or search, and clip counts, power windows and the search start again with the
+// first vector after it
+class fi_test_flush_clip extends fi_test_pdsch;
+  localparam int PauseBefore = 9000;
+  localparam int FlushAt = 9600;
+  localparam int PauseAfter = 11400;
+  localparam int SearchAt = 12100;
+  localparam int Window = 700;
+  longint accept[$];
+  int rise_beats = -1;
+  int quiet = 0;
+  int quiet_first = -1;
+  int restart = -1;
+  int search_at = -1;
+
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  virtual function void configure();
+    fi_ssb_burst b = new;
+    log2 = 9;
+    n_prb = 24;
+    nslots = 3;
+    pwr_log2win = 8;
+    clip_thr = 3;
+    snr = 25.0;
+    // slot 0 is committed, slots 1 and 2 only fill the grid around the SSB
+    for (int sl = 0; sl < 3; sl++) begin
+      fi_desc d = pdsch(1, 2, 0, 14'h0004, 0, 24);
+      d.slot = 16'(sl);
+      if (sl == 1) d.data_mask &= ~16'h0f00;
+      jobs.push_back(d);
+      qm.push_back(6);
+      late_flag.push_back(sl > 0);
+    end
+    clip_start = 5300;
+    clip_len = 6000;
+    clip_gain_db = 20.0;
+    b.slot = 1;
+    b.first = 8;
+    b.sc0 = rng.range(0, 12 * n_prb - 240);
+    b.nid1 = rng.range(0, 335);
+    b.nid2 = rng.range(0, 2);
+    b.i_ssb = rng.range(0, 3);
+    bursts.push_back(b);
+    ssb_mix = 32'(longint'($itor(b.sc0 + 120 - 6 * n_prb) / $itor(1 << log2) * 4294967296.0));
+    super.configure();
+  endfunction
+
+  task automatic record_beats();
+    forever begin
+      @(posedge vif.aclk);
+      if (vif.aresetn && vif.rx_tvalid[0] && vif.rx_tready[0]) accept.push_back(longint'(vif.cycle));
+    end
+  endtask
+
+  // s_rx is closed exactly while flush is high, so the vectors on sv in those cycles are the
+  // ones the flush covers
+  task automatic watch_flush();
+    bit flushing = 0;
+    bit after = 0;
+    forever begin
+      @(posedge vif.aclk);
+      if (!vif.aresetn) continue;
+      if (vif.rx_tready == 4'd0) begin
+        if (!flushing) rise_beats = accept.size();
+        flushing = 1;
+        if (vif.sv_valid) begin
+          if (quiet == 0) quiet_first = int'(vif.sv_index);
+          quiet++;
+        end
+      end else begin
+        if (flushing) after = 1;
+        flushing = 0;
+        if (after && vif.sv_valid) begin
+          restart = int'(vif.sv_index);
+          after = 0;
+        end
+      end
+    end
+  endtask
+
+  task automatic model_upto(int vectors, bit with_jobs);
+    model_setup();
+    if (with_jobs)
+      foreach (acc_jobs[j]) begin
+        for (int n = 0; n < 24; n++) fm_top_desc(n, int'(acc_jobs[j].word(n)));
+        fm_top_commit(acc_tags[j]);
+      end
+    if (rise_beats >= 0) begin
+      fm_top_flush_at(rise_beats);
+      fm_top_flush_quiet(quiet == 0 ? restart : quiet_first, restart);
+    end
+    if (search_at >= 0) fm_top_search(search_at, Window, int'(ssb_mix));
+    fi_model_run(vectors);
+  endtask
+
+  task automatic compare_ingress(string when, int vectors);
+    bit [31:0] v;
+    int clipped = 0;
+    expect_reg(R_SV_INDEX, 32'(fm_top_reg(8) - 1), 32'hffffffff, {when, " SV_INDEX"});
+    expect_reg(R_NCO_PHASE, 32'(fm_top_reg(1)), 32'hffffffff, {when, " NCO_PHASE"});
+    for (int a = 0; a < 4; a++) begin
+      expect_reg(16'(R_PWR0 + 4 * a), 32'(fm_top_reg(11 + a)), 32'hffffffff, $sformatf(
+                 "%s PWR%0d", when, a));
+      expect_reg(16'(R_CLIP0 + 4 * a), 32'(fm_top_reg(15 + a)), 32'h0000ffff, $sformatf(
+                 "%s CLIP%0d", when, a));
+      clipped += fm_top_reg(15 + a);
+    end
+    fi_log::info($sformatf("%s: %0d vectors, %0d clipped samples counted", when, vectors, clipped));
+    fi_log::check(clipped > 0, $sformatf("%s: the model counts no clipped sample", when));
+  endtask
+
+  task automatic pause_at(int vectors);
+    env.rx.run_to(vectors, 40 * vectors);
+    env.cycles(60);
+  endtask
+
+  task run();
+    int len;
+    int waited = 0;
+    bit [1:0] resp;
+    bit [31:0] v;
+    bit [31:0] q;
+    fi_record recs[$];
+    build_wave(len);
+    env.rx.wave_len = len;
+    env.eq.ready_pct = ready_pct;
+    setup_dut();
+    fork
+      record_beats();
+      watch_flush();
+    join_none
+
+    // counts and power before the flush, with the slot 0 job finished
+    pause_at(PauseBefore);
+    model_upto(PauseBefore, 0);
+    compare_ingress("before the flush", PauseBefore);
+    do begin
+      env.cycles(200);
+      waited += 200;
+      fw.rd(R_QUEUE, q);
+    end while (q[4:0] != 0 && waited < 200000);
+    fi_log::check(q[4:0] == 0, "slot 0 job still queued before the flush");
+
+    // flush while the samples flow
+    fork
+      pause_at(PauseAfter);
+      begin
+        at_sample(FlushAt);
+        fw.axil.write(R_CTRL, 32'd1, resp);
+        fi_log::check(resp == RESP_OKAY, "flush write refused");
+      end
+    join
+    fi_log::check(rise_beats >= 0 && restart >= 0, "flush or the first vector after it not seen");
+    fi_log::check(quiet > 0, "no vector left fi_ingress while flush was high");
+    fi_log::check(quiet == 0 || 32'(restart - quiet_first) == 32'(quiet), $sformatf(
+                  "%0d vectors during the flush from index %0d, first after it %0d",
+                  quiet, quiet_first, restart));
+    fi_log::info($sformatf(
+                 "flush after %0d vectors taken, %0d vectors left during it, index %0d first after it",
+                 rise_beats, quiet, restart));
+    fw.rd(R_STATE, v);
+    fi_log::check(!v[0], "STATE.FLUSHING after the flush");
+    model_upto(PauseAfter, 0);
+    compare_ingress("after the flush", PauseAfter);
+
+    // search over the SSB of slot 1 at the pace the correlator takes. The pace drops 350
+    // decimated samples before the start, so that no window of the search reaches back to a
+    // sample the correlator dropped while the samples came faster.
+    env.rx.pace = 11264.0 / $itor(1 << log2) + 0.5;
+    pause_at(SearchAt);
+    fw.wr(R_SRCH_WINDOW, 32'(Window));
+    fw.wr(R_CTRL, 32'd2);
+    search_at = SearchAt;
+    pause_at(SearchAt + 2 * Window + 100);
+    waited = 0;
+    do begin
+      env.cycles(200);
+      waited += 200;
+      fw.rd(R_SRCH_STATUS, v);
+    end while (!v[1] && waited < 100000);
+    fi_log::check(v[1], "search did not finish");
+    env.cycles(200);
+
+    // the model over the whole run, job included
+    model_upto(SearchAt + 2 * Window + 100, 1);
+    compare_ingress("after the search", SearchAt + 2 * Window + 100);
+    fi_log::check(fm_top_search_done() != 0, "the model search did not finish");
+    for (int k = 0; k < 8; k++) begin
+      expect_reg(16'(R_PEAK0_LO + 8 * k), 32'(fm_top_peak(k, 0)), 32'hffffffff, $sformatf(
+                 "PEAK%0d_LO", k));
+      expect_reg(16'(R_PEAK0_LO + 8 * k + 4), 32'(fm_top_peak(k, 1)), 32'hffffffff, $sformatf(
+                 "PEAK%0d_HI", k));
+    end
+    fi_log::check((fm_top_peak(0, 1) & 32'h43) == (32'h40 | bursts[0].nid2),
+                  "the model's best peak is not the PSS of the burst");
+    fi_rec_check::take(env.meas, `FI_REC_SEARCH, recs);
+    fi_log::check(recs.size() == 1 && recs[0].word.size() == 7, $sformatf(
+                  "%0d SEARCH records", recs.size()));
+    if (recs.size() == 1 && recs[0].word.size() == 7) begin
+      fi_log::check(!recs[0].word[0][20], "search overrun");
+      for (int w = 1; w < 7; w++)
+      fi_log::check(recs[0].word[w] == 32'(fm_top_peak((w - 1) / 2, (w - 1) % 2)), $sformatf(
+                    "SEARCH record word %0d: %08h, model %08h",
+                    w,
+                    recs[0].word[w],
+                    fm_top_peak(
+                        (w - 1) / 2, (w - 1) % 2
+                    )
+                    ));
+    end
+    fi_log::info($sformatf("%0d m_eq beats expected", sb.total_expected()));
+    fi_log::check(sb.total_expected() > 0, "the model expects no m_eq output");
+    check_rs_records();
+    sb.compare(env.eq);
+    check_job_records();
   endtask
 endclass

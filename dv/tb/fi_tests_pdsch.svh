@@ -219,6 +219,9 @@ class fi_test_pdsch extends fi_reg_test;
   real delay = 0.0;
   bit [31:0] nco_word = 0;
   bit check_front = 0;
+  bit check_settle = 1;
+  int pwr_log2win = 10;
+  bit [31:0] ssb_mix = 0;
   int null_col = -1;
   bit late_flag[$];
   fi_desc jobs[$];
@@ -625,7 +628,8 @@ class fi_test_pdsch extends fi_reg_test;
     fw.wr(R_SH_CARRIER_STEP, carrier_step);
     fw.wr(R_SH_LOOP_GAIN, loop_gain);
     fw.wr(R_SH_LOOP_EN, 32'(loop_en));
-    fw.wr(R_SH_INGRESS, {11'd0, 5'd10, 4'd0, 12'(clip_thr)});
+    fw.wr(R_SH_INGRESS, {11'd0, 5'(pwr_log2win), 4'd0, 12'(clip_thr)});
+    fw.wr(R_SH_SSB_MIX, ssb_mix);
     fw.arm(resp);
     fi_log::check(resp == RESP_OKAY, "arm of the test configuration refused");
     fw.wr(R_NCO_LOAD, nco_word);
@@ -659,7 +663,7 @@ class fi_test_pdsch extends fi_reg_test;
 
   virtual task automatic model_setup();
     fm_top_reset();
-    fm_top_config(scs, log2, n_prb, backoff, int'(carrier_step), int'(nco_word), 10);
+    fm_top_config(scs, log2, n_prb, backoff, int'(carrier_step), int'(nco_word), pwr_log2win);
     fm_top_loops(loop_en, int'(loop_gain[15:0]), int'(loop_gain[31:16]), 8, 32'he666);
     fm_top_clip_thr(clip_thr);
     fm_top_place(lead, 0, 0);
@@ -674,7 +678,7 @@ class fi_test_pdsch extends fi_reg_test;
       fm_top_commit(acc_tags[j]);
     end
     note_drops();
-    fm_top_run(len);
+    fi_model_run(len);
   endtask
 
   // firmware steps taken while the samples flow
@@ -781,9 +785,6 @@ class fi_test_pdsch extends fi_reg_test;
         "EST_METRIC",
         "CPML_SCO"
     };
-    real afc_hz;
-    real scs_hz = scs ? 30000.0 : 15000.0;
-    int word;
     fi_record recs[$];
     bit [31:0] v;
     expect_reg(R_CNT_LANE_ERR, 0, 32'hffffffff, "CNT_LANE_ERR");
@@ -834,14 +835,20 @@ class fi_test_pdsch extends fi_reg_test;
                          k, 5
                      )
                      ));
-    // the model itself must have settled on the offset of the waveform
-    if (loop_en & 1) begin
-      word   = fm_top_reg(0);
-      afc_hz = $itor(word) / 4294967296.0 * $itor(1 << log2) * scs_hz;
-      fi_log::check(afc_hz - cfo_hz < 0.02 * 30000.0 && cfo_hz - afc_hz < 0.02 * 30000.0, $sformatf(
-                    "model AFC at %.0f Hz for an offset of %.0f Hz", afc_hz, cfo_hz));
-    end
   endtask
+
+  // the model itself must have settled on the offset of the waveform, which a random channel
+  // does not promise
+  function void check_settling();
+    real afc_hz;
+    real scs_hz = scs ? 30000.0 : 15000.0;
+    int word;
+    if (!(loop_en & 1)) return;
+    word   = fm_top_reg(0);
+    afc_hz = $itor(word) / 4294967296.0 * $itor(1 << log2) * scs_hz;
+    fi_log::check(afc_hz - cfo_hz < 0.02 * 30000.0 && cfo_hz - afc_hz < 0.02 * 30000.0, $sformatf(
+                  "model AFC at %.0f Hz for an offset of %.0f Hz", afc_hz, cfo_hz));
+  endfunction
 
   // index of each accepted job among the jobs given to the model (HOLD jobs are not)
   function int model_index(int j);
@@ -1075,6 +1082,7 @@ class fi_test_pdsch extends fi_reg_test;
                   "the model expects no output");
     // upstream results first, so that their errors are printed before the m_eq flood
     if (check_front) compare_front();
+    if (check_front && check_settle) check_settling();
     check_rs_records();
     compare_pbch(env.pbch, env.meas);
     sb.compare(env.eq);
@@ -1271,7 +1279,7 @@ class fi_test_acq extends fi_test_pdsch;
       for (int n = 0; n < 24; n++) fm_top_desc(n, int'(acc_jobs[j].word(n)));
       fm_top_commit(acc_tags[j]);
     end
-    fm_top_run(len);
+    fi_model_run(len);
   endtask
 
   // samples after the placement, at the full rate
@@ -1574,6 +1582,7 @@ class fi_test_fusion extends fi_test_pdsch;
     if (name == "loops_fading") residual_cfo();
     cfo_hz += step_cfo;
     compare_front();
+    check_settling();
     check_rs_records();
     check_job_records();
   endtask

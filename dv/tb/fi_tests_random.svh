@@ -314,6 +314,8 @@ class fi_test_random extends fi_test_pdsch;
   function void plan_test();
     void'($value$plusargs("max_jobs=%d", max_jobs));
     void'($value$plusargs("hold_pct=%d", hold_pct));
+    check_front  = 1;
+    check_settle = 0;
     plan_numerology();
     if (is_variant("numerology")) begin
       change_slot = rng.range(2, nslots - 1);
@@ -737,7 +739,7 @@ class fi_test_random extends fi_test_pdsch;
       if (fi_rec_check::is_error(r, ERRREC_PAGE_DROP))
         fm_top_drop(int'(r.word[1][15:0]), int'(r.word[1][19:16]));
     end
-    fm_top_run(env.rx.wave_len);
+    fi_model_run(env.rx.wave_len);
     for (int k = 0; k < fm_top_npackets(); k++) expected[fm_top_packet(k)&15].push_back(k);
 
     // one status record per job, DONE or FLUSHED, records of a reused tag in commit order

@@ -71,6 +71,8 @@ module tb_top;
   assign vif.ls_wi_taken        = dut.ls_wi_valid && dut.ls_wi_ready;
   assign vif.ls_done_valid      = dut.ls_done_valid;
   assign vif.eq_wi_taken        = dut.eq_wi_valid && dut.eq_wi_ready;
+  assign vif.sv_valid           = dut.sv_valid;
+  assign vif.sv_index           = dut.sv_index;
 
   // stream masters hold their beat until it is taken
   property p_stream_stable(logic valid, logic ready, logic [127:0] payload);
