@@ -46,6 +46,7 @@ struct Page {
   int exp[4] = {0, 0, 0, 0};
   uint8_t clip = 0;
   int tref = 0;
+  int epoch = 0;
   bool dropped = false;
   std::vector<Cplx16> word[4];
 };
@@ -94,6 +95,7 @@ struct Entry {
   std::vector<int> bundle;    // bundle of each relative subcarrier
   uint32_t rs_record[6] = {};
   bool cfo_valid = false;
+  int cfo_first = 0;  // earlier rs symbol of the cfo
 };
 
 // interpolated channel of one data symbol
@@ -120,7 +122,7 @@ class Chest {
   };
   std::vector<Kept> kept;  // layer-0 units of the last rs symbol in the page's phase
   bool kept_valid = false;
-  int kept_tag = 0, kept_slot = 0, kept_sym = 0;
+  int kept_tag = 0, kept_slot = 0, kept_sym = 0, kept_epoch = 0;
 
   void reset();
   void coef(int addr, uint32_t data);  // finterp part of the coefficient window
@@ -203,6 +205,7 @@ struct TlEvent {
   int backoff = 0;
   int n_prb = 0;
   int slip = 0;
+  int epoch = 0;
 };
 
 struct TopConfig {
@@ -232,6 +235,7 @@ struct Estimate {
   int64_t gamma_re = 0;
   int64_t gamma_im = 0;
   int event = 0;
+  int epoch = 0;
 };
 
 // fi_cpml drift tracker and the fi_loops state
@@ -240,10 +244,13 @@ class Front {
   struct EventRec {
     int sym, slot, s;
     uint32_t fp;
+    int64_t h;  // length-weighted sum of Fp - Fr over the earlier symbols of the slot
+    int c;
   };
   struct SlotRec {
     int slot;
-    uint32_t fs, ts;
+    uint32_t fs, ts, fr;
+    int scs;
   };
   TopConfig cfg;
   uint32_t base = 0;
@@ -264,14 +271,25 @@ class Front {
   int pos = 0;
   int32_t sco = 0;
   int slips_total = 0, inserts_total = 0;
+  int epoch = 0;  // placement epoch, 2 bits
+
+  // pilot cfo errors against the span mean and against the later symbol alone, and estimates of an
+  // earlier placement that found a record of their symbol, for the tests to see their case happen
+  struct PilotError {
+    int slot, first, sym;
+    int64_t error, error_later;
+  };
+  std::vector<PilotError> pilot_errors;
+  int stale = 0;
 
   void reset(const TopConfig& c);
   void flush();
   void place();
   TlEvent next_event(bool first_event, uint32_t start, int sym, int slot);
   void apply(const Estimate& est);
-  void apply_pilot(int32_t cfo, int sym, int slot);
-  void apply_fpt(int32_t timing, int sym, int slot);
+  void apply_pilot(int32_t cfo, int first, int sym, int slot, int in_epoch);
+  void apply_fpt(int32_t timing, int sym, int slot, int in_epoch);
+  uint32_t span_mean(const EventRec& r1, const EventRec& r2) const;
   const EventRec* find(int sym, int slot) const;
   const SlotRec* find_slot(int slot) const;
   void dropped(int kind);
@@ -338,7 +356,9 @@ std::vector<TlEvent> timeline_open_loop(const TopConfig& cfg, uint32_t place_ind
 // what one fi_ls work item hands fi_loops: pilot cfo, first-path timing or both in one cycle
 struct PilotInput {
   int sym = 0;
+  int first = 0;
   int slot = 0;
+  int epoch = 0;
   bool cfo_valid = false;
   int32_t cfo = 0;
   bool fpt_valid = false;

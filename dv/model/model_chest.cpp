@@ -667,7 +667,8 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
     C64s x0, x1;
     int d = 0;
     bool compare = kept_valid && kept_tag == job.tag && kept_slot == job.slot &&
-                   kept.size() == o.size() && kept_sym < ent.sym;
+                   kept_epoch == p0.epoch && kept.size() == o.size() && kept_sym < ent.sym;
+    ent.cfo_first = kept_sym;
     if (compare) {
       d = ent.sym - kept_sym;
       for (size_t j = 0; j < o.size(); j++)
@@ -685,6 +686,7 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
     kept_tag = job.tag;
     kept_slot = job.slot;
     kept_sym = ent.sym;
+    kept_epoch = p0.epoch;
 
     auto div = [](__int128 num, __int128 den) -> int64_t {
       if (den <= 0) return 0xffffffffll;

@@ -242,6 +242,23 @@ int fm_top_ambiguous() { return top.ambiguous; }
 
 int fm_top_unordered() { return top.unordered; }
 
+int fm_top_stale() { return top.front.stale; }
+
+int fm_top_npilot_errors() { return (int)top.front.pilot_errors.size(); }
+
+// pilot cfo k taken by the frequency loop: 0 slot, 1 earlier symbol, 2 later symbol, 3 error
+// against the span mean, 4 error against the later symbol's frequency (SCS x 2^-24, clamped)
+int fm_top_pilot_error(int k, int what) {
+  const fim::Front::PilotError& p = top.front.pilot_errors[k];
+  switch (what) {
+    case 0: return p.slot;
+    case 1: return p.first;
+    case 2: return p.sym;
+    case 3: return (int)fim::clamp(p.error, INT32_MIN, INT32_MAX);
+    default: return (int)fim::clamp(p.error_later, INT32_MIN, INT32_MAX);
+  }
+}
+
 int fm_top_nevents() { return (int)top.events.size(); }
 
 // event k: 0 start index, 1 symbol, 2 slot, 3 slip

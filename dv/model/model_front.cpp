@@ -99,8 +99,9 @@ void Front::flush() {
   loops_records = keep.loops_records;
 }
 
-// a new placement keeps the frequency state and clears the timing state
+// a new placement keeps the frequency state, clears the timing state and advances the epoch
 void Front::place() {
+  epoch = (epoch + 1) & 3;
   t = 0;
   r_acc = 0;
   s = 0;
@@ -124,6 +125,7 @@ TlEvent Front::next_event(bool first_event, uint32_t start, int sym, int slot) {
   e.slot = slot;
   e.backoff = cfg.backoff;
   e.n_prb = cfg.n_prb;
+  e.epoch = epoch;
   bool afc = cfg.loop_en & 1;
   bool tim = (cfg.loop_en >> 1) & 1;
   if (sym == 0 && fn_next_valid) {
@@ -181,8 +183,14 @@ TlEvent Front::next_event(bool first_event, uint32_t start, int sym, int slot) {
                 table.end());
     slots.erase(slots.begin(), slots.end() - 1);
   }
-  if (slots.empty() || slots.back().slot != slot) slots.push_back({slot, fn, tref});
-  table.push_back({sym, slot, s, fp});
+  int64_t weighted = 0;
+  if (slots.empty() || slots.back().slot != slot) {
+    slots.push_back({slot, fn, tref, fp, cfg.scs});
+  } else {
+    const EventRec& prev = table.back();
+    weighted = prev.h + (int64_t)(128 + prev.c) * (int32_t)(prev.fp - slots.back().fr);
+  }
+  table.push_back({sym, slot, s, fp, weighted, c});
 
   // nco word at the end of the slot
   if (sym == 13) {
@@ -217,7 +225,8 @@ void Front::apply(const Estimate& est) {
   bool afc = cfg.loop_en & 1;
   bool tim = (cfg.loop_en >> 1) & 1;
   const EventRec* rec = find(est.sym, est.slot);
-  if (!rec) {
+  if (rec && est.epoch != epoch) stale++;
+  if (!rec || est.epoch != epoch) {
     dropped(0);
     return;
   }
@@ -244,22 +253,41 @@ void Front::apply(const Estimate& est) {
   }
 }
 
-// pilot cfo of fi_ls, a residual against the frequency in force for its symbol
-void Front::apply_pilot(int32_t cfo, int sym, int slot) {
+// length-weighted mean of Fp over the symbols from r1 up to r2, both records of one slot
+uint32_t Front::span_mean(const EventRec& r1, const EventRec& r2) const {
+  const SlotRec* sr = find_slot(r2.slot);
+  int d = r2.sym - r1.sym;
+  int x = 0;
+  if (sr->scs) {
+    x = r1.sym == 0 ? 2 : 0;
+  } else {
+    for (int l = r1.sym; l < r2.sym; l++) x += (l == 0 || l == 7);
+  }
+  int64_t wd = 137 * d + x;
+  int64_t rw = ((int64_t(1) << 24) + wd) / (2 * wd);
+  int64_t v = r2.h - r1.h;
+  uint32_t m = (uint32_t)((v * rw + (int64_t(1) << 22)) >> 23);
+  return sr->fr + m;
+}
+
+// pilot cfo of fi_ls, a residual against the mean frequency in force between its two symbols
+void Front::apply_pilot(int32_t cfo, int first, int sym, int slot, int in_epoch) {
   const EventRec* rec = find(sym, slot);
-  if (!rec) {
+  const EventRec* rec1 = find(first, slot);
+  if (!rec || !rec1 || in_epoch != epoch || first >= sym) {
     dropped(1);
     return;
   }
   if (!(cfg.loop_en & 1)) return;
-  int64_t e = (int64_t)cfo * 256 - (int64_t)(int32_t)(f - rec->fp);
+  int64_t e = (int64_t)cfo * 256 - (int64_t)(int32_t)(f - span_mean(*rec1, *rec));
+  pilot_errors.push_back({slot, first, sym, e, (int64_t)cfo * 256 - (int64_t)(int32_t)(f - rec->fp)});
   f += (uint32_t)shift_term(e, cfg.afc_gain & 31);
   i_acc += (uint32_t)shift_term(e, (cfg.afc_gain >> 8) & 31);
 }
 
 // first-path timing of a trs symbol, a residual against the slot reference
-void Front::apply_fpt(int32_t timing, int sym, int slot) {
-  if (!find(sym, slot)) {
+void Front::apply_fpt(int32_t timing, int sym, int slot, int in_epoch) {
+  if (!find(sym, slot) || in_epoch != epoch) {
     dropped(2);
     return;
   }

@@ -175,7 +175,9 @@ void Top::run(int vectors) {
             // pilot cfo and first-path timing for fi_loops, named by the symbol measured
             PilotInput in;
             in.sym = l;
+            in.first = ent.cfo_first;
             in.slot = job.slot;
+            in.epoch = pages[q0].epoch;
             in.cfo_valid = ent.cfo_valid;
             in.cfo = sext(ent.rs_record[5] & 0xffff, 16);
             in.fpt_valid = job.type == 2;
@@ -245,6 +247,7 @@ void Top::run(int vectors) {
       p.scs = e.scs;
       p.log2 = e.log2;
       p.n_prb = e.n_prb;
+      p.epoch = e.epoch;
       int thr = front_clip_thr(e.slot);
       if (thr > 0) {
         int count[4] = {0, 0, 0, 0};
@@ -276,6 +279,7 @@ void Top::run(int vectors) {
   auto place = [&]() {
     if (fw_nco) ingress.nco_now(cfg.nco_word);
     if (place_valid) {
+      front.place();
       events.push_back(front.next_event(true, place_index, place_sym, place_slot));
       placed = true;
     }
@@ -304,8 +308,8 @@ void Top::run(int vectors) {
         }
       } else if (next_pilot < pilots.size()) {
         const PilotInput& in = pilots[next_pilot++];
-        if (in.cfo_valid) front.apply_pilot(in.cfo, in.sym, in.slot);
-        if (in.fpt_valid) front.apply_fpt(in.fpt, in.sym, in.slot);
+        if (in.cfo_valid) front.apply_pilot(in.cfo, in.first, in.sym, in.slot, in.epoch);
+        if (in.fpt_valid) front.apply_fpt(in.fpt, in.sym, in.slot, in.epoch);
       } else {
         order_error++;
       }
@@ -386,6 +390,7 @@ void Top::run(int vectors) {
       if ((int32_t)(last - end) < 0) break;
       Estimate est = cpml_estimate(vec, e, w, rho, cfg.gate);
       est.event = (int)next_est;
+      est.epoch = e.epoch;
       rho = est.metric;
       est.drift = front.drift(est, e.slip);
       estimates.push_back(est);

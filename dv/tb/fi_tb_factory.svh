@@ -37,6 +37,8 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_pdsch, "loops_carrier")
     `FI_TEST_CASE(fi_test_fusion, "loops_fusion")
     `FI_TEST_CASE(fi_test_fusion, "loops_fading")
+    `FI_TEST_CASE(fi_test_fusion, "loops_step_trs")
+    `FI_TEST_CASE(fi_test_fusion, "loops_replace")
     `FI_TEST_CASE(fi_test_acq, "acq_ssb")
     `FI_TEST_CASE(fi_test_acq_pdsch, "acq_pdsch")
     `FI_TEST_CASE(fi_test_hold_late, "hold_late")

@@ -222,6 +222,7 @@ class fi_test_pdsch extends fi_reg_test;
   bit check_settle = 1;
   int pwr_log2win = 10;
   bit [31:0] ssb_mix = 0;
+  int place_sym = 0;
   int null_col = -1;
   bit late_flag[$];
   fi_desc jobs[$];
@@ -634,8 +635,8 @@ class fi_test_pdsch extends fi_reg_test;
     fi_log::check(resp == RESP_OKAY, "arm of the test configuration refused");
     fw.wr(R_NCO_LOAD, nco_word);
     load_coefficients();
-    fw.wr(R_PLACE_INDEX, 32'(lead));
-    fw.wr(R_PLACE_POS, 32'd0);
+    fw.wr(R_PLACE_INDEX, 32'(symbol_start(0, place_sym)));
+    fw.wr(R_PLACE_POS, 32'(place_sym));
     fw.wr(R_PLACE_CMD, 32'd1);
     foreach (jobs[j])
       if (j >= late_flag.size() || !late_flag[j]) commit_job(jobs[j], CAUSE_NONE, tag);
@@ -666,7 +667,7 @@ class fi_test_pdsch extends fi_reg_test;
     fm_top_config(scs, log2, n_prb, backoff, int'(carrier_step), int'(nco_word), pwr_log2win);
     fm_top_loops(loop_en, int'(loop_gain[15:0]), int'(loop_gain[31:16]), 8, 32'he666);
     fm_top_clip_thr(clip_thr);
-    fm_top_place(lead, 0, 0);
+    fm_top_place(int'(symbol_start(0, place_sym)), place_sym, 0);
     foreach (coef_addr[i]) fm_top_coef(coef_addr[i], coef_data[i]);
   endtask
 
@@ -690,6 +691,12 @@ class fi_test_pdsch extends fi_reg_test;
   task automatic at_sample(longint index);
     while (env.rx.beat[0] < index) @(posedge vif.aclk);
   endtask
+
+  // first sample of a symbol's cyclic prefix in the waveform
+  function longint symbol_start(int slot, int sym);
+    int cp = (1 << log2) / 128 * (sym == 0 || (!scs && sym == 7) ? (scs ? 11 : 10) : 9);
+    return window_start(slot, sym) + backoff - cp;
+  endfunction
 
   // first sample of a symbol's FFT window
   function longint window_start(int slot, int sym);
@@ -1420,18 +1427,37 @@ class fi_test_fusion extends fi_test_pdsch;
   endfunction
 
   virtual function void configure();
+    bit [13:0] trs = 14'h0444;
+    int trs_slots;
     nslots = name == "loops_fading" ? 14 : 8;
     check_front = 1;
     loop_en = 3;
     loop_gain = {16'h0701, 16'h0702};
-    for (int sl = 0; sl < nslots; sl++) begin
+    case (name)
+      "loops_step_trs": begin
+        // the acquisition falls between the events of symbols 5 and 6, inside the span of the
+        // first pilot CFO, because the first estimate is that of symbol 3
+        nslots = 4;
+        trs = 14'h0110;
+        loop_en = 1;
+        place_sym = 3;
+      end
+      "loops_replace": nslots = 7;
+      default: ;
+    endcase
+    trs_slots = name == "loops_replace" ? 3 : nslots;
+    for (int sl = 0; sl < trs_slots; sl++) begin
       fi_desc d = new;
-      d.make_trs(14'h0444, 0, 17);
+      d.make_trs(trs, 0, 17);
       d.slot = 16'(sl);
       jobs.push_back(d);
       qm.push_back(2);
     end
-    if (name == "loops_fading") begin
+    if (name == "loops_step_trs") begin
+      snr = 20.0;
+      fading = 1;
+      cfo_hz = 0.2 * 30000.0;
+    end else if (name == "loops_fading") begin
       snr = 0.0;
       fading = 2;
       delay_spread = 300.0;
@@ -1512,8 +1538,51 @@ class fi_test_fusion extends fi_test_pdsch;
 
   virtual task automatic model_setup();
     super.model_setup();
+    if (replace_vector >= 0) fm_top_place_at(replace_vector, replace_index, 6, 3);
     foreach (seen_vector[i]) fm_top_seen(seen_vector[i], seen_kind[i]);
   endtask
+
+  // loops_replace: in the middle of the body of (slot 3, symbol 6) the timeline is placed again
+  // with that symbol one slot later, so the estimates of the old (3, 6) and (3, 7) arrive after
+  // the new record of (3, 6)
+  int replace_vector = -1;
+  int replace_index;
+  task automatic actions();
+    bit [31:0] slips;
+    if (name != "loops_replace") return;
+    at_sample(symbol_start(3, 6) + (1 << log2) / 128 * 9 + (1 << log2) / 2);
+    fw.rd(R_SLIP_COUNT, slips);
+    replace_index = int'(symbol_start(4, 6)) - int'(slips[15:0]) + int'(slips[31:16]);
+    fw.wr(R_PLACE_INDEX, 32'(replace_index));
+    fw.wr(R_PLACE_POS, {16'd3, 16'd6});
+    fw.wr(R_PLACE_CMD, 32'd1);
+    replace_vector = vectors_before(longint'(vif.cycle));
+    fi_log::info($sformatf("placed again after %0d vectors, (3, 6) at index %0d", replace_vector,
+                           replace_index));
+  endtask
+
+  // loops_step_trs: the first pilot CFO spans the step, so only the span mean leaves no error
+  function void check_step();
+    int k = -1;
+    int error;
+    int later;
+    for (int i = 0; i < fm_top_npilot_errors() && k < 0; i++)
+      if (fm_top_pilot_error(i, 0) == 0 && fm_top_pilot_error(i, 1) == 4 &&
+          fm_top_pilot_error(i, 2) == 8)
+        k = i;
+    if (k < 0) begin
+      fi_log::error("the frequency loop took no pilot CFO of symbols 4 and 8 of slot 0");
+      return;
+    end
+    error = fm_top_pilot_error(k, 3);
+    later = fm_top_pilot_error(k, 4);
+    fi_log::info($sformatf(
+                 "pilot CFO of slot 0: error %.4f SCS against the span mean, %.4f against symbol 8",
+                 $itor(error) / 16777216.0, $itor(later) / 16777216.0));
+    fi_log::check(error > -335544 && error < 335544, "pilot CFO error over 0.02 SCS at the true frequency");
+    fi_log::check(later > 838861 || later < -838861,
+                  "the frequency did not step inside the span of the first pilot CFO");
+  endfunction
 
   // residual frequency of the loops slot by slot, over the second half of the run
   task automatic residual_cfo();
@@ -1563,7 +1632,15 @@ class fi_test_fusion extends fi_test_pdsch;
       record_beats();
       observe();
     join_none
+    actions_done = 0;
+    fork
+      begin
+        actions();
+        actions_done = 1;
+      end
+    join_none
     env.rx.run_to(len, 20 * len + 10000);
+    wait (actions_done);
     drain();
     model_run(len);
     fi_log::info($sformatf(
@@ -1580,6 +1657,12 @@ class fi_test_fusion extends fi_test_pdsch;
     fi_log::check(count_kind(1) == fm_top_npilots(), "pilot work items differ from the model");
     fi_log::check(count_kind(0) + count_kind(3) == fm_top_reg(9), "estimates differ from the model");
     if (name == "loops_fading") residual_cfo();
+    if (name == "loops_step_trs") check_step();
+    if (name == "loops_replace") begin
+      fi_log::info($sformatf("%0d estimates of the old placement found a new record of their symbol",
+                             fm_top_stale()));
+      fi_log::check(fm_top_stale() > 0, "no estimate of the old placement met a new record");
+    end
     cfo_hz += step_cfo;
     compare_front();
     check_settling();
