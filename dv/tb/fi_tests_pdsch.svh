@@ -1452,6 +1452,17 @@ class fi_test_fusion extends fi_test_pdsch;
       d.slot = 16'(sl);
       jobs.push_back(d);
       qm.push_back(2);
+      late_flag.push_back(0);
+      // a PDSCH that is never committed fills the other symbols, so that their CP estimates are
+      // gated
+      if (name == "loops_step_trs") begin
+        d = pdsch(1, 1, 0, 14'h0004, 0, 17);
+        d.data_mask &= ~{2'b00, trs};
+        d.slot = 16'(sl);
+        jobs.push_back(d);
+        qm.push_back(4);
+        late_flag.push_back(1);
+      end
     end
     if (name == "loops_step_trs") begin
       snr = 20.0;
