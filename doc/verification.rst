@@ -35,7 +35,7 @@ The testbench is SystemVerilog for Verilator 5.052 (``--binary --timing --assert
    * - ``compare_pbch``
      - Scoreboard of m_pbch and of the SSB records.
    * - ``tb_top``
-     - DUT instance, AXI4-Stream stability assertions on the three masters and on the AXI4-Lite responses, reset assertions, reserved sideband bits, a cycle watchdog (``+max_cycles``).
+     - DUT instance, AXI4-Stream stability assertions on the three masters and on the AXI4-Lite responses, reset assertions, reserved sideband bits, a cycle watchdog (``+max_cycles``). It also brings out a few internal unit ports for observation only: the page and work-item events of the latency breakdown, and sv_valid and sv_index of fi_ingress.
 
 The C++ side is in ``dv/model``.
 
@@ -62,7 +62,7 @@ The C++ side is in ``dv/model``.
    * - ``model_top.cpp``, ``model_dpi.cpp``
      - The block as one transaction-level model and its DPI-C entry points
 
-The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set, and the model then computes pages and channel estimates as the samples arrive.
+The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Vectors accepted before a flush can leave fi_ingress while it runs, and those are in no clip count, power window or search step. Which ones they were is not visible at the ports, so ``flush_clip`` reads the sample index of every vector on sv while s_rx tready is low and gives the model the first of them and the first index after the flush. Without these indices the model restarts the clip counts, the power window and the search with the first vector after the flush point. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set, and the model then computes pages and channel estimates as the samples arrive. A model run in which a loop is enabled and pilot inputs reach it with no recorded order fails, because the model would otherwise leave them out.
 
 Running
 -------
@@ -76,7 +76,7 @@ Random stimulus
 
 Every descriptor rule is a constraint of ``fi_rand_desc``, guarded so that ``fi_rand_bad`` can negate one of them. Each job and each channel scenario is randomized once. The tests pass the dimensions that the cover points count (kind, rank, equalizer mode, kernel, time mode, extrapolation, double symbol, bundle and the position of the PRB range) as inline constraints drawn from the test's own seeded generator (kernel, PRB count and equalizer mode are taken in turn, so that their crosses fill evenly), and the solver completes the pattern, the layer map and the rest. This is done because the solver of Verilator 5.052 draws unevenly and treats ``dist`` as a hard choice of one range, which would fight the inline constraints. The c_init words are filled in ``post_randomize`` from TS 38.211 clause 7.4.1.1.1.
 
-A random test plans every slot before the first sample. A slot holds one to five jobs of random kinds (PDSCH, PDCCH, TRS, SSB where the carrier is wide enough, HOLD). Jobs of slots 0 and 1 are committed before the samples start, later ones one or two slots ahead while samples flow. A slot under a HOLD gets its RS jobs committed late, inside the slot and in the order of their first RS symbol, so that the block triggers them in page order as the model does. HOLD jobs are released inside their slot. The RS estimates of two neighbouring slots are kept within the six entries. A job that waits for entries is reserved when fi_eq has finished older data symbols, which depends on m_eq backpressure, and the model cannot predict the fi_ls order that follows, so waits are left to ``deadlock_two``. A commit refused for a full queue is repeated, and a LATE refusal is accepted only when the slot has started. The samples run at 2.9 cycles per beat at N = 256 or 512, which compresses a slot to 11,000 or 22,000 cycles. The ready level of m_eq and m_pbch changes between 30 and 100 percent every few thousand cycles with hold-off windows of up to 3,000 cycles. m_meas stays between 60 and 100 percent with windows of at most 120 cycles, so that its record FIFO cannot overflow, and ``CNT_MEAS_DROP`` must equal the PAGE_DROP error records that were lost. Every m_eq beat, every RS, EQ, SSB and job record and the m_pbch stream are compared with the model.
+A random test plans every slot before the first sample. A slot holds one to five jobs of random kinds (PDSCH, PDCCH, TRS, SSB where the carrier is wide enough, HOLD). Jobs of slots 0 and 1 are committed before the samples start, later ones one or two slots ahead while samples flow. A slot under a HOLD gets its RS jobs committed late, inside the slot and in the order of their first RS symbol, so that the block triggers them in page order as the model does. HOLD jobs are released inside their slot. The RS estimates of two neighbouring slots are kept within the six entries. A job that waits for entries is reserved when fi_eq has finished older data symbols, which depends on m_eq backpressure, and the model cannot predict the fi_ls order that follows, so waits are left to ``deadlock_two``. A commit refused for a full queue is repeated, and a LATE refusal is accepted only when the slot has started. The samples run at 2.9 cycles per beat at N = 256 or 512, which compresses a slot to 11,000 or 22,000 cycles. The ready level of m_eq and m_pbch changes between 30 and 100 percent every few thousand cycles with hold-off windows of up to 3,000 cycles. m_meas stays between 60 and 100 percent with windows of at most 120 cycles, so that its record FIFO cannot overflow, and ``CNT_MEAS_DROP`` must equal the PAGE_DROP error records that were lost. Every m_eq beat, every RS, EQ, SSB, LOOPS and job record, the m_pbch stream and the front-end registers (AFC word, NCO phase, slip count, timing error, the latest CP estimate and the SCO estimate) are compared with the model. The directed loop tests also require the model's AFC word to settle within 2% of the spacing of the waveform's offset. A random channel does not promise that, so the random tests compare the front end exactly without the settling check.
 
 The seed's variant is named by the test: ``random_numerology`` arms a narrower carrier and a new backoff for a later slot, ``random_flush`` flushes in slot 1 or 2 and places the timeline again two slots on, and ``random_reset`` resets the block at a random point of slot 1 or 2 and then runs the whole plan again. Packets before a flush are compared with a second model run of the jobs committed before it. A failing seed can be narrowed down with ``+max_jobs=N``, ``+hold_pct=P``, ``+plain`` (NR DMRS types only), ``+single`` (no double symbol), ``+clip=0``, ``+loop_en=N``, ``+fading=N``, ``+sco=0`` and ``+cfo=0``.
 
@@ -150,6 +150,9 @@ Tests
    * - ``flush_page``, ``flush_boundary``, ``flush_slip``
      - Eight flushes swept across the cycle of a page start, of the slot-boundary event or of a slip (its command and the slipped sample), each followed by a placement on the waveform's own symbol 0: the sample index, slips and NCO phase across every flush, the front-end registers and LOOPS records against the model
      - DR6
+   * - ``flush_clip``
+     - A clipping burst from slot 0 into slot 1 and a flush under traffic inside it. CLIP0 to CLIP3, PWR0 to PWR3 (a 256-vector window), SV_INDEX and NCO_PHASE are compared with the model before the flush, after it and after a search over the SSB of slot 1, and the peak list, the SEARCH record, m_eq of the slot 0 job and its records as well. At least one vector must leave fi_ingress while the flush is high
+     - CR6
    * - ``pdsch_r1`` .. ``pdsch_r4_perre``
      - Ranks 1 to 4 in MMSE-IRC, MMSE and ZF, DMRS types 1 and 2, per-pair and per-element weights, all built-in kernels, bundles
      -
@@ -186,6 +189,12 @@ Tests
    * - ``loops_fading``
      - The same inputs at 0 dB SNR in a 300 ns exponential profile with 100 Hz Doppler and a 2 kHz offset: the residual CFO of the second half of the run, printed in its log, at most 2% of the spacing
      -
+   * - ``loops_step_trs``
+     - TRS in symbols 4 and 8 and an offset of 0.2 subcarrier, with the timeline placed on symbol 3, so that the acquisition falls between the events of symbols 5 and 6. The model's error of the first pilot CFO must be within 0.02 subcarrier against the span mean and over 0.05 against the frequency of symbol 8 alone, and the front-end registers, LOOPS, RS and JOB records equal the model
+     - CR4
+   * - ``loops_replace``
+     - Both loops on CP estimates and TRS, with the timeline placed again in the middle of slot 3, symbol 6, so that this symbol starts one slot later. The estimates of the old (3, 6) and (3, 7) arrive after the new record of (3, 6) and must be dropped and counted in word 7 of the next LOOPS record. The model must see at least one such estimate, and the front-end registers and LOOPS records equal the model
+     - CR5
    * - ``slip_dmrs``
      - A drift chosen on the model so that a slip or insert falls at a DMRS symbol's CP
      -
