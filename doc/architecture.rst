@@ -61,7 +61,7 @@ fi_loops announces each symbol one symbol ahead with its start index, CP length,
 
 The announcement of the last symbol of a slot is the slot-boundary decision. fi_ctrl applies an armed shadow set in that cycle, so symbol 0 of the next slot already uses it.
 
-A page word holds one subcarrier of the four antennas. Page address a is carrier subcarrier a, and FFT bin a - 6 n_prb. Each page header holds the slot, symbol, numerology, FFT size, clip flags, four block exponents and the timing reference. Readers request words with a valid and ready handshake and receive them in order without backpressure. Two readers of one page are served round robin. The writer and the readers never share a page, because fi_ctrl frees a page only when its reader count is zero.
+A page word holds one subcarrier of the four antennas. Page address a is carrier subcarrier a, and FFT bin a - 6 n_prb. Each page header holds the slot, symbol, numerology, FFT size, clip flags, four block exponents, the timing reference and the placement epoch. Readers request words with a valid and ready handshake and receive them in order without backpressure. Two readers of one page are served round robin. The writer and the readers never share a page, because fi_ctrl frees a page only when its reader count is zero.
 
 Work items carry one RS symbol (or double-symbol pair) to fi_ls, one data symbol to fi_eq and one SSB to fi_ssb, with the descriptor fields each unit needs. The units return a done pulse with the job tag, and fi_ctrl releases the pages and entries the item used. No other unit releases anything.
 

@@ -286,5 +286,7 @@ Requests that meet
      - The page start counts the HOLD reader, and the release then removes it
    * - Two units report a record
      - Records are merged round robin, whole
+   * - Timeline placement while estimates of the previous placement are still on their way
+     - Every event, estimate and page carries the placement epoch. An estimate, pilot CFO or first-path timing of an earlier placement is dropped even where the new timeline has a symbol of the same slot and number, and is counted in word 7 of the next LOOPS record.
 
 .. include:: registers.rst
