@@ -9,7 +9,7 @@ module fi_loops_sva (
     input logic         armed,
     input logic [ 31:0] ann_start,
     input logic         tl_valid,
-    input logic [119:0] tl_event,
+    input logic [121:0] tl_event,
     input logic         tl_boundary,
     input logic         tl_running,
     input logic         nco_valid,
@@ -22,7 +22,9 @@ module fi_loops_sva (
     input logic         mul_start,
     input logic         mul_wait,
     input logic         input_wait,
-    input logic         err_valid
+    input logic         err_valid,
+    input logic [  1:0] epoch,
+    input logic         placed
 );
 
   localparam int LATENCY = 64;
@@ -54,6 +56,27 @@ module fi_loops_sva (
   a_event_running :
   assert property (@(posedge aclk) disable iff (!aresetn) tl_valid |-> tl_running)
   else $error("fi_loops: event without a running timeline");
+
+  // every event carries the epoch of its placement, which advances only when a placement takes effect
+  a_event_epoch :
+  assert property (@(posedge aclk) disable iff (!aresetn) tl_valid |-> tl_event[121:120] == epoch)
+  else $error("fi_loops: event of epoch %0d in epoch %0d", tl_event[121:120], epoch);
+
+  a_epoch_step :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush || !live) $past(
+      aresetn && !flush
+  ) |-> epoch == ($past(
+      placed
+  ) ? $past(
+      epoch
+  ) + 2'd1 : $past(
+      epoch
+  )))
+  else $error("fi_loops: epoch changed outside a placement");
+
+  a_epoch_flush :
+  assert property (@(posedge aclk) disable iff (!live) $past(!aresetn || flush) |-> epoch == 2'd0)
+  else $error("fi_loops: epoch not cleared by reset or flush");
 
   a_event_pulse :
   assert property (@(posedge aclk) disable iff (!aresetn) tl_valid |=> !tl_valid)
@@ -142,5 +165,7 @@ bind fi_loops fi_loops_sva u_fi_loops_sva (
     .mul_start    (mul_start),
     .mul_wait     (state_reg == S_REF_WAIT || state_reg == S_WIN_WAIT || state_reg == S_CAR_WAIT),
     .input_wait   (state_reg == S_INPUT),
-    .err_valid    (err_valid)
+    .err_valid    (err_valid),
+    .epoch        (epoch_reg),
+    .placed       (count_clear)
 );

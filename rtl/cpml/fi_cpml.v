@@ -31,21 +31,22 @@ module fi_cpml (
   localparam LOG2_W = `FI_FFT_LOG2_W;
   localparam SYM_W = `FI_SYM_W;
   localparam SLOT_W = `FI_SLOT_W;
+  localparam ID_W = `FI_EPOCH_W + SLOT_W;
   localparam ADJ_W = 2;
-  localparam EVENT_W = ADJ_W + IDX_W + CP_W + LOG2_W + SYM_W + SLOT_W;
+  localparam EVENT_W = ADJ_W + IDX_W + CP_W + LOG2_W + SYM_W + ID_W;
 
   // event fields
   wire [ IDX_W-1:0] event_start;
   wire [  CP_W-1:0] event_cp;
   wire [LOG2_W-1:0] event_log2;
   wire [ SYM_W-1:0] event_sym;
-  wire [SLOT_W-1:0] event_slot;
+  wire [  ID_W-1:0] event_id;
 
   assign event_start = tl_event[`FI_TL_START_LSB+:IDX_W];
   assign event_cp    = tl_event[`FI_TL_CP_LSB+:CP_W];
   assign event_log2  = tl_event[`FI_TL_LOG2_LSB+:LOG2_W];
   assign event_sym   = tl_event[`FI_TL_SYM_LSB+:SYM_W];
-  assign event_slot  = tl_event[`FI_TL_SLOT_LSB+:SLOT_W];
+  assign event_id   = {tl_event[`FI_TL_EPOCH_LSB+:`FI_EPOCH_W], tl_event[`FI_TL_SLOT_LSB+:SLOT_W]};
 
   // the slip or insert of a symbol comes with its event, or before it; +1 slip, -1 insert
   reg  [ADJ_W-1:0] adj_pend_reg;
@@ -72,7 +73,7 @@ module fi_cpml (
   wire [EVENT_W-1:0] queue_in;
   wire               queue_push;
 
-  assign queue_in   = {event_adj, event_slot, event_sym, event_log2, event_cp, event_start};
+  assign queue_in   = {event_adj, event_id, event_sym, event_log2, event_cp, event_start};
   assign queue_push = tl_valid && (queue_count_reg != 2'd2);
   assign queue_head = queue_data_reg[queue_head_reg];
 
@@ -105,7 +106,7 @@ module fi_cpml (
   reg  [  CP_W-1:0] w_cp_reg;
   reg  [LOG2_W-1:0] w_log2_reg;
   reg  [ SYM_W-1:0] w_sym_reg;
-  reg  [SLOT_W-1:0] w_slot_reg;
+  reg  [  ID_W-1:0] w_id_reg;
   reg  [ ADJ_W-1:0] w_adj_reg;
   reg  [ WIN_W-1:0] w_win_reg;
   reg  [ IDX_W-1:0] w_lo_reg;
@@ -174,7 +175,7 @@ module fi_cpml (
 
   always @(posedge aclk) begin
     if (queue_pop) begin
-      {w_adj_reg, w_slot_reg, w_sym_reg, w_log2_reg, w_cp_reg, w_start_reg} <= queue_head;
+      {w_adj_reg, w_id_reg, w_sym_reg, w_log2_reg, w_cp_reg, w_start_reg} <= queue_head;
       w_win_reg <= cfg_cpml_win;
     end
     if (w_state_reg == W_LOAD) begin
@@ -197,7 +198,7 @@ module fi_cpml (
   reg  [  CP_W-1:0] r_cp_reg;
   reg  [LOG2_W-1:0] r_log2_reg;
   reg  [ SYM_W-1:0] r_sym_reg;
-  reg  [SLOT_W-1:0] r_slot_reg;
+  reg  [  ID_W-1:0] r_id_reg;
   reg  [ ADJ_W-1:0] r_adj_reg;
   reg  [ WIN_W-1:0] r_win_reg;
   reg  [ POS_W-1:0] r_last_reg;
@@ -222,7 +223,7 @@ module fi_cpml (
   reg                  ticket_valid_reg;
   reg                  ticket_late_reg;
   reg  [    SYM_W-1:0] ticket_sym_reg;
-  reg  [   SLOT_W-1:0] ticket_slot_reg;
+  reg  [     ID_W-1:0] ticket_id_reg;
   reg  [    ADJ_W-1:0] ticket_adj_reg;
 
   wire                 rq_first;
@@ -270,7 +271,7 @@ module fi_cpml (
       r_cp_reg   <= w_cp_reg;
       r_log2_reg <= w_log2_reg;
       r_sym_reg  <= w_sym_reg;
-      r_slot_reg <= w_slot_reg;
+      r_id_reg   <= w_id_reg;
       r_adj_reg  <= w_adj_reg;
       r_win_reg  <= w_win_reg;
       r_last_reg <= w_cp_reg + {{(POS_W - WIN_W - 1) {1'b0}}, w_win_reg, 1'b0} - 1'b1;
@@ -288,7 +289,7 @@ module fi_cpml (
     end
     ticket_late_reg <= (r_state_reg == R_LATE);
     ticket_sym_reg <= r_sym_reg;
-    ticket_slot_reg <= r_slot_reg;
+    ticket_id_reg <= r_id_reg;
     ticket_adj_reg <= r_adj_reg;
     rq_addr_reg <= sv_index[8:0] - fft_len[8:0];
     rq_tag_reg <= {
@@ -364,7 +365,7 @@ module fi_cpml (
       .ticket_valid(ticket_valid_reg),
       .ticket_late (ticket_late_reg),
       .ticket_sym  (ticket_sym_reg),
-      .ticket_slot (ticket_slot_reg),
+      .ticket_id   (ticket_id_reg),
       .ticket_adj  (ticket_adj_reg),
       .best_valid  (best_valid),
       .best_time   (best_time),

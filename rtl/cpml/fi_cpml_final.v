@@ -1,36 +1,37 @@
 `include "fi_defs.vh"
 
 module fi_cpml_final (
-    input  wire                         aclk,
-    input  wire                         aresetn,
-    input  wire                         flush,
-    input  wire        [          15:0] cfg_gate,
-    input  wire                         acq_start,
-    input  wire        [           3:0] acq_log2n,
-    input  wire                         ticket_valid,
-    input  wire                         ticket_late,
-    input  wire        [ `FI_SYM_W-1:0] ticket_sym,
-    input  wire        [`FI_SLOT_W-1:0] ticket_slot,
-    input  wire        [           1:0] ticket_adj,
-    input  wire                         best_valid,
-    input  wire signed [           7:0] best_time,
-    input  wire        [          15:0] best_angle,
-    input  wire        [          32:0] best_mag,
-    input  wire        [          29:0] best_phi,
-    input  wire signed [          30:0] best_re,
-    input  wire signed [          30:0] best_im,
-    output wire        [          15:0] rho,
-    output wire                         est_valid,
-    output wire        [ `FI_EST_W-1:0] est,
-    output wire        [          15:0] sco,
-    output wire                         acq_valid,
-    output wire        [ `FI_ACQ_W-1:0] acq_data
+    input  wire                                     aclk,
+    input  wire                                     aresetn,
+    input  wire                                     flush,
+    input  wire        [                      15:0] cfg_gate,
+    input  wire                                     acq_start,
+    input  wire        [                       3:0] acq_log2n,
+    input  wire                                     ticket_valid,
+    input  wire                                     ticket_late,
+    input  wire        [             `FI_SYM_W-1:0] ticket_sym,
+    input  wire        [`FI_EPOCH_W+`FI_SLOT_W-1:0] ticket_id,
+    input  wire        [                       1:0] ticket_adj,
+    input  wire                                     best_valid,
+    input  wire signed [                       7:0] best_time,
+    input  wire        [                      15:0] best_angle,
+    input  wire        [                      32:0] best_mag,
+    input  wire        [                      29:0] best_phi,
+    input  wire signed [                      30:0] best_re,
+    input  wire signed [                      30:0] best_im,
+    output wire        [                      15:0] rho,
+    output wire                                     est_valid,
+    output wire        [             `FI_EST_W-1:0] est,
+    output wire        [                      15:0] sco,
+    output wire                                     acq_valid,
+    output wire        [             `FI_ACQ_W-1:0] acq_data
 );
 
   localparam SYM_W = `FI_SYM_W;
   localparam SLOT_W = `FI_SLOT_W;
+  localparam ID_W = `FI_EPOCH_W + SLOT_W;
   localparam ADJ_W = 2;
-  localparam TICKET_W = 1 + ADJ_W + SYM_W + SLOT_W;
+  localparam TICKET_W = 1 + ADJ_W + SYM_W + ID_W;
   localparam MAG_W = 33;
   localparam PHI_W = 30;
   localparam REM_W = PHI_W + 1;
@@ -64,19 +65,19 @@ module fi_cpml_final (
       .aresetn(aresetn && !flush),
       .s_valid(ticket_valid),
       .s_ready(ticket_ready),
-      .s_data ({ticket_late, ticket_adj, ticket_slot, ticket_sym}),
+      .s_data ({ticket_late, ticket_adj, ticket_id, ticket_sym}),
       .m_valid(ticket_head_valid),
       .m_ready(ticket_pop),
       .m_data (ticket_head),
       .count  (ticket_count)
   );
 
-  wire              head_late;
-  wire [ ADJ_W-1:0] head_adj;
-  wire [SLOT_W-1:0] head_slot;
-  wire [ SYM_W-1:0] head_sym;
+  wire             head_late;
+  wire [ADJ_W-1:0] head_adj;
+  wire [ ID_W-1:0] head_id;
+  wire [SYM_W-1:0] head_sym;
 
-  assign {head_late, head_adj, head_slot, head_sym} = ticket_head;
+  assign {head_late, head_adj, head_id, head_sym} = ticket_head;
 
   // metric = mag * 2^16 / phi by restoring division
   reg        [         1:0] state_reg;
@@ -89,7 +90,7 @@ module fi_cpml_final (
   reg        [   PHI_W-1:0] phi_reg;
   reg        [         7:0] time_reg;
   reg        [        15:0] angle_reg;
-  reg        [  SLOT_W-1:0] slot_reg;
+  reg        [    ID_W-1:0] id_reg;
   reg        [   SYM_W-1:0] sym_reg;
   reg signed [   ADJ_W-1:0] adj_reg;
   reg signed [ GAMMA_W-1:0] re_reg;
@@ -253,7 +254,7 @@ module fi_cpml_final (
 
   always @(posedge aclk) begin
     if (state_reg == S_IDLE && ticket_pop) begin
-      slot_reg  <= head_slot;
+      id_reg   <= head_id;
       sym_reg   <= head_sym;
       adj_reg   <= head_adj;
       mag_reg   <= best_mag;
@@ -265,12 +266,13 @@ module fi_cpml_final (
     end
     if (state_reg == S_OUT) begin
       est_reg <= {
+        id_reg[SLOT_W+:`FI_EPOCH_W],
         drift,
         gate,
         metric,
         late_reg ? 16'd0 : (16'd0 - angle_reg),
         late_reg ? 8'd0 : time_reg,
-        slot_reg,
+        id_reg[SLOT_W-1:0],
         sym_reg
       };
       acq_data_reg <= {acq_count_next, acq_energy_mean[31:0], acq_im_mean[31:0], acq_re_mean[31:0]};

@@ -131,7 +131,7 @@ module fi_ctrl (
 
   // access protection is not checked, and the rest of the event is for other units
   wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, tl_event[`FI_TL_NPRB_LSB-1:`FI_TL_SLOT_LSB+`FI_SLOT_W],
-                         tl_event[`FI_TL_LOG2_LSB-1:0]};
+                         tl_event[`FI_TL_LOG2_LSB-1:0], tl_event[`FI_TL_W-1:`FI_TL_EPOCH_LSB]};
 
   // register access
   wire wr_valid;

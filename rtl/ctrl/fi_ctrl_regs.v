@@ -72,7 +72,9 @@ module fi_ctrl_regs (
     input wire                            srch_done,
     input wire [`FI_NPEAK*`FI_PEAK_W-1:0] srch_peaks,
     input wire                            est_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the placement epoch is for fi_loops
     input wire [           `FI_EST_W-1:0] est,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [                    15:0] cpml_sco,
     input wire [         `FI_PHASE_W-1:0] afc_word,
     input wire [                    15:0] tim_err,
@@ -251,7 +253,7 @@ module fi_ctrl_regs (
   reg [3:0] cpml_log2n_reg;
   reg [SYM_WIDTH-1:0] tl_sym_reg;
   reg [15:0] tl_slot_reg;
-  reg [`FI_EST_W-1:0] est_reg;
+  reg [`FI_EST_EPOCH_LSB-1:0] est_reg;
   reg [4*32-1:0] pwr_reg;
   reg [15:0] pil_cfo_reg;
   reg [15:0] fpt_reg;
@@ -434,7 +436,7 @@ module fi_ctrl_regs (
       cpml_log2n_reg      <= 4'd4;
       tl_sym_reg          <= {SYM_WIDTH{1'b0}};
       tl_slot_reg         <= 16'd0;
-      est_reg             <= {`FI_EST_W{1'b0}};
+      est_reg             <= {`FI_EST_EPOCH_LSB{1'b0}};
       pwr_reg             <= {(4 * 32) {1'b0}};
       pil_cfo_reg         <= 16'd0;
       fpt_reg             <= 16'd0;
@@ -529,7 +531,7 @@ module fi_ctrl_regs (
         tl_slot_reg <= tl_slot;
       end
       if (est_valid) begin
-        est_reg <= est;
+        est_reg <= est[`FI_EST_EPOCH_LSB-1:0];
       end
       if (pwr_valid) begin
         pwr_reg <= pwr;

@@ -61,6 +61,7 @@ module fi_fft (
   wire                         claim_scs;
   wire [   `FI_FFT_LOG2_W-1:0] claim_log2;
   wire [   `FI_HDR_TREF_W-1:0] claim_tref;
+  wire [      `FI_EPOCH_W-1:0] claim_epoch;
   wire                         window_valid;
   wire [        `FI_VEC_W-1:0] window_data;
   wire                         frame_valid;
@@ -91,6 +92,7 @@ module fi_fft (
       .claim_scs    (claim_scs),
       .claim_log2   (claim_log2),
       .claim_tref   (claim_tref),
+      .claim_epoch  (claim_epoch),
       .drop_valid   (page_drop_valid),
       .drop_slot    (page_drop_slot),
       .drop_sym     (page_drop_sym),
@@ -232,6 +234,7 @@ module fi_fft (
       .claim_scs    (claim_scs),
       .claim_log2   (claim_log2),
       .claim_tref   (claim_tref),
+      .claim_epoch  (claim_epoch),
       .clip_valid   (clip_valid),
       .clip_flags   (clip_flags),
       .clip_sym     (clip_sym),

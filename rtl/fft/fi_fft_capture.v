@@ -21,6 +21,7 @@ module fi_fft_capture (
     output wire                         claim_scs,
     output wire [   `FI_FFT_LOG2_W-1:0] claim_log2,
     output wire [   `FI_HDR_TREF_W-1:0] claim_tref,
+    output wire [      `FI_EPOCH_W-1:0] claim_epoch,
     output wire                         drop_valid,
     output wire [       `FI_SLOT_W-1:0] drop_slot,
     output wire [        `FI_SYM_W-1:0] drop_sym,
@@ -42,6 +43,7 @@ module fi_fft_capture (
   localparam RAMP_W = `FI_RAMP_W;
   localparam CPE_W = 16;
   localparam PRB_W = `FI_PRB_W;
+  localparam EPOCH_W = `FI_EPOCH_W;
   localparam PAGE_W = `FI_PAGE_W;
   localparam NPAGE = `FI_NPAGE;
   localparam TREF_W = `FI_HDR_TREF_W;
@@ -56,7 +58,8 @@ module fi_fft_capture (
   localparam EV_RAMP_LSB = EV_SLOT_LSB + SLOT_W;
   localparam EV_CPE_LSB = EV_RAMP_LSB + RAMP_W;
   localparam EV_NPRB_LSB = EV_CPE_LSB + CPE_W;
-  localparam EV_W = EV_NPRB_LSB + PRB_W;
+  localparam EV_EPOCH_LSB = EV_NPRB_LSB + PRB_W;
+  localparam EV_W = EV_EPOCH_LSB + EPOCH_W;
 
   wire clear_n;
 
@@ -83,6 +86,7 @@ module fi_fft_capture (
     if (tl_valid) begin
       ann_start_reg <= tl_event[`FI_TL_START_LSB+:IDX_W];
       ann_fields_reg <= {
+        tl_event[`FI_TL_EPOCH_LSB+:EPOCH_W],
         tl_event[`FI_TL_NPRB_LSB+:PRB_W],
         tl_event[`FI_TL_CPE_LSB+:CPE_W],
         tl_event[`FI_TL_RAMP_LSB+:RAMP_W],
@@ -261,6 +265,7 @@ module fi_fft_capture (
   assign claim_scs = event_reg[EV_SCS_LSB];
   assign claim_log2 = event_reg[EV_LOG2_LSB+:LOG2_W];
   assign claim_tref = event_reg[EV_RAMP_LSB+RAMP_W-TREF_W+:TREF_W];
+  assign claim_epoch = event_reg[EV_EPOCH_LSB+:EPOCH_W];
   assign drop_valid = drop_valid_reg;
   assign drop_slot = event_reg[EV_SLOT_LSB+:SLOT_W];
   assign drop_sym = event_reg[EV_SYM_LSB+:SYM_W];

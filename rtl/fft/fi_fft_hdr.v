@@ -12,6 +12,7 @@ module fi_fft_hdr (
     input  wire                           claim_scs,
     input  wire [     `FI_FFT_LOG2_W-1:0] claim_log2,
     input  wire [     `FI_HDR_TREF_W-1:0] claim_tref,
+    input  wire [        `FI_EPOCH_W-1:0] claim_epoch,
     input  wire                           clip_valid,
     input  wire [                    3:0] clip_flags,
     input  wire [          `FI_SYM_W-1:0] clip_sym,
@@ -104,14 +105,15 @@ module fi_fft_hdr (
         if (flush) begin
           hdr_reg[page*HDR_W+`FI_HDR_VALID_LSB] <= 1'b0;
         end else if (claim_valid && (claim_page == page[PAGE_W-1:0])) begin
-          hdr_reg[page*HDR_W+`FI_HDR_SLOT_LSB+:SLOT_W] <= claim_slot;
-          hdr_reg[page*HDR_W+`FI_HDR_SYM_LSB+:SYM_W]   <= claim_sym;
-          hdr_reg[page*HDR_W+`FI_HDR_SCS_LSB]          <= claim_scs;
-          hdr_reg[page*HDR_W+`FI_HDR_LOG2_LSB+:LOG2_W] <= claim_log2;
-          hdr_reg[page*HDR_W+`FI_HDR_CLIP_LSB+:CLIP_W] <= claim_clip;
-          hdr_reg[page*HDR_W+`FI_HDR_EXP_LSB+:EXPS_W]  <= {EXPS_W{1'b0}};
-          hdr_reg[page*HDR_W+`FI_HDR_VALID_LSB]        <= 1'b0;
-          hdr_reg[page*HDR_W+`FI_HDR_TREF_LSB+:TREF_W] <= claim_tref;
+          hdr_reg[page*HDR_W+`FI_HDR_SLOT_LSB+:SLOT_W]       <= claim_slot;
+          hdr_reg[page*HDR_W+`FI_HDR_SYM_LSB+:SYM_W]         <= claim_sym;
+          hdr_reg[page*HDR_W+`FI_HDR_SCS_LSB]                <= claim_scs;
+          hdr_reg[page*HDR_W+`FI_HDR_LOG2_LSB+:LOG2_W]       <= claim_log2;
+          hdr_reg[page*HDR_W+`FI_HDR_CLIP_LSB+:CLIP_W]       <= claim_clip;
+          hdr_reg[page*HDR_W+`FI_HDR_EXP_LSB+:EXPS_W]        <= {EXPS_W{1'b0}};
+          hdr_reg[page*HDR_W+`FI_HDR_VALID_LSB]              <= 1'b0;
+          hdr_reg[page*HDR_W+`FI_HDR_TREF_LSB+:TREF_W]       <= claim_tref;
+          hdr_reg[page*HDR_W+`FI_HDR_EPOCH_LSB+:`FI_EPOCH_W] <= claim_epoch;
         end else begin
           if (clip_valid && (busy[page] || hdr_reg[page*HDR_W+`FI_HDR_VALID_LSB]) &&
               (hdr_reg[page*HDR_W+`FI_HDR_SLOT_LSB+:SLOT_W] == clip_slot) &&

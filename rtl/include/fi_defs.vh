@@ -21,6 +21,7 @@
 `define FI_SYM_W 4
 `define FI_NSYM 14
 `define FI_SLOT_W 16
+`define FI_EPOCH_W 2
 `define FI_PHASE_W 32
 `define FI_ANGLE_W 16
 `define FI_RAMP_W 20
@@ -41,7 +42,7 @@
 `define FI_RCNT_W 4
 
 // page header fields
-`define FI_HDR_W 64
+`define FI_HDR_W 66
 `define FI_HDR_SLOT_LSB 0
 `define FI_HDR_SYM_LSB 16
 `define FI_HDR_SCS_LSB 20
@@ -51,6 +52,7 @@
 `define FI_HDR_VALID_LSB 53
 `define FI_HDR_TREF_LSB 54
 `define FI_HDR_TREF_W 10
+`define FI_HDR_EPOCH_LSB 64
 
 // jobs and estimate entries
 `define FI_NJOB 16
@@ -282,7 +284,8 @@
 `define FI_TL_CPE_LSB 87
 `define FI_TL_BACKOFF_LSB 103
 `define FI_TL_NPRB_LSB 111
-`define FI_TL_W 120
+`define FI_TL_EPOCH_LSB 120
+`define FI_TL_W 122
 
 // cpml estimate
 `define FI_EST_SYM_LSB 0
@@ -293,7 +296,8 @@
 `define FI_EST_METRIC_LSB 44
 `define FI_EST_GATE_LSB 60
 `define FI_EST_DRIFT_LSB 61
-`define FI_EST_W 63
+`define FI_EST_EPOCH_LSB 63
+`define FI_EST_W 65
 
 // cp acquisition sums from fi_cpml
 `define FI_ACQ_RE_LSB 0

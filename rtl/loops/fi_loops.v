@@ -14,6 +14,8 @@ module fi_loops (
     input  wire [              15:0] fpt_timing,
     input  wire [     `FI_SYM_W-1:0] pil_sym,
     input  wire [    `FI_SLOT_W-1:0] pil_slot,
+    input  wire [     `FI_SYM_W-1:0] pil_first,
+    input  wire [   `FI_EPOCH_W-1:0] pil_epoch,
     input  wire                      cfg_scs,
     input  wire [`FI_FFT_LOG2_W-1:0] cfg_fft_log2,
     input  wire [     `FI_PRB_W-1:0] cfg_n_prb,
@@ -58,6 +60,7 @@ module fi_loops (
   localparam SLOT_W = `FI_SLOT_W;
   localparam CP_W = `FI_CP_W;
   localparam LOG2_W = `FI_FFT_LOG2_W;
+  localparam EPOCH_W = `FI_EPOCH_W;
   localparam W = 32;
   localparam K_W = 12;
   localparam P_W = W + K_W;
@@ -83,6 +86,7 @@ module fi_loops (
 
   // timeline
   reg                         running_reg;
+  reg         [  EPOCH_W-1:0] epoch_reg;
   reg                         first_reg;
   reg                         armed_reg;
   reg                         due_reg;
@@ -280,11 +284,16 @@ module fi_loops (
       .fpt_timing   (fpt_timing),
       .pil_sym      (pil_sym),
       .pil_slot     (pil_slot),
+      .pil_first    (pil_first),
+      .pil_epoch    (pil_epoch),
+      .epoch        (epoch_reg),
       .table_clear  (table_clear),
       .count_clear  (count_clear),
       .rec_valid    (rec_valid),
       .rec_sym      (new_sym_reg),
       .rec_slot     (new_slot_reg),
+      .rec_class    (new_class_reg),
+      .rec_scs      (new_scs_reg),
       .rec_slip     (net_slip_reg),
       .rec_freq     (freq_reg),
       .rec_fn       (fn_cur_reg),
@@ -377,6 +386,7 @@ module fi_loops (
     if (!aresetn || flush) begin
       state_reg          <= S_IDLE;
       running_reg        <= 1'b0;
+      epoch_reg          <= {EPOCH_W{1'b0}};
       first_reg          <= 1'b0;
       armed_reg          <= 1'b0;
       due_reg            <= 1'b0;
@@ -447,6 +457,7 @@ module fi_loops (
           if (place_pend_reg) begin
             place_pend_reg <= place_valid;
             running_reg    <= 1'b1;
+            epoch_reg      <= epoch_reg + 1'b1;
             first_reg      <= 1'b1;
             due_reg        <= 1'b1;
             armed_reg      <= 1'b0;
@@ -587,6 +598,7 @@ module fi_loops (
           if (!abort) begin
             tl_valid_reg <= 1'b1;
             tl_event_reg <= {
+              epoch_reg,
               cfg_n_prb,
               cfg_backoff,
               cpe_value,

@@ -49,6 +49,8 @@ module fi_ls (
     output wire [                    15:0] fpt_timing,
     output wire [           `FI_SYM_W-1:0] pil_sym,
     output wire [          `FI_SLOT_W-1:0] pil_slot,
+    output wire [           `FI_SYM_W-1:0] pil_first,
+    output wire [         `FI_EPOCH_W-1:0] pil_epoch,
     output wire                            rep_valid,
     input  wire                            rep_ready,
     output wire [           `FI_REP_W-1:0] rep_data
@@ -90,6 +92,7 @@ module fi_ls (
   wire [               2:0] item_loo;
   wire [`FI_HDR_TREF_W-1:0] item_tref;
   wire [    `FI_SLOT_W-1:0] item_slot;
+  wire [   `FI_EPOCH_W-1:0] item_epoch;
   wire [`FI_FFT_LOG2_W-1:0] item_fft_log2;
   wire                      item_scs;
   wire                      start;
@@ -125,6 +128,7 @@ module fi_ls (
       .loo              (item_loo),
       .tref             (item_tref),
       .slot             (item_slot),
+      .epoch            (item_epoch),
       .fft_log2         (item_fft_log2),
       .scs              (item_scs),
       .pil_setup_valid  (pil_setup_valid),
@@ -507,6 +511,7 @@ module fi_ls (
   reg [   `FI_ENTRY_W-1:0] front_entry_reg;
   reg [     `FI_SYM_W-1:0] front_symbol_reg;
   reg [    `FI_SLOT_W-1:0] front_slot_reg;
+  reg [   `FI_EPOCH_W-1:0] front_epoch_reg;
   reg [`FI_HDR_TREF_W-1:0] front_tref_reg;
   reg                      front_trs_reg;
   reg [               3:0] front_span_reg;
@@ -521,6 +526,7 @@ module fi_ls (
       front_entry_reg    <= item_entry;
       front_symbol_reg   <= item_symbol;
       front_slot_reg     <= item_slot;
+      front_epoch_reg    <= item_epoch;
       front_tref_reg     <= item_tref;
       front_trs_reg      <= item_trs;
       front_span_reg     <= item_span;
@@ -565,6 +571,7 @@ module fi_ls (
       .entry        (front_entry_reg),
       .symbol       (front_symbol_reg),
       .slot         (front_slot_reg),
+      .epoch        (front_epoch_reg),
       .tref         (front_tref_reg),
       .trs          (front_trs_reg),
       .span         (front_span_reg),
@@ -599,7 +606,9 @@ module fi_ls (
       .fpt_valid    (fpt_valid),
       .fpt_timing   (fpt_timing),
       .pil_sym      (pil_sym),
-      .pil_slot     (pil_slot)
+      .pil_slot     (pil_slot),
+      .pil_first    (pil_first),
+      .pil_epoch    (pil_epoch)
   );
 
 endmodule

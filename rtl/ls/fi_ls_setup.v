@@ -32,6 +32,7 @@ module fi_ls_setup (
     output wire [                    2:0] loo,
     output wire [     `FI_HDR_TREF_W-1:0] tref,
     output wire [         `FI_SLOT_W-1:0] slot,
+    output wire [        `FI_EPOCH_W-1:0] epoch,
     output wire [     `FI_FFT_LOG2_W-1:0] fft_log2,
     output wire                           scs,
     output wire                           pil_setup_valid,
@@ -305,6 +306,7 @@ module fi_ls_setup (
   assign loo = loo_reg;
   assign tref = hdr0_reg[`FI_HDR_TREF_LSB+:`FI_HDR_TREF_W];
   assign slot = hdr0_reg[`FI_HDR_SLOT_LSB+:`FI_SLOT_W];
+  assign epoch = hdr0_reg[`FI_HDR_EPOCH_LSB+:`FI_EPOCH_W];
   assign fft_log2 = hdr0_reg[`FI_HDR_LOG2_LSB+:`FI_FFT_LOG2_W];
   assign scs = hdr0_reg[`FI_HDR_SCS_LSB];
 

@@ -9,6 +9,7 @@ module fi_ls_tail (
     input  wire [   `FI_ENTRY_W-1:0] entry,
     input  wire [     `FI_SYM_W-1:0] symbol,
     input  wire [    `FI_SLOT_W-1:0] slot,
+    input  wire [   `FI_EPOCH_W-1:0] epoch,
     input  wire [`FI_HDR_TREF_W-1:0] tref,
     input  wire                      trs,
     input  wire [               3:0] span,
@@ -43,7 +44,9 @@ module fi_ls_tail (
     output wire                      fpt_valid,
     output wire [              15:0] fpt_timing,
     output wire [     `FI_SYM_W-1:0] pil_sym,
-    output wire [    `FI_SLOT_W-1:0] pil_slot
+    output wire [    `FI_SLOT_W-1:0] pil_slot,
+    output wire [     `FI_SYM_W-1:0] pil_first,
+    output wire [   `FI_EPOCH_W-1:0] pil_epoch
 );
 
   // item in the tail, from the measurements to its report
@@ -51,6 +54,7 @@ module fi_ls_tail (
   reg  [   `FI_ENTRY_W-1:0] tail_entry_reg;
   reg  [     `FI_SYM_W-1:0] tail_symbol_reg;
   reg  [    `FI_SLOT_W-1:0] tail_slot_reg;
+  reg  [   `FI_EPOCH_W-1:0] tail_epoch_reg;
   reg  [`FI_HDR_TREF_W-1:0] tail_tref_reg;
   reg                       tail_trs_reg;
   reg  [              10:0] tail_count_reg;
@@ -89,18 +93,21 @@ module fi_ls_tail (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // the previous rs symbol whose layer-0 units the front end keeps
-  reg                   kept_valid_reg;
-  reg  [ `FI_TAG_W-1:0] kept_tag_reg;
-  reg  [`FI_SLOT_W-1:0] kept_slot_reg;
-  reg  [ `FI_SYM_W-1:0] kept_symbol_reg;
-  reg  [          10:0] kept_count_reg;
-  wire [          10:0] stored_count;
-  wire [ `FI_SYM_W-1:0] distance;
-  wire                  cross_valid;
+  reg                    kept_valid_reg;
+  reg  [  `FI_TAG_W-1:0] kept_tag_reg;
+  reg  [ `FI_SLOT_W-1:0] kept_slot_reg;
+  reg  [`FI_EPOCH_W-1:0] kept_epoch_reg;
+  reg  [  `FI_SYM_W-1:0] kept_first_reg;
+  reg  [  `FI_SYM_W-1:0] kept_symbol_reg;
+  reg  [           10:0] kept_count_reg;
+  wire [           10:0] stored_count;
+  wire [  `FI_SYM_W-1:0] distance;
+  wire                   cross_valid;
 
   assign stored_count = (unit_count > 12'd1024) ? 11'd1024 : unit_count[10:0];
   assign distance = symbol - kept_symbol_reg;
   assign cross_valid = kept_valid_reg && (kept_tag_reg == tag) && (kept_slot_reg == slot) &&
+      (kept_epoch_reg == epoch) &&
       (kept_count_reg == stored_count) && (symbol > kept_symbol_reg);
 
   // measurements
@@ -156,6 +163,7 @@ module fi_ls_tail (
       tail_entry_reg  <= entry;
       tail_symbol_reg <= symbol;
       tail_slot_reg   <= slot;
+      tail_epoch_reg  <= epoch;
       tail_tref_reg   <= tref;
       tail_trs_reg    <= trs;
       tail_count_reg  <= stored_count;
@@ -214,6 +222,8 @@ module fi_ls_tail (
         kept_valid_reg  <= 1'b1;
         kept_tag_reg    <= tail_tag_reg;
         kept_slot_reg   <= tail_slot_reg;
+        kept_epoch_reg  <= tail_epoch_reg;
+        kept_first_reg  <= kept_symbol_reg;
         kept_symbol_reg <= tail_symbol_reg;
         kept_count_reg  <= tail_count_reg;
         cfo_pulse_reg   <= cfo_valid;
@@ -246,5 +256,7 @@ module fi_ls_tail (
   assign fpt_timing    = fpt_out_reg;
   assign pil_sym       = kept_symbol_reg;
   assign pil_slot      = kept_slot_reg;
+  assign pil_first     = kept_first_reg;
+  assign pil_epoch     = kept_epoch_reg;
 
 endmodule

@@ -146,6 +146,8 @@ module fi_irx (
   wire [                    15:0] fpt_timing;
   wire [           `FI_SYM_W-1:0] pil_sym;
   wire [          `FI_SLOT_W-1:0] pil_slot;
+  wire [           `FI_SYM_W-1:0] pil_first;
+  wire [         `FI_EPOCH_W-1:0] pil_epoch;
 
   // page ring
   wire [           `FI_NPAGE-1:0] page_free;
@@ -369,6 +371,8 @@ module fi_irx (
       .fpt_timing      (fpt_timing),
       .pil_sym         (pil_sym),
       .pil_slot        (pil_slot),
+      .pil_first       (pil_first),
+      .pil_epoch       (pil_epoch),
       .cfg_scs         (cfg_scs),
       .cfg_fft_log2    (cfg_fft_log2),
       .cfg_n_prb       (cfg_n_prb),
@@ -539,6 +543,8 @@ module fi_irx (
       .fpt_timing       (fpt_timing),
       .pil_sym          (pil_sym),
       .pil_slot         (pil_slot),
+      .pil_first        (pil_first),
+      .pil_epoch        (pil_epoch),
       .rep_valid        (ls_rep_valid),
       .rep_ready        (ls_rep_ready),
       .rep_data         (ls_rep_data)

@@ -319,6 +319,14 @@ def ofdm_stream(rng, scs, log2n, first_sym, nsym, snr_db, cfo, delay, level_dbfs
 MASK32 = 0xFFFFFFFF
 LAST_SYM = 13
 DROP_MAX = 255
+EPOCH_MASK = 3
+SUM_BITS = 44
+RECIP_SHIFT = 23
+
+
+def span_recip(distance, extra):
+    span = 137 * distance + extra
+    return (2 * (1 << RECIP_SHIFT) + span) // (2 * span)
 
 
 def s32(value):
@@ -392,6 +400,7 @@ class Loops:
     def reset(self, keep_base=False):
         base = self.base if keep_base else 0
         self.running = False
+        self.epoch = 0
         self.first = False
         self.freq = 0
         self.freq_int = 0
@@ -430,29 +439,50 @@ class Loops:
         self.cur = 0
         self.last_record = None
 
-    def record(self, sym, slot):
+    def record(self, sym, slot, c, scs):
         current = self.slots[self.cur]
         if current is not None and current["slot"] == slot:
             target = self.cur
+            last_sum, last_freq, last_c = current["last"]
+            weighted = wrap(last_sum + (128 + last_c) * s32(last_freq - current["fr"]), SUM_BITS)
         else:
             target = self.cur if current is None else 1 - self.cur
-            self.slots[target] = {"slot": slot, "syms": {}}
+            self.slots[target] = {"slot": slot, "syms": {}, "fr": self.freq, "scs": scs}
+            weighted = 0
         entry = self.slots[target]
         entry["fn"] = self.fn_cur
         entry["tref"] = self.time_ref
-        entry["syms"][sym] = (self.net_slip & 0xFFFF, self.freq)
+        entry["syms"][sym] = (self.net_slip & 0xFFFF, self.freq, weighted)
+        entry["last"] = (weighted, self.freq, c)
         self.cur = target
         self.last_record = (self.net_slip & 0xFFFF, self.fn_cur, self.freq, self.time_ref)
 
-    def lookup(self, kind, sym, slot):
+    def lookup(self, kind, sym, slot, epoch, first=None):
         for entry in self.slots:
             if entry is not None and entry["slot"] == slot:
-                if sym in entry["syms"]:
-                    slip, freq = entry["syms"][sym]
+                usable = epoch == self.epoch and sym in entry["syms"]
+                if first is not None:
+                    usable = usable and first < sym and first in entry["syms"]
+                if usable:
+                    slip, freq, weighted = entry["syms"][sym]
+                    if first is not None:
+                        freq = self.span_mean(entry, first, sym)
                     return slip, entry["fn"], freq, entry["tref"]
                 break
         self.drops[kind] = min(DROP_MAX, self.drops[kind] + 1)
         return None
+
+    # length-weighted mean of Fp over the symbols first .. sym - 1 of one slot
+    @staticmethod
+    def span_mean(entry, first, sym):
+        if entry["scs"]:
+            extra = 2 if first == 0 else 0
+        else:
+            extra = (1 if first == 0 else 0) + (1 if first <= 7 < sym else 0)
+        recip = span_recip(sym - first, extra)
+        diff = wrap(entry["syms"][sym][2] - entry["syms"][first][2], SUM_BITS)
+        mean = ((diff * recip + (1 << (RECIP_SHIFT - 1))) >> RECIP_SHIFT) & MASK32
+        return s32(entry["fr"] + mean)
 
     # helpers
     def shift_h(self):
@@ -487,6 +517,7 @@ class Loops:
         self.inserts = 0
         self.acq_done = False
         self.clear_table()
+        self.epoch = (self.epoch + 1) & EPOCH_MASK
         self.drops = [0, 0, 0]
         self.renum_pend = False
         self.base_fresh = False
@@ -628,10 +659,11 @@ class Loops:
             "boundary": 0,
             "slip": adjust,
             "nco": None,
+            "epoch": self.epoch,
         }
         self.ann = {"start": start, "len": (1 << log2n) + cp, "sym": sym, "slot": slot, "class": c, "scs": scs, "log2n": log2n}
         self.delta_prev = delta
-        self.record(sym, slot)
+        self.record(sym, slot, c, scs)
         self.base_fresh = False
         if self.conv:
             out["nco"] = (self.nco_word, start)
@@ -666,10 +698,10 @@ class Loops:
         return out
 
     # loop inputs, each against the state in force for its symbol
-    def estimate(self, sym, slot, time, cfo, gate):
+    def estimate(self, sym, slot, time, cfo, gate, epoch):
         afc = self.cfg.loop_en & 1
         tim = (self.cfg.loop_en >> 1) & 1
-        found = self.lookup(0, sym, slot)
+        found = self.lookup(0, sym, slot, epoch)
         if found is None or not gate:
             return
         slip_then, fn_then, _, _ = found
@@ -690,16 +722,16 @@ class Loops:
             self.time = s32(self.time + loop_term(error, self.cfg.tim_gain & 31))
             self.time_int = s32(self.time_int + loop_term(error, (self.cfg.tim_gain >> 8) & 31))
 
-    def pilot_cfo(self, value, sym, slot):
-        found = self.lookup(1, sym, slot)
+    def pilot_cfo(self, value, sym, slot, first, epoch):
+        found = self.lookup(1, sym, slot, epoch, first)
         if found is not None and self.cfg.loop_en & 1:
             freq_then = found[2]
             error = s32(wrap(value & 0xFFFF, 16) * 256 - s32(self.freq - freq_then))
             self.freq = s32(self.freq + loop_term(error, self.cfg.afc_gain & 31))
             self.freq_int = s32(self.freq_int + loop_term(error, (self.cfg.afc_gain >> 8) & 31))
 
-    def first_path(self, value, sym, slot):
-        found = self.lookup(2, sym, slot)
+    def first_path(self, value, sym, slot, epoch):
+        found = self.lookup(2, sym, slot, epoch)
         if found is not None and (self.cfg.loop_en >> 1) & 1:
             tref_then = found[3]
             error = s32(wrap(value & 0xFFFF, 16) * 256 - s32(self.time - tref_then))

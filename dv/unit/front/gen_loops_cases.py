@@ -91,20 +91,48 @@ class Case:
         cfo = max(-32768, min(32767, int(round(residual * 65536))))
         time = int(round(self.true_time)) - model.wrap(slip, 16)
         time = max(-128, min(127, time))
-        self.act("est", out["sym"], out["slot"], time & 0xFF, cfo & 0xFFFF, gate)
+        self.act("est", out["sym"], out["slot"], time & 0xFF, cfo & 0xFFFF, gate, out["epoch"])
 
-    # pilot residuals are measured on pages corrected by the state of their symbol
-    def pilot(self, noise=0.0, lag=0):
-        out, record = self.events[-1 - lag]
-        residual = self.true_cfo - model.wrap(record[2] & model.MASK32, 32) / 2.0**24 + self.rng.gauss(0, noise)
+    def span(self, k, distance):
+        """Events of the symbols before event k in its slot and placement, at most
+        distance of them, earliest first."""
+        out = self.events[k][0]
+        found = []
+        j = k - 1
+        while j >= 0 and len(found) < distance:
+            prev = self.events[j][0]
+            if (prev["slot"], prev["epoch"], prev["sym"]) != (out["slot"], out["epoch"], out["sym"] - len(found) - 1):
+                break
+            found.insert(0, j)
+            j -= 1
+        return found
+
+    # a pilot cfo is measured between two rs pages, which the nco and the cpe rotation
+    # corrected by the frequency of every symbol between them
+    def pilot(self, noise=0.0, lag=0, distance=4):
+        k = len(self.events) - 1 - lag
+        out = self.events[k][0]
+        span = self.span(k, distance)
+        if not span:
+            return
+        weights = [128 + model.cp_class(self.events[j][0]["scs"], self.events[j][0]["sym"]) for j in span]
+        mean = sum(w * model.wrap(self.events[j][1][2] & model.MASK32, 32) for w, j in zip(weights, span))
+        mean /= sum(weights) * 2.0**24
+        residual = self.true_cfo - mean + self.rng.gauss(0, noise)
         value = max(-32768, min(32767, int(round(residual * 65536)))) & 0xFFFF
-        self.act("pil", value, out["sym"], out["slot"])
+        first = self.events[span[0]][0]["sym"]
+        self.act("pil", value, out["sym"], out["slot"], first, out["epoch"])
 
     def first_path(self, noise=0.0, lag=0):
         out, record = self.events[-1 - lag]
         residual = self.true_time - model.wrap(record[3] & model.MASK32, 32) / 65536.0 + self.rng.gauss(0, noise)
         value = max(-32768, min(32767, int(round(residual * 256)))) & 0xFFFF
-        self.act("fpt", value, out["sym"], out["slot"])
+        self.act("fpt", value, out["sym"], out["slot"], out["epoch"])
+
+    def event_at(self, sym, back=0):
+        """Index of the latest event of a symbol, or of the one before it."""
+        hits = [k for k, (out, _) in enumerate(self.events) if out["sym"] == sym]
+        return hits[-1 - back]
 
     def write(self, out_dir):
         case_dir = os.path.join(out_dir, self.name)
@@ -119,7 +147,7 @@ class Case:
         with open(os.path.join(case_dir, "outputs.txt"), "w", encoding="ascii") as handle:
             for kind, value in self.outputs:
                 if kind == "N":
-                    handle.write(f"0 {value}" + " 0" * 15 + "\n")
+                    handle.write(f"0 {value}" + " 0" * 16 + "\n")
                     continue
                 nco_valid, nco_word, nco_index = (0, 0, 0) if value["nco"] is None else (1, *value["nco"])
                 slip = value["slip"]
@@ -127,7 +155,7 @@ class Case:
                     f"1 {value['start']} {value['cp']} {value['log2n']} {value['scs']} {value['sym']} "
                     f"{value['slot']} {value['ramp']} {value['cpe']} {value['backoff']} {value['n_prb']} "
                     f"{value['boundary']} {1 if slip else 0} {1 if slip < 0 else 0} "
-                    f"{nco_valid} {nco_word} {nco_index}\n"
+                    f"{nco_valid} {nco_word} {nco_index} {value['epoch']}\n"
                 )
         with open(os.path.join(case_dir, "records.txt"), "w", encoding="ascii") as handle:
             for record in records:
@@ -330,9 +358,9 @@ def fusion(seed):
 
     # a slot and more behind the latest event, and a slot never announced
     old, _ = case.events[-30]
-    case.act("est", old["sym"], old["slot"], 0, 0x0100, 1)
-    case.act("pil", 0x0100, old["sym"], old["slot"])
-    case.act("fpt", 0x0100, old["sym"], (old["slot"] + 40) & 0xFFFF)
+    case.act("est", old["sym"], old["slot"], 0, 0x0100, 1, old["epoch"])
+    case.act("pil", 0x0100, old["sym"], old["slot"], 0, old["epoch"])
+    case.act("fpt", 0x0100, old["sym"], (old["slot"] + 40) & 0xFFFF, old["epoch"])
     case.act("check")
     while case.events[-1][0]["sym"] != 13:
         case.run(1)
@@ -363,7 +391,110 @@ def n4096(seed):
     return case
 
 
-CASES = {"numerology": numerology, "replace": replace, "pilots": pilots, "fusion": fusion, "n4096": n4096}
+def step_trs(seed, scs):
+    """TRS in symbols 4 and 8 while the acquisition steps F between the events of
+    symbols 5 and 6, then pilot CFO pairs over spans with and without long cyclic
+    prefixes, one pair whose earlier symbol has no record and one that is not ordered."""
+    case = Case(f"step_trs_{15 * (2 - scs)}k", model.LoopsConfig(), seed)
+    case.act("cfg", scs, 8, 20, 4, gains(3, 7), gains(31, 31), 1, 0)
+    case.act("nco", 0x0010_0000)
+    case.true_cfo = 0.2
+    case.act("place", BASE + 200, 0, 10)
+    case.run(1)
+    while case.events[-1][0]["sym"] != 5:
+        case.run(1)
+    case.estimate_for(case.event_at(3))
+    case.run(4)
+
+    # pages 4 and 8, corrected by F0 for symbols 4 and 5 and by the acquired F for 6 and 7
+    case.pilot(lag=1, distance=4)
+    freq = case.loops.freq / 2.0**24
+    assert abs(freq - case.true_cfo) < 0.001, freq
+
+    # the frequency moves, and the integrator makes F change from symbol to symbol
+    case.true_cfo = 0.23
+    for pair in ((0, 5), (5, 9), (4, 8), (8, 12)):
+        while case.events[-1][0]["sym"] != pair[1] + 1:
+            case.run(1)
+        case.pilot(lag=1, distance=pair[1] - pair[0])
+        case.act("check")
+    freq = case.loops.freq / 2.0**24
+    assert abs(freq - case.true_cfo) < 0.015, freq
+
+    # a placement at symbol 3 leaves symbol 2 without a record, and a pair must be ordered
+    while case.events[-1][0]["sym"] != 13:
+        case.run(1)
+    case.act("place", (case.last_start() + 150) & model.MASK32, 3, 20)
+    case.run(5)
+    out = case.events[-1][0]
+    case.act("pil", 0x0080, 6, out["slot"], 2, out["epoch"])
+    case.act("pil", 0x0080, 6, out["slot"], 6, out["epoch"])
+    case.act("check")
+    while case.events[-1][0]["sym"] != 13:
+        case.run(1)
+    assert case.loops.drops == [0, 2, 0], case.loops.drops
+    case.run(2)
+    case.act("stop")
+    return case
+
+
+def replace_late(seed):
+    """The timeline is placed again at (slot 3, symbol 6) while it runs, and the CP
+    estimate of the old (3, 6) arrives after the new record of that symbol, followed
+    by pilot and first-path inputs of the old placement."""
+    case = Case("replace_late", model.LoopsConfig(), seed)
+    case.act("cfg", 1, 12, 100, 0, gains(3, 7), gains(1, 5), 3, 0)
+    case.act("nco", 0x0001_0000)
+    case.true_cfo = 0.05
+    case.true_time = 0.0
+    case.act("place", BASE + 1000, 0, 3)
+    case.run(1)
+    while case.events[-1][0]["sym"] != 6:
+        case.run(1)
+    case.estimate_for(case.event_at(3))
+    case.estimate_for(case.event_at(4))
+    old, _ = case.events[-1]
+    assert old["slot"] == 3
+
+    # the same symbol placed 8 samples later, which the signal follows
+    case.act("place", (old["start"] + 8) & model.MASK32, 6, 3)
+    case.true_time = 0.0
+    case.run(1)
+    new, _ = case.events[-1]
+    assert new["epoch"] != old["epoch"] and (new["slot"], new["sym"]) == (3, 6)
+    case.act("est", 6, 3, 8, 0, 1, old["epoch"])
+    case.act("check")
+    assert case.loops.time == 0, case.loops.time
+    case.run(3)
+    case.act("pil", 0x0400, 8, 3, 6, old["epoch"])
+    case.act("fpt", 0x0400, 8, 3, old["epoch"])
+    case.act("check")
+    assert case.loops.time == 0 and case.loops.slips == 0 and case.loops.inserts == 0
+
+    # inputs of the new placement are used
+    for _ in range(5):
+        case.run(1)
+        case.estimate_for(len(case.events) - 2)
+    case.first_path(lag=1)
+    case.act("check")
+    assert case.loops.slips == 0 and case.loops.inserts == 0
+    assert abs(case.loops.time / 65536.0) < 0.5, case.loops.time
+    assert case.loops.drops == [1, 1, 1], case.loops.drops
+    case.run(1)
+    case.act("stop")
+    return case
+
+
+CASES = {
+    "numerology": numerology,
+    "replace": replace,
+    "pilots": pilots,
+    "fusion": fusion,
+    "n4096": n4096,
+    "step_trs_30k": lambda seed: step_trs(seed, 1),
+    "step_trs_15k": lambda seed: step_trs(seed, 0),
+    "replace_late": replace_late,
+}
 
 
 def main():

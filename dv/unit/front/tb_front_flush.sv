@@ -29,6 +29,7 @@ module tb_front_flush;
   reg     [         15:0] fpt_timing = '0;
   reg     [          3:0] fpt_sym = '0;
   reg     [         15:0] fpt_slot = '0;
+  reg     [          1:0] fpt_epoch = '0;
   reg                     fw_nco_valid = 1'b0;
 
   wire                    sv_valid;
@@ -155,6 +156,8 @@ module tb_front_flush;
       .fpt_timing      (fpt_timing),
       .pil_sym         (fpt_sym),
       .pil_slot        (fpt_slot),
+      .pil_first       (4'd0),
+      .pil_epoch       (fpt_epoch),
       .cfg_scs         (1'b1),
       .cfg_fft_log2    (4'd8),
       .cfg_n_prb       (9'd20),
@@ -287,6 +290,7 @@ module tb_front_flush;
     @(posedge aclk);
     fpt_sym    <= u_loops.ann_sym_reg;
     fpt_slot   <= u_loops.ann_slot_reg;
+    fpt_epoch  <= u_loops.epoch_reg;
     fpt_valid  <= 1'b1;
     fpt_timing <= 16'h0100;
     @(posedge aclk);

@@ -17,6 +17,8 @@ module tb_loops;
   reg  [              15:0] fpt_timing = '0;
   reg  [               3:0] pil_sym = '0;
   reg  [              15:0] pil_slot = '0;
+  reg  [               3:0] pil_first = '0;
+  reg  [               1:0] pil_epoch = '0;
   reg                       cfg_scs = 1'b1;
   reg  [`FI_FFT_LOG2_W-1:0] cfg_fft_log2 = 4'd8;
   reg  [     `FI_PRB_W-1:0] cfg_n_prb = 9'd20;
@@ -69,6 +71,8 @@ module tb_loops;
       .fpt_timing      (fpt_timing),
       .pil_sym         (pil_sym),
       .pil_slot        (pil_slot),
+      .pil_first       (pil_first),
+      .pil_epoch       (pil_epoch),
       .cfg_scs         (cfg_scs),
       .cfg_fft_log2    (cfg_fft_log2),
       .cfg_n_prb       (cfg_n_prb),
@@ -176,6 +180,7 @@ module tb_loops;
   int unsigned ev_lens[$];
   int unsigned ev_syms[$];
   int unsigned ev_slots[$];
+  int unsigned ev_epochs[$];
   int unsigned ev_words[$];
   int ev_slips[$];
 
@@ -254,6 +259,7 @@ module tb_loops;
       ev_lens.push_back((1 << tl_event[`FI_TL_LOG2_LSB+:4]) + cp);
       ev_syms.push_back(sym);
       ev_slots.push_back(slot);
+      ev_epochs.push_back(tl_event[`FI_TL_EPOCH_LSB+:2]);
       if (nco_pending && (start - nco_pending_index) < 32'h8000_0000)
         ev_words.push_back(nco_pending_word);
       else ev_words.push_back(nco_now_word);
@@ -310,6 +316,7 @@ module tb_loops;
     ev_lens.delete();
     ev_syms.delete();
     ev_slots.delete();
+    ev_epochs.delete();
     ev_words.delete();
     ev_slips.delete();
     net_slips = 0;
@@ -361,6 +368,7 @@ module tb_loops;
       est <= '0;
       est[`FI_EST_SYM_LSB+:4] <= ev_syms[est_next];
       est[`FI_EST_SLOT_LSB+:16] <= ev_slots[est_next];
+      est[`FI_EST_EPOCH_LSB+:2] <= 2'(ev_epochs[est_next]);
       est[`FI_EST_TIME_LSB+:8] <= 8'(true_offset - slips_before);
       est[`FI_EST_CFO_LSB+:16] <= 16'(cfo_value);
       est[`FI_EST_METRIC_LSB+:16] <= 16'hf000;
@@ -518,10 +526,13 @@ module tb_loops;
       pilots_sent <= pilots_sent + 1;
     end
     if (aresetn && tl_valid) begin
-      pil_sym  <= tl_event[`FI_TL_SYM_LSB+:4];
-      pil_slot <= tl_event[`FI_TL_SLOT_LSB+:16];
+      pil_sym   <= tl_event[`FI_TL_SYM_LSB+:4];
+      pil_slot  <= tl_event[`FI_TL_SLOT_LSB+:16];
+      pil_first <= tl_event[`FI_TL_SYM_LSB+:4] - 4'd2;
+      pil_epoch <= tl_event[`FI_TL_EPOCH_LSB+:2];
     end
-    pilot_due <= aresetn && tl_valid && tl_event[`FI_TL_SYM_LSB] == 1'b0;
+    pilot_due <= aresetn && tl_valid && tl_event[`FI_TL_SYM_LSB] == 1'b0 &&
+        tl_event[`FI_TL_SYM_LSB+:4] != 4'd0;
     if (aresetn && tl_valid) last_ramp <= tl_event[`FI_TL_RAMP_LSB+:20];
   end
 

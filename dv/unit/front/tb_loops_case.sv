@@ -19,6 +19,8 @@ module tb_loops_case;
   reg  [              15:0] fpt_timing = '0;
   reg  [               3:0] pil_sym = '0;
   reg  [              15:0] pil_slot = '0;
+  reg  [               3:0] pil_first = '0;
+  reg  [               1:0] pil_epoch = '0;
   reg                       cfg_scs = 1'b1;
   reg  [`FI_FFT_LOG2_W-1:0] cfg_fft_log2 = 4'd8;
   reg  [     `FI_PRB_W-1:0] cfg_n_prb = '0;
@@ -71,6 +73,8 @@ module tb_loops_case;
       .fpt_timing      (fpt_timing),
       .pil_sym         (pil_sym),
       .pil_slot        (pil_slot),
+      .pil_first       (pil_first),
+      .pil_epoch       (pil_epoch),
       .cfg_scs         (cfg_scs),
       .cfg_fft_log2    (cfg_fft_log2),
       .cfg_n_prb       (cfg_n_prb),
@@ -117,7 +121,7 @@ module tb_loops_case;
 
   // expected outputs in order, and the checks of each output
   class scoreboard;
-    int unsigned outputs[$][17];
+    int unsigned outputs[$][18];
     int unsigned records[$][8];
     int unsigned checks[$][2];
     int errors = 0;
@@ -134,8 +138,8 @@ module tb_loops_case;
     function void check_event(logic [`FI_TL_W-1:0] value, bit boundary, bit slip, bit insert,
                               int unsigned slip_at, bit nco, bit immediate, int unsigned word,
                               int unsigned nco_at);
-      int unsigned got [17];
-      int unsigned want[17];
+      int unsigned got [18];
+      int unsigned want[18];
       if (outputs.size() == 0) begin
         fail($sformatf("unexpected event sym %0d", value[`FI_TL_SYM_LSB+:4]));
         return;
@@ -159,12 +163,13 @@ module tb_loops_case;
       got[14] = nco;
       got[15] = nco ? word : 0;
       got[16] = nco ? nco_at : 0;
+      got[17] = value[`FI_TL_EPOCH_LSB+:2];
       if (got[12] && slip_at != got[1]) fail("slip index is not the start of its symbol");
       if (nco && immediate) fail("immediate nco word with an event");
       if (want[0] != 1) begin
         fail($sformatf("event %0d where an immediate nco word was expected", events));
       end else begin
-        for (int k = 1; k < 17; k++) begin
+        for (int k = 1; k < 18; k++) begin
           if (got[k] != want[k]) begin
             fail($sformatf(
                  "event %0d field %0d got %0d want %0d (sym %0d slot %0d)",
@@ -182,7 +187,7 @@ module tb_loops_case;
     endfunction
 
     function void check_immediate(int unsigned word);
-      int unsigned want[17];
+      int unsigned want[18];
       if (outputs.size() == 0) begin
         fail("unexpected immediate nco word");
         return;
@@ -254,7 +259,7 @@ module tb_loops_case;
   task automatic read_case();
     int fd;
     int code;
-    int unsigned row[17];
+    int unsigned row[18];
     int unsigned rec[8];
     int unsigned chk[2];
     string kind;
@@ -291,7 +296,7 @@ module tb_loops_case;
     for (int k = 0; k < nout; k++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           row[0],
           row[1],
           row[2],
@@ -308,7 +313,8 @@ module tb_loops_case;
           row[13],
           row[14],
           row[15],
-          row[16]
+          row[16],
+          row[17]
       );
       board.outputs.push_back(row);
     end
@@ -419,18 +425,22 @@ module tb_loops_case;
         est[`FI_EST_CFO_LSB+:16] <= c.arg[3][15:0];
         est[`FI_EST_METRIC_LSB+:16] <= 16'hf000;
         est[`FI_EST_GATE_LSB] <= c.arg[4][0];
+        est[`FI_EST_EPOCH_LSB+:2] <= c.arg[5][1:0];
       end
       "pil": begin
         pil_cfo_valid <= 1'b1;
         pil_cfo <= c.arg[0][15:0];
         pil_sym <= c.arg[1][3:0];
         pil_slot <= c.arg[2][15:0];
+        pil_first <= c.arg[3][3:0];
+        pil_epoch <= c.arg[4][1:0];
       end
       "fpt": begin
         fpt_valid <= 1'b1;
         fpt_timing <= c.arg[0][15:0];
         pil_sym <= c.arg[1][3:0];
         pil_slot <= c.arg[2][15:0];
+        pil_epoch <= c.arg[3][1:0];
       end
       "acq": begin
         acq_valid <= 1'b1;
