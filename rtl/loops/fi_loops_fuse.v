@@ -58,6 +58,8 @@ module fi_loops_fuse (
   localparam [SYM_W-1:0] LONG_SYM = 4'd7;
   localparam COUNT_W = 8;
 
+  `include "fi_loops_recip_tbl.vh"
+
   localparam [1:0] KIND_EST = 2'd0;
   localparam [1:0] KIND_PIL = 2'd1;
   localparam [1:0] KIND_FPT = 2'd2;
@@ -276,16 +278,14 @@ module fi_loops_fuse (
   assign s1_pil = (s1_kind_reg == KIND_PIL);
   assign hit = found && (s1_epoch_reg == epoch) && (!s1_pil || found_first);
 
-  // span of the pilot cfo as 137 d + span_extra in units of N/128 samples
+  // span of the pilot cfo as 137 d + x in units of N/128 samples
   assign span_distance = s1_sym_reg - s1_first_reg;
   assign long_first = (s1_first_reg == 4'd0);
   assign long_inside = (s1_first_reg <= LONG_SYM) && (s1_sym_reg > LONG_SYM);
   assign span_extra = slot_scs_reg[which] ? {long_first, 1'b0} :
       {1'b0, long_first} + {1'b0, long_inside};
 
-  `include "fi_loops_recip_tbl.vh"
-
-fi_ram_1r1w #(
+  fi_ram_1r1w #(
       .WIDTH (REC_W),
       .DEPTH (NENTRY),
       .ADDR_W(ADDR_W)
