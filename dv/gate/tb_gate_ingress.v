@@ -25,7 +25,7 @@ module tb_gate_ingress;
   reg          slip_insert;
   reg  [ 31:0] slip_index;
   reg          tl_valid;
-  reg  [119:0] tl_event;
+  reg  [121:0] tl_event;
   reg  [ 11:0] cfg_clip_thr;
   reg  [  4:0] cfg_pwr_log2win;
 
@@ -159,7 +159,7 @@ module tb_gate_ingress;
     slip_insert = 1'bx;
     slip_index = 32'bx;
     tl_valid = 1'b0;
-    tl_event = 120'bx;
+    tl_event = 122'bx;
     cfg_clip_thr = 12'd2048;
     cfg_pwr_log2win = 5'd4;
 

@@ -599,7 +599,7 @@ module tb_chest;
       for (int i = 0; i < c.page_len[p]; i++) page_mem[c.page_id[p]][i] = c.page_words[k++];
     end
     page_hdr = '0;
-    for (int h = 0; h < c.hdr_page.size(); h++) page_hdr[64*c.hdr_page[h]+:64] = c.hdr_word[h];
+    for (int h = 0; h < c.hdr_page.size(); h++) page_hdr[`FI_HDR_W*c.hdr_page[h]+:64] = c.hdr_word[h];
     for (int i = 0; i < c.coef_addr.size(); i++) begin
       coef_valid <= 1'b1;
       coef_addr  <= c.coef_addr[i][11:0];

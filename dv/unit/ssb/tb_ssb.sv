@@ -241,11 +241,11 @@ module tb_ssb;
 
   task automatic set_headers(ssb_case c);
     for (int p = 0; p < `FI_NPAGE; p++) begin
-      page_hdr[64*p+:64] = {$urandom, $urandom};
+      page_hdr[`FI_HDR_W*p+:64] = {$urandom, $urandom};
     end
     for (int s = 0; s < 4; s++) begin
       for (int a = 0; a < 4; a++) begin
-        page_hdr[64*c.pages[s]+`FI_HDR_EXP_LSB+6*a+:6] = c.exps[4*s+a][5:0];
+        page_hdr[`FI_HDR_W*c.pages[s]+`FI_HDR_EXP_LSB+6*a+:6] = c.exps[4*s+a][5:0];
       end
     end
   endtask
