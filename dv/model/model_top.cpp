@@ -85,6 +85,8 @@ void Top::run(int vectors) {
   order_error = 0;
   ambiguous = 0;
   search.reset(cfg.log2, cfg.scs, ssb_mix);
+  for (const FwAction& a : actions)
+    if (a.flush && a.quiet) ingress.quiet.push_back({a.quiet_first, a.restart});
   size_t searched = 0;
   if (search_at == 0) search.start(search_window);
   const std::vector<Vector>& vec = ingress.out;
@@ -173,7 +175,9 @@ void Top::run(int vectors) {
             // pilot cfo and first-path timing for fi_loops, named by the symbol measured
             PilotInput in;
             in.sym = l;
+            in.first = ent.cfo_first;
             in.slot = job.slot;
+            in.epoch = pages[q0].epoch;
             in.cfo_valid = ent.cfo_valid;
             in.cfo = sext(ent.rs_record[5] & 0xffff, 16);
             in.fpt_valid = job.type == 2;
@@ -243,12 +247,13 @@ void Top::run(int vectors) {
       p.scs = e.scs;
       p.log2 = e.log2;
       p.n_prb = e.n_prb;
+      p.epoch = e.epoch;
       int thr = front_clip_thr(e.slot);
       if (thr > 0) {
         int count[4] = {0, 0, 0, 0};
         for (uint32_t i = e.start; i != e.start + (uint32_t)(e.cp + n) && i < end; i++)
           for (int a = 0; a < 4; a++)
-            if ((vec[i].clip >> a) & 1) count[a]++;
+            if (!vec[i].quiet && ((vec[i].clip >> a) & 1)) count[a]++;
         for (int a = 0; a < 4; a++)
           if (count[a] >= thr) p.clip |= 1 << a;
       }
@@ -274,6 +279,7 @@ void Top::run(int vectors) {
   auto place = [&]() {
     if (fw_nco) ingress.nco_now(cfg.nco_word);
     if (place_valid) {
+      front.place();
       events.push_back(front.next_event(true, place_index, place_sym, place_slot));
       placed = true;
     }
@@ -302,8 +308,8 @@ void Top::run(int vectors) {
         }
       } else if (next_pilot < pilots.size()) {
         const PilotInput& in = pilots[next_pilot++];
-        if (in.cfo_valid) front.apply_pilot(in.cfo, in.sym, in.slot);
-        if (in.fpt_valid) front.apply_fpt(in.fpt, in.sym, in.slot);
+        if (in.cfo_valid) front.apply_pilot(in.cfo, in.first, in.sym, in.slot, in.epoch);
+        if (in.fpt_valid) front.apply_fpt(in.fpt, in.sym, in.slot, in.epoch);
       } else {
         order_error++;
       }
@@ -320,7 +326,7 @@ void Top::run(int vectors) {
       if (a.base_word) {
         ingress.nco_now(front.base);
       } else if (a.flush) {
-        ingress.flush();
+        ingress.flush(!a.quiet);
         front.flush();
         placed = false;
         next_est = events.size();
@@ -337,8 +343,11 @@ void Top::run(int vectors) {
     for (int a = 0; a < 4; a++) raw[a] = wave.sample(a, n);
     in_index.push_back(ingress.out_index);
     ingress.input(raw);
+    // fi_search is held in reset while flush is high
     while (searched < vec.size()) {
-      search.input(vec[searched++]);
+      const Vector& v = vec[searched++];
+      if (v.restart) search.reset(cfg.log2, cfg.scs, ssb_mix);
+      if (!v.quiet) search.input(v);
       if (search_at > 0 && (int)searched == search_at) search.start(search_window);
     }
     if (vec.empty() || !placed) continue;
@@ -381,6 +390,7 @@ void Top::run(int vectors) {
       if ((int32_t)(last - end) < 0) break;
       Estimate est = cpml_estimate(vec, e, w, rho, cfg.gate);
       est.event = (int)next_est;
+      est.epoch = e.epoch;
       rho = est.metric;
       est.drift = front.drift(est, e.slip);
       estimates.push_back(est);
@@ -394,6 +404,10 @@ void Top::run(int vectors) {
   // estimates that arrive after the last event still update the loops
   if (seen.empty())
     while (applied < estimates.size()) front.apply(estimates[applied++]);
+
+  // pilot inputs reach the loops only through the order that the test recorded
+  unordered = 0;
+  if (seen.empty() && (cfg.loop_en & 3)) unordered = (int)pilots.size();
   make_pages(end, true);
   for (size_t k = 0; k < events.size(); k++) check_fit(events[k]);
   for (size_t j = 0; j < jobs.size(); j++)
