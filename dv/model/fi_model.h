@@ -1,6 +1,7 @@
 #ifndef FI_MODEL_H
 #define FI_MODEL_H
 
+#include <cstddef>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -172,6 +173,7 @@ class Ingress {
     uint32_t restart;
   };
   std::vector<Quiet> quiet;
+  std::size_t quiet_flushes = 0;  // flushes of the list that have happened
   bool restart_next = false;
 
   Vector last;
@@ -187,9 +189,12 @@ class Ingress {
   void slip_at(uint32_t index, bool insert);
   // one input vector of raw lane words
   void input(const uint32_t raw[4]);
+  // end of a run: a flush whose first vector after it has not come still clears the counts
+  void finish();
 
  private:
   void emit(Vector v);
+  void restart_measurement();
 };
 
 
@@ -280,7 +285,7 @@ class Front {
     int64_t error, error_later;
   };
   std::vector<PilotError> pilot_errors;
-  int stale = 0;
+  int stale = 0, stale_gated = 0;
 
   void reset(const TopConfig& c);
   void flush();

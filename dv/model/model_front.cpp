@@ -225,7 +225,10 @@ void Front::apply(const Estimate& est) {
   bool afc = cfg.loop_en & 1;
   bool tim = (cfg.loop_en >> 1) & 1;
   const EventRec* rec = find(est.sym, est.slot);
-  if (rec && est.epoch != epoch) stale++;
+  if (rec && est.epoch != epoch) {
+    stale++;
+    stale_gated += est.gate;
+  }
   if (!rec || est.epoch != epoch) {
     dropped(0);
     return;

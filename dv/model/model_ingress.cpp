@@ -65,6 +65,7 @@ void Ingress::flush(bool restart_now) {
   slip_pending = false;
   last = Vector();
   if (restart_now) restart_next = true;
+  else quiet_flushes++;
 }
 
 void Ingress::nco_at(uint32_t index, uint32_t w) {
@@ -92,13 +93,8 @@ void Ingress::emit(Vector v) {
   if (v.quiet) return;
 
   if (restart_next) {
-    restart_next = false;
     out.back().restart = true;
-    for (int a = 0; a < 4; a++) {
-      clip_count[a] = 0;
-      pwr_sum[a] = 0;
-    }
-    pwr_fill = 0;
+    restart_measurement();
   }
   for (int a = 0; a < 4; a++) {
     if ((v.clip >> a) & 1) clip_count[a]++;
@@ -112,6 +108,21 @@ void Ingress::emit(Vector v) {
     pwr_fill = 0;
     pwr_windows++;
   }
+}
+
+void Ingress::restart_measurement() {
+  restart_next = false;
+  for (int a = 0; a < 4; a++) {
+    clip_count[a] = 0;
+    pwr_sum[a] = 0;
+  }
+  pwr_fill = 0;
+}
+
+void Ingress::finish() {
+  for (size_t k = 0; k < quiet_flushes && k < quiet.size(); k++)
+    if ((int32_t)(out_index - quiet[k].restart) <= 0) restart_next = true;
+  if (restart_next) restart_measurement();
 }
 
 void Ingress::input(const uint32_t raw[4]) {

@@ -399,6 +399,7 @@ void Top::run(int vectors) {
     if (!seen.empty()) make_pages(last + 1, false);
   }
   uint32_t end = vec.empty() ? 0 : vec.back().index + 1;
+  ingress.finish();
   serve_seen(vectors);
 
   // estimates that arrive after the last event still update the loops

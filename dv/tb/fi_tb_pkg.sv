@@ -174,7 +174,7 @@ package fi_tb_pkg;
   import "DPI-C" function int fm_top_ambiguous();
   import "DPI-C" function int fm_top_unordered();
   import "DPI-C" function int fm_top_search_done();
-  import "DPI-C" function int fm_top_stale();
+  import "DPI-C" function int fm_top_stale(int gated);
   import "DPI-C" function int fm_top_npilot_errors();
   import "DPI-C" function int fm_top_pilot_error(
     int k,

@@ -1446,18 +1446,21 @@ class fi_test_fusion extends fi_test_pdsch;
       default: ;
     endcase
     trs_slots = name == "loops_replace" ? 3 : nslots;
-    for (int sl = 0; sl < trs_slots; sl++) begin
-      fi_desc d = new;
-      d.make_trs(trs, 0, 17);
-      d.slot = 16'(sl);
-      jobs.push_back(d);
-      qm.push_back(2);
-      late_flag.push_back(0);
+    for (int sl = 0; sl < nslots; sl++) begin
+      fi_desc d;
+      if (sl < trs_slots) begin
+        d = new;
+        d.make_trs(trs, 0, 17);
+        d.slot = 16'(sl);
+        jobs.push_back(d);
+        qm.push_back(2);
+        late_flag.push_back(0);
+      end
       // a PDSCH that is never committed fills the other symbols, so that their CP estimates are
       // gated
-      if (name == "loops_step_trs") begin
+      if (name == "loops_step_trs" || name == "loops_replace") begin
         d = pdsch(1, 1, 0, 14'h0004, 0, 17);
-        d.data_mask &= ~{2'b00, trs};
+        if (sl < trs_slots) d.data_mask &= ~{2'b00, trs};
         d.slot = 16'(sl);
         jobs.push_back(d);
         qm.push_back(4);
@@ -1670,9 +1673,10 @@ class fi_test_fusion extends fi_test_pdsch;
     if (name == "loops_fading") residual_cfo();
     if (name == "loops_step_trs") check_step();
     if (name == "loops_replace") begin
-      fi_log::info($sformatf("%0d estimates of the old placement found a new record of their symbol",
-                             fm_top_stale()));
-      fi_log::check(fm_top_stale() > 0, "no estimate of the old placement met a new record");
+      fi_log::info($sformatf(
+                   "%0d estimates of the old placement found a new record of their symbol, %0d gated",
+                   fm_top_stale(0), fm_top_stale(1)));
+      fi_log::check(fm_top_stale(1) > 0, "no gated estimate of the old placement met a new record");
     end
     cfo_hz += step_cfo;
     compare_front();
