@@ -63,9 +63,7 @@ module fi_loops_sva (
   else $error("fi_loops: event of epoch %0d in epoch %0d", tl_event[121:120], epoch);
 
   a_epoch_step :
-  assert property (@(posedge aclk) disable iff (!aresetn || flush || !live) $past(
-      aresetn && !flush
-  ) |-> epoch == ($past(
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) 1'b1 |=> epoch == ($past(
       placed
   ) ? $past(
       epoch
@@ -74,8 +72,8 @@ module fi_loops_sva (
   )))
   else $error("fi_loops: epoch changed outside a placement");
 
-  a_epoch_flush :
-  assert property (@(posedge aclk) disable iff (!live) $past(!aresetn || flush) |-> epoch == 2'd0)
+  a_epoch_clear :
+  assert property (@(posedge aclk) !aresetn || flush |=> epoch == 2'd0)
   else $error("fi_loops: epoch not cleared by reset or flush");
 
   a_event_pulse :
