@@ -53,7 +53,7 @@ module fi_loops_fuse (
   localparam ADDR_W = 1 + SYM_W;
   localparam NENTRY = 1 << ADDR_W;
   localparam SUM_W = 44;
-  localparam REC_W = 16 + W + SUM_W;
+  localparam REC_W = 16 + SUM_W;
   localparam RECIP_W = 16;
   localparam [SYM_W-1:0] LONG_SYM = 4'd7;
   localparam COUNT_W = 8;
@@ -293,7 +293,7 @@ module fi_loops_fuse (
       .aclk   (aclk),
       .wr_en  (rec_valid),
       .wr_addr(rec_addr),
-      .wr_data({rec_slip, rec_freq, rec_sum}),
+      .wr_data({rec_slip, rec_sum}),
       .rd_en  (s1_valid_reg),
       .rd_addr({which, s1_sym_reg}),
       .rd_data(rec_data)
@@ -346,17 +346,15 @@ module fi_loops_fuse (
 
   // value measured on the symbol, and the frequency it is measured against
   wire        [     15:0] rec_slip_then;
-  wire        [    W-1:0] rec_freq_then;
   wire        [SUM_W-1:0] rec_sum_then;
   wire signed [    W-1:0] value_scaled;
   wire        [     15:0] slip_time;
   wire        [    W-1:0] freq_base;
 
-  assign {rec_slip_then, rec_freq_then, rec_sum_then} = rec_data;
+  assign {rec_slip_then, rec_sum_then} = rec_data;
   assign value_scaled = {{8{s2_value_reg[15]}}, s2_value_reg, 8'd0};
   assign slip_time = rec_slip_then + {{8{s2_time_reg[7]}}, s2_time_reg};
-  assign freq_base = (s2_kind_reg == KIND_EST) ? s2_fn_reg :
-      (s2_kind_reg == KIND_PIL) ? s2_first_reg : rec_freq_then;
+  assign freq_base = (s2_kind_reg == KIND_EST) ? s2_fn_reg : s2_first_reg;
 
   reg               s3_valid_reg;
   reg [        1:0] s3_kind_reg;
