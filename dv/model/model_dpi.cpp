@@ -203,6 +203,18 @@ void fm_top_flush_at(int vectors) {
   top.actions.push_back(a);
 }
 
+// output indices of the last flush: vectors from first on left while flush was high, the one
+// at restart was the first after it
+void fm_top_flush_quiet(int first, int restart) {
+  for (auto it = top.actions.rbegin(); it != top.actions.rend(); ++it)
+    if (it->flush) {
+      it->quiet = true;
+      it->quiet_first = (uint32_t)first;
+      it->restart = (uint32_t)restart;
+      break;
+    }
+}
+
 void fm_top_base_word_at(int vectors) {
   fim::FwAction a;
   a.at = vectors;
@@ -227,6 +239,26 @@ int fm_top_npilots() { return (int)top.pilots.size(); }
 int fm_top_order_error() { return top.order_error; }
 
 int fm_top_ambiguous() { return top.ambiguous; }
+
+int fm_top_unordered() { return top.unordered; }
+
+// estimates of an earlier placement that found a record of their symbol, all or the gated ones
+int fm_top_stale(int gated) { return gated ? top.front.stale_gated : top.front.stale; }
+
+int fm_top_npilot_errors() { return (int)top.front.pilot_errors.size(); }
+
+// pilot cfo k taken by the frequency loop: 0 slot, 1 earlier symbol, 2 later symbol, 3 error
+// against the span mean, 4 error against the later symbol's frequency (SCS x 2^-24, clamped)
+int fm_top_pilot_error(int k, int what) {
+  const fim::Front::PilotError& p = top.front.pilot_errors[k];
+  switch (what) {
+    case 0: return p.slot;
+    case 1: return p.first;
+    case 2: return p.sym;
+    case 3: return (int)fim::clamp(p.error, INT32_MIN, INT32_MAX);
+    default: return (int)fim::clamp(p.error_later, INT32_MIN, INT32_MAX);
+  }
+}
 
 int fm_top_nevents() { return (int)top.events.size(); }
 
