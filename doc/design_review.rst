@@ -161,13 +161,13 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
    * - CR4
      - TRS in symbols 4 and 8 with an acquisition step of 0.2 SCS between symbols 5 and 6: the pilot CFO is measured against the mean frequency over symbols 4 to 7 but compared with the frequency of symbol 8, so the loop is pushed 1.25% of the spacing off at a shift of 3.
      - minor
-     - Not applied. The proposed fix compares the pilot CFO with the length-weighted mean frequency over the symbols between the two pilots.
-     - listed in the README
+     - The pilot CFO is compared with the length-weighted mean of the loop frequency over the symbols from the earlier pilot symbol to the one before the later, from a running weighted sum in each symbol record and a reciprocal table of the span lengths.
+     - ``step_trs_30k`` and ``step_trs_15k`` in ``make test_front``, ``loops_step_trs`` in ``make test_top`` (pass)
    * - CR5
      - The timeline is placed again while it runs: an estimate of the old timeline for slot 3 symbol 6 arrives after the new record of that symbol and is matched to it by slot and symbol, so the timing loop jumps by four samples at a shift of 1.
      - minor
-     - Not applied. The proposed fix carries a placement epoch with every event and estimate.
-     - listed in the README
+     - A 2-bit placement epoch, advanced by every placement and cleared by reset and flush, travels with every timeline event, CP estimate, page header and pilot input. fi_loops drops and counts inputs of another epoch, and fi_ls compares two RS symbols for the CFO only within one epoch.
+     - ``replace_late`` in ``make test_front``, ``loops_replace`` in ``make test_top`` (pass)
    * - CR6
      - A flush with six beats buffered in each lane: vectors still leave fi_ingress during the flush, and the specification did not say whether the search mixer, the half-band stages and the power windows count them.
      - minor
