@@ -172,4 +172,4 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
      - A flush with six beats buffered in each lane: vectors still leave fi_ingress during the flush, and the specification did not say whether the search mixer, the half-band stages and the power windows count them.
      - minor
      - The interface section states the RTL's behaviour: vectors that leave fi_ingress while flush is high keep their sample index but reach no clip count, power window or search step, the first vector after the flush starts the power window, the search mixer phase and the half-band stages, and a flush clears the clip counts.
-     - stated only. The bit-true model keeps the clip counts through a flush and restarts the power window at the flush, and no top-level test compares them after a flush (README)
+     - ``flush_clip`` in ``make test_top`` reads CLIP0 to CLIP3 and PWR0 to PWR3 after a flush in traffic and compares them with the bit-true model, which follows the text (passes)
