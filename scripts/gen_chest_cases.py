@@ -50,8 +50,8 @@ def scale_word(pscale, refoff):
     return pscale | (refoff & 0x1fff) << 16
 
 
-def header_word(slot, symbol, exps, tref=0, fft_log2=12):
-    word = slot | symbol << 16 | 1 << 20 | fft_log2 << 21
+def header_word(slot, symbol, exps, tref=0, fft_log2=12, scs=1):
+    word = slot | symbol << 16 | scs << 20 | fft_log2 << 21
     for a, e in enumerate(exps):
         word |= (e & 0x3f) << (29 + 6 * a)
     word |= 1 << 53
@@ -295,7 +295,7 @@ def run_case(writer, rng, name, spec, checks):
                 truth = h
             words, exps = quantize(y, spec.get("level", 13), spec.get("exp_spread", False))
             tref = spec.get("tref", [0] * 8)[est]
-            hdr = header_word(spec.get("slot", 7), sym, exps, tref=tref)
+            hdr = header_word(spec.get("slot", 7), sym, exps, tref=tref, scs=spec.get("scs", 1))
             writer.line("page %d %d" % (page, len(words)))
             for w in words:
                 writer.line("%032x" % word128(w))
@@ -309,7 +309,8 @@ def run_case(writer, rng, name, spec, checks):
         item = dict(tag=spec.get("tag", 5), entry=entry, page0=page_ids[0],
                     page1=page_ids[-1], sym=symbol, rsidx=est,
                     type=spec.get("type", 0), pattern=pat_word, ports=spec["ports"], prb=prb,
-                    scale=scale_word(job["pscale"], job["refoff"]), kernel=kernel,
+                    scale=scale_word(job["pscale"], job["refoff"]),
+                    kernel=spec.get("kernels", [kernel] * len(rs_syms))[est],
                     cinit=job["cinit"][est], cinit1=job["cinit1"][est])
         front = cm.ls_symbol(item, pages_sc, headers, state)
         trs = item["type"] == cm.JOB_TRS
@@ -408,7 +409,7 @@ def run_stream_case(writer, rng, name, spec):
     h = channel.response(np.arange(nsc) - nsc / 2, time)
     jobs = []
     for js in spec["jobs"]:
-        job = dict(js, pscale=64, refoff=0,
+        job = dict(js, pscale=js.get("pscale", 64), refoff=0,
                    cinit=[[int(rng.integers(0, 2**31)) for _ in range(3)]])
         job["cinit1"] = job["cinit"]
         jobs.append(job)
@@ -550,6 +551,74 @@ def cases():
     return result
 
 
+def table_cases():
+    """patterns, kernels and symbol distances that reach every entry of the chest tables
+    that a legal descriptor can select"""
+    result = []
+
+    # residual scales and taps: double-symbol patterns with one and three layers in a group
+    three = [(0, 0, 0), (1, 0, 0), (1, 1, 0), (1, 0, 1)]
+    comb6 = dict(pair=0, spacing=6, offset=0, gstep=3, ngroup=2, fcc=1)
+    result.append(("comb6_fcc_cubic_bundles", dict(
+        pattern=pat(comb6, double=1), ports=ports_word(three), prb_start=0, prb_count=6,
+        carrier=8, rs=[2, 9], kernels=[cm.KERN_CUBIC, cm.KERN_LINEAR], bundle=2)))
+    result.append(("comb6_fcc_parabolic_edge", dict(
+        pattern=pat(dict(comb6, offset=5, gstep=0, ngroup=1), double=1, nodata=0b1),
+        ports=ports_word([(0, 0, 0), (0, 1, 0), (0, 0, 1)]), prb_start=3, prb_count=4,
+        carrier=8, rs=[2, 9], kernels=[cm.KERN_PARABOLIC, cm.KERN_SECOND], bundle=0)))
+    result.append(("comb2_fcc_double_kernels", dict(
+        pattern=pat(T1, double=1), ports=ports_word(three), prb_start=1, prb_count=5,
+        carrier=8, rs=[2, 9], kernels=[cm.KERN_SECOND, cm.KERN_PARABOLIC], bundle=0)))
+    pair4 = dict(pair=1, spacing=4, offset=0, gstep=2, ngroup=2, fcc=1)
+    result.append(("pair4_double_cubic_linear", dict(
+        pattern=pat(pair4, double=1, nodata=0b1), ports=ports_word(three), prb_start=0,
+        prb_count=2, carrier=8, rs=[2, 9], kernels=[cm.KERN_CUBIC, cm.KERN_LINEAR], bundle=0)))
+    result.append(("pair4_double_parabolic_second", dict(
+        pattern=pat(pair4, double=1, nodata=0b1), ports=ports_word(three), prb_start=5,
+        prb_count=2, carrier=8, rs=[2, 9], kernels=[cm.KERN_PARABOLIC, cm.KERN_SECOND], bundle=0)))
+    result.append(("pair4_single_kernels", dict(
+        pattern=pat(dict(pair4, offset=2, gstep=0, ngroup=1), nodata=0), ports=ports_word([(0, 0, 0)]),
+        prb_start=2, prb_count=1, carrier=8, rs=[1, 4, 7, 10],
+        kernels=[cm.KERN_LINEAR, cm.KERN_SECOND, cm.KERN_CUBIC, cm.KERN_PARABOLIC], bundle=0)))
+    result.append(("pair6_double_linear_cubic", dict(
+        pattern=pat(T2, double=1, nodata=0b111), ports=ports_word(three), prb_start=1,
+        prb_count=3, carrier=8, rs=[2, 9], kernels=[cm.KERN_LINEAR, cm.KERN_CUBIC], bundle=0)))
+    result.append(("pair6_double_parabolic_second", dict(
+        pattern=pat(T2, double=1, nodata=0b111), ports=ports_word(three), prb_start=4,
+        prb_count=3, carrier=8, rs=[2, 9], kernels=[cm.KERN_PARABOLIC, cm.KERN_SECOND], bundle=0)))
+    result.append(("pair6_single_kernels", dict(
+        pattern=pat(T2, nodata=0b1), ports=ports_word([(2, 0, 0)]), prb_start=3, prb_count=2,
+        carrier=8, rs=[1, 4, 7, 10],
+        kernels=[cm.KERN_LINEAR, cm.KERN_SECOND, cm.KERN_CUBIC, cm.KERN_PARABOLIC], bundle=0)))
+
+    # comb without cover codes, one PRB: extrapolation at both ends of every offset
+    for spacing, offset, kernels in ((4, 0, [cm.KERN_LINEAR, cm.KERN_SECOND]),
+                                     (4, 3, [cm.KERN_CUBIC, cm.KERN_PARABOLIC]),
+                                     (6, 0, [cm.KERN_CUBIC, cm.KERN_LINEAR]),
+                                     (6, 5, [cm.KERN_SECOND, cm.KERN_PARABOLIC])):
+        comb = dict(pair=0, spacing=spacing, offset=offset, gstep=0, ngroup=1, fcc=0)
+        result.append(("comb%d_offset%d_double" % (spacing, offset), dict(
+            pattern=pat(comb, double=1, nodata=0b1), ports=ports_word([(0, 0, 0)]),
+            prb_start=spacing, prb_count=1, carrier=8, rs=[2, 9], kernels=kernels, bundle=0)))
+
+    # pilot CFO and Doppler at every symbol distance of both spacings, time interpolation over
+    # every distance, and the delay scales of units of 2 and 12 subcarriers
+    comb2 = dict(pair=0, spacing=2, offset=1, gstep=0, ngroup=1, fcc=0)
+    comb6_single = dict(comb6, gstep=0, ngroup=1)
+    spans = [(comb2, [(0, 0, 0)]), (comb6_single, [(0, 0, 0)])]
+    distances = [(0, [0, 13]), (0, [0, 12, 13]), (0, [0, 11, 13]), (0, [0, 10, 13]), (0, [0, 9, 13]),
+                 (0, [0, 8, 13]), (0, [0, 7, 13]), (1, [0, 2, 13]), (1, [0, 6]), (1, [0, 12, 13]),
+                 (1, [0, 13])]
+    for number, (scs, rs) in enumerate(distances):
+        comb, layers = spans[number % 2]
+        data = [l for l in range(14) if l not in rs][::3]
+        result.append(("distance_scs%d_%s" % (scs, "_".join(str(r) for r in rs)), dict(
+            pattern=pat(comb, nodata=0b1), ports=ports_word(layers), prb_start=1, prb_count=4,
+            carrier=8, rs=rs, kernel=cm.KERN_LINEAR, bundle=0, scs=scs,
+            tmodes=[(TIME_HOLD, 0, 0), (TIME_LINEAR, 0, 0), (TIME_LINEAR, 1, 0)], data=data)))
+    return result
+
+
 def stream_cases():
     """jobs streamed through fi_ls, with the idle cycles between them bounded"""
     pdsch = dict(pattern=pat(T1, nodata=0b1, ngroup=1), ports=ports_word([(0, 0, 0), (0, 1, 0)]), prb_start=0,
@@ -561,10 +630,15 @@ def stream_cases():
                ports=ports_word([(0, 0, 0)]), prb_start=0, prb_count=273, bundle=0, kernel=0,
                type=2, tag=5, entry=2)
     short = [dict(pdcch, prb_start=6 * k, prb_count=6, tag=6 + k, entry=3 + k) for k in range(3)]
+    # one PRB per job and every power scale that a descriptor may carry
+    scales = [dict(pdcch, prb_start=k, prb_count=1, tag=k % 16, entry=k % 6, pscale=k + 1)
+              for k in range(255)]
     return [("stream_pdsch_pdcch_trs_273", dict(carrier=273, symbol=2, jobs=[pdsch, pdcch, trs],
                                                 idle_bound=IDLE_PER_BOUNDARY)),
             ("stream_pdcch_6prb", dict(carrier=273, symbol=1, jobs=short,
-                                       idle_bound=IDLE_SHORT_ITEMS))]
+                                       idle_bound=IDLE_SHORT_ITEMS)),
+            ("stream_power_scales", dict(carrier=273, symbol=3, jobs=scales,
+                                         idle_bound=IDLE_SHORT_ITEMS))]
 
 
 def main():
@@ -584,6 +658,11 @@ def main():
         if only and name not in only:
             continue
         run_stream_case(writer, rng, name, spec)
+    # a stream of its own per case, so that adding one leaves the others unchanged
+    for name, spec in table_cases():
+        if only and name not in only:
+            continue
+        run_case(writer, np.random.default_rng(zlib.crc32(name.encode())), name, spec, checks)
     writer.close()
     for name, ok, text in checks:
         print("TEST model_%s %s (%s)" % (name, "PASS" if ok else "FAIL", text))
