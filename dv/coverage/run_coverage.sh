@@ -36,21 +36,26 @@ mapfile -t units < <(ls dv/unit/*/unit.mk | sed -E 's#dv/unit/([^/]+)/unit.mk#\1
 
 run_unit() {
   local unit=$1
+  local start=$SECONDS
   COVERAGE_DIR=$COV_BUILD/data/$unit PATH=$COV_BUILD/bin:$PATH \
     make --no-print-directory -C "$COV_BUILD/tree" "test_$unit" >"$COV_BUILD/logs/$unit.log" 2>&1
   echo $? >"$COV_BUILD/logs/$unit.rc"
+  echo $((SECONDS - start)) >"$COV_BUILD/logs/$unit.time"
 }
 export -f run_unit
 export COV_BUILD=$build COVERAGE_VERILATOR=$real
 
+start=$SECONDS
 printf '%s\n' "${units[@]}" | xargs -P "$jobs" -I{} bash -c 'run_unit {}'
+echo "coverage: unit tests took $((SECONDS - start)) s with $jobs jobs"
 
 status=0
 files=()
 for unit in "${units[@]}"; do
   line=$(grep -E "^$unit: [0-9]+ passed, [0-9]+ failed" "$build/logs/$unit.log" | tail -n 1)
   count=$(find "$build/data/$unit" -name '*.dat' 2>/dev/null | wc -l)
-  echo "test_$unit: exit $(cat "$build/logs/$unit.rc"), ${line:-no closing line}, $count coverage files"
+  echo "test_$unit: exit $(cat "$build/logs/$unit.rc"), ${line:-no closing line}, $count coverage files," \
+    "$(cat "$build/logs/$unit.time") s"
   if [ "$count" -eq 0 ]; then
     echo "coverage: test_$unit wrote no coverage data, see $build/logs/$unit.log"
     status=1

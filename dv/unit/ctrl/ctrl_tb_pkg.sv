@@ -462,6 +462,7 @@ package ctrl_tb_pkg;
       ls_pending_what.delete();
       eq_pending_done.delete();
       eq_pending_tag.delete();
+      eq_open.delete();
       ssb_pending_done.delete();
       ssb_pending_tag.delete();
       foreach (page_users[p]) begin

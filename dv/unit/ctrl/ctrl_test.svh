@@ -221,5 +221,7 @@ class ctrl_test;
     score.current = "flush";
     t_flush();
     t_reset_mid_traffic();
+    score.current = "pairs";
+    t_dropped_pairs();
   endtask
 endclass

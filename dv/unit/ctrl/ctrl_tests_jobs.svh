@@ -601,6 +601,31 @@ task automatic t_dropped_symbols();
   vif.tl_running = 0;
 endtask
 
+// a pair with one half dropped fails its estimate and gives back the page of the written half
+task automatic t_dropped_pairs();
+  desc_t d;
+  int tag;
+  record_t found[$];
+  reset();
+  vif.tl_running = 1;
+  d = Desc::pdsch(122, 14'h060c, 14'h39f3, 1, 0, 0, 1);
+  commit_ok(d, tag, "double-symbol job with drops");
+  for (int s = 0; s < 14; s++) models.symbol(122, s, 8, (s == 2) || (s == 10));
+  wait_queue_empty();
+  wait_cycles(5);
+  check_job(tag, d, O_DONE, "dropped halves of pairs", (1 << 2) | (1 << 10));
+  void'(models.job_records(tag, found));
+  if (found.size() > 0) begin
+    score.check(found[0].words[1][19:16] == 2, "two failed rs estimates");
+    score.check(found[0].words[2][29:16] == ((1 << 2) | (1 << 10)), "dropped mask of the pairs");
+  end
+  score.check(vif.page_free == {`FI_NPAGE{1'b1}}, $sformatf(
+              "every page free after the job, free mask %h", vif.page_free));
+  expect_read(R_CNT_PAGE_DROP, 2, "two drops in pairs counted");
+  expect_read(R_ERR_STATUS, (1 << 4) | (1 << 7), "drop and job failed", (1 << 4) | (1 << 7));
+  vif.tl_running = 0;
+endtask
+
 // retire at slot start after a numerology change, and a late job
 task automatic t_retire();
   desc_t wide;
