@@ -273,6 +273,8 @@ def run_case(writer, rng, name, spec, checks):
     if any(m[0] == TIME_WIENER for m in tmodes):
         wiener = [wiener_weights(rng, rs_syms, spec.get("doppler", 100.0), snr, ext)
                   for ext in (0, 1)]
+        if spec.get("zero_wiener"):
+            wiener = [[[0] * 4 for _ in range(14)] for _ in (0, 1)]
         for s in range(2):
             for l in range(14):
                 for p in range(4):
@@ -291,6 +293,7 @@ def run_case(writer, rng, name, spec, checks):
         page_ids = []
         for s, sym in enumerate(syms):
             y, h = rs_page(rng, job, channel, est, sym, s, noise_var, n_prb_carrier)
+            y *= 2.0 ** spec.get("gain_log2", 0)
             if truth is None:
                 truth = h
             words, exps = quantize(y, spec.get("level", 13), spec.get("exp_spread", False))
@@ -590,6 +593,34 @@ def table_cases():
         pattern=pat(T2, nodata=0b1), ports=ports_word([(2, 0, 0)]), prb_start=3, prb_count=2,
         carrier=8, rs=[1, 4, 7, 10],
         kernels=[cm.KERN_LINEAR, cm.KERN_SECOND, cm.KERN_CUBIC, cm.KERN_PARABOLIC], bundle=0)))
+
+    result.append(("pair2_double_kernels", dict(
+        pattern=pat(dict(pair=1, spacing=2, offset=0, gstep=0, ngroup=1, fcc=1), double=1, nodata=0),
+        ports=ports_word([(0, 0, 0), (0, 1, 0), (0, 0, 1)]), prb_start=2, prb_count=3,
+        carrier=8, rs=[2, 9], kernels=[cm.KERN_CUBIC, cm.KERN_SECOND], bundle=0)))
+    result.append(("comb4_double_loaded_sets", dict(
+        pattern=pat(dict(pair=0, spacing=4, offset=1, gstep=0, ngroup=1, fcc=0), double=1, nodata=0b1),
+        ports=ports_word([(0, 0, 0)]), prb_start=1, prb_count=3, carrier=8, rs=[2, 9],
+        kernel=cm.KERN_SET_A, kernels=[cm.KERN_SET_A, cm.KERN_SET_B], rc_set=True, bundle=0)))
+
+    # one unit in the segment: held estimate, no lag-1 or neighbour correlation
+    result.append(("comb6_fcc_one_unit", dict(
+        pattern=pat(dict(comb6, gstep=0, ngroup=1), nodata=0b1), ports=ports_word([(0, 0, 0)]),
+        prb_start=5, prb_count=1, carrier=8, rs=[2, 5], kernel=cm.KERN_CUBIC, bundle=0,
+        tmodes=[(TIME_LINEAR, 0, 0)], data=[0, 3, 8])))
+
+    # page exponents at both ends of their range
+    for name, gain in (("exponent_high", 42), ("exponent_low", -40)):
+        result.append((name, dict(
+            pattern=pat(T1), ports=ports_word([(0, 0, 0), (1, 0, 0)]), prb_start=2, prb_count=2,
+            carrier=8, rs=[2], kernel=cm.KERN_CUBIC, bundle=0, gain_log2=gain,
+            tmodes=[(TIME_HOLD, 0, 0)], data=[5])))
+
+    # a loaded wiener set of zero weights
+    result.append(("wiener_zero_weights", dict(
+        pattern=pat(T1), ports=ports_word([(0, 0, 0)]), prb_start=1, prb_count=2, carrier=8,
+        rs=[2, 11], kernel=cm.KERN_LINEAR, bundle=1, zero_wiener=True,
+        tmodes=[(TIME_WIENER, 0, 0), (TIME_WIENER, 1, 1)], data=[0, 6, 13])))
 
     # comb without cover codes, one PRB: extrapolation at both ends of every offset
     for spacing, offset, kernels in ((4, 0, [cm.KERN_LINEAR, cm.KERN_SECOND]),
