@@ -642,7 +642,7 @@ def table_cases():
                  (1, [0, 13])]
     for number, (scs, rs) in enumerate(distances):
         comb, layers = spans[number % 2]
-        data = [l for l in range(14) if l not in rs][::3]
+        data = sorted(set([l for l in range(14) if l not in rs][::3]) | {13})
         result.append(("distance_scs%d_%s" % (scs, "_".join(str(r) for r in rs)), dict(
             pattern=pat(comb, nodata=0b1), ports=ports_word(layers), prb_start=1, prb_count=4,
             carrier=8, rs=rs, kernel=cm.KERN_LINEAR, bundle=0, scs=scs,
