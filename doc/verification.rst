@@ -375,11 +375,77 @@ The CFO estimator's bound is measured by ``make crb_front`` on the bit-true mode
 Line coverage
 -------------
 
-``make coverage`` rebuilds every unit test of dv/unit with Verilator line coverage (line and branch points) in a copy of the repository under build/coverage, in which the files are links to the repository. Each simulation run writes its own coverage file, the files are merged with verilator_coverage, and the RTL figures are computed per unit and for the whole RTL, with testbench files left out. A point counts once per source position, whichever instance reached it. The target closes with ``coverage: line X%, branch Y%`` and fails when either figure is under 90%, listing the worst files. It also fails when a unit test writes no coverage data.
+``make coverage`` rebuilds every unit test of dv/unit with Verilator line coverage (line and branch points) in a copy of the repository under build/coverage, in which the files are links to the repository. Each simulation run writes its own coverage file, the files are merged with verilator_coverage, and the RTL figures are computed per unit and for the whole RTL, with testbench files left out. A point counts once per source position, whichever instance reached it. The target prints the closing line and run time of every unit test, and closes with ``coverage: line X%, branch Y%``. It fails when either figure is under 90%, listing the worst files, and when a unit test writes no coverage data. ``COVERAGE_JOBS`` sets how many unit tests run at once (2 by default).
 
-Exclusions are listed in dv/coverage/exclusions.txt, each with its reason. A target is a file, a line range or the body of a named function. Only code that cannot run in hardware is excluded: constant functions evaluated while parameters are elaborated, the table read only by them, and the top level, which contains only instances. Constant tables read by the hardware are counted like any other code, so every entry that no test looks up is reported as missed.
+Exclusions are listed in dv/coverage/exclusions.txt, each with its reason. A target is a file, a line range or the body of a named function. Only code that cannot run in hardware is excluded: constant functions evaluated while parameters are elaborated, the table read only by them, and the top level, which contains only instances. Constant tables read by the hardware are counted like any other code, so an entry that no test looks up is reported as missed.
 
-The last run, on an earlier revision of the RTL, reached 83.6% of the lines and 98.1% of the branches. The missed lines were mostly entries of the constant tables of fi_ls, fi_finterp and fi_tinterp, which the unit tests look up only in part. The target has not been run on this revision and is not part of CI.
+The channel-estimation unit test looks up every table entry that a descriptor accepted by fi_ctrl can select. A stream of 255 one-PRB jobs carries every power scale from 1 to 255. Short jobs give each pattern family (comb with and without cover codes, pair at spacings 2, 4 and 6) one and three layers in a CDM group under every kernel, and cover both subcarrier spacings and every symbol distance from 1 to 13.
+
+Most of the remaining misses are table entries and arms that no accepted descriptor reaches. They stay in the count because the RTL would evaluate them for other inputs:
+
+* kernel taps at positions that no pilot spacing produces, and the outermost extrapolation positions of the linear kernel (fi_finterp)
+* residual scales of a comb without cover codes at ratios other than one half (fi_finterp)
+* power scale 0, which fi_ctrl refuses (fi_ls)
+* unit spans and comb spacings of 1 and 3 subcarriers, and symbol distances of 14 and 15 (fi_ls, fi_finterp, fi_tinterp)
+* search rotations of pairs 2 and 3 at 30 kHz (fi_search)
+* linear time weights for entries in descending symbol order, which fi_ctrl never lists (fi_tinterp)
+* default arms of tables whose index stays in range.
+
+The other misses are saturation and zero-operand arms and a few control branches that no unit test reaches.
+
+The last run of ``make coverage`` with two jobs reached 96.8% of the lines and 98.9% of the branches of the RTL, with every unit test passing:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - cpml
+     - 95.8% (46 of 48)
+     - 99.1% (113 of 114)
+   * - ctrl
+     - 99.4% (331 of 333)
+     - 97.9% (417 of 426)
+   * - eq
+     - 97.4% (372 of 382)
+     - 98.2% (373 of 380)
+   * - fft
+     - 100.0% (617 of 617)
+     - 100.0% (204 of 204)
+   * - finterp
+     - 77.8% (245 of 315)
+     - 98.4% (63 of 64)
+   * - ingress
+     - 98.4% (317 of 322)
+     - 99.0% (97 of 98)
+   * - lib
+     - 99.7% (347 of 348)
+     - 100.0% (132 of 132)
+   * - loops
+     - 95.0% (57 of 60)
+     - 98.6% (140 of 142)
+   * - ls
+     - 98.4% (810 of 823)
+     - 98.4% (364 of 370)
+   * - pilot
+     - 100.0% (12 of 12)
+     - 100.0% (36 of 36)
+   * - search
+     - 97.0% (389 of 401)
+     - 100.0% (286 of 286)
+   * - ssb
+     - 97.1% (198 of 204)
+     - 99.6% (279 of 280)
+   * - tinterp
+     - 94.9% (75 of 79)
+     - 100.0% (58 of 58)
+   * - Total
+     - 96.8% (3,816 of 3,944)
+     - 98.9% (2,562 of 2,590)
+
+That run took 16 minutes on a shared machine under a load of about 25. The slowest unit test under coverage, test_fft, took 7 minutes of it, and a run with all seven unit tests at once cannot finish sooner. The target is not yet part of CI.
 
 Results
 -------
