@@ -386,23 +386,11 @@ Line coverage
 
 ``make coverage`` rebuilds every unit test of dv/unit with Verilator line coverage (line and branch points) in a copy of the repository under build/coverage, in which the files are links to the repository. Each simulation run writes its own coverage file, the files are merged with verilator_coverage, and the RTL figures are computed per unit and for the whole RTL, with testbench files left out. A point counts once per source position, whichever instance reached it. The target prints the closing line and run time of every unit test, and closes with ``coverage: line X%, branch Y%``. It fails when either figure is under 90%, listing the worst files, and when a unit test writes no coverage data. ``COVERAGE_JOBS`` sets how many unit tests run at once (2 by default).
 
-Exclusions are listed in dv/coverage/exclusions.txt, each with its reason. A target is a file, a line range or the body of a named function. Only code that cannot run in hardware is excluded: constant functions evaluated while parameters are elaborated, the table read only by them, and the top level, which contains only instances. Constant tables read by the hardware are counted like any other code, so an entry that no test looks up is reported as missed.
+Exclusions are listed in dv/coverage/exclusions.txt, each with its reason. A target is a file, a line range or the body of a named function. Two kinds of code are excluded. The first is code that cannot run in hardware: constant functions evaluated while parameters are elaborated, the table read only by them, and the top level, which contains only instances. The second is code that only an input refused at commit can reach, and default arms whose index stays in range. Its reason names the commit check of the register section that refuses the input (cause PATTERN, SCALE or SSB), the order in which fi_ctrl lists estimate entries, or the range of the index. This covers power scale 0, unit spans and comb spacings of 1 and 3, symbol distances of 14 and 15, linear time weights for entries in descending symbol order, the search rotations of pairs 2 and 3 at 30 kHz, and the residual scales of a comb without cover codes at ratio codes other than 1. The kernel tap positions that no pattern selects were found by running ``tap_plan`` of the channel-estimation model over every pattern and offset that the pattern rules accept, PRB counts 1 to 8 and bundle codes 0 to 2. Every other table entry read by the hardware is counted like any other code, so an entry that no test looks up is reported as missed.
 
-The channel-estimation unit test looks up every table entry that a descriptor accepted by fi_ctrl can select. A stream of 255 one-PRB jobs carries every power scale from 1 to 255. Short jobs give each pattern family (comb with and without cover codes, pair at spacings 2, 4 and 6) one and three layers in a CDM group under every kernel, and cover both subcarrier spacings and every symbol distance from 1 to 13.
+The channel-estimation unit test looks up every table entry that a descriptor accepted by fi_ctrl can select. A stream of 255 one-PRB jobs carries every power scale from 1 to 255. Short jobs give each pattern family (comb with and without cover codes, pair at spacings 2, 4 and 6) one and three layers in a CDM group under every kernel, and cover both subcarrier spacings and every symbol distance from 1 to 13. The remaining misses are saturation and zero-operand arms and a few control branches that no unit test reaches.
 
-Most of the remaining misses are table entries and arms that no accepted descriptor reaches. They stay in the count because the RTL would evaluate them for other inputs:
-
-* kernel taps at positions that no pilot spacing produces, and the outermost extrapolation positions of the linear kernel (fi_finterp)
-* residual scales of a comb without cover codes at ratios other than one half (fi_finterp)
-* power scale 0, which fi_ctrl refuses (fi_ls)
-* unit spans and comb spacings of 1 and 3 subcarriers, and symbol distances of 14 and 15 (fi_ls, fi_finterp, fi_tinterp)
-* search rotations of pairs 2 and 3 at 30 kHz (fi_search)
-* linear time weights for entries in descending symbol order, which fi_ctrl never lists (fi_tinterp)
-* default arms of tables whose index stays in range.
-
-The other misses are saturation and zero-operand arms and a few control branches that no unit test reaches.
-
-The last run of ``make coverage`` with two jobs reached 96.8% of the lines and 98.9% of the branches of the RTL, with every unit test passing:
+The last run of ``make coverage`` with two jobs reached 99.0% of the lines and 98.9% of the branches of the RTL, with every unit test passing. Without the exclusions of the second kind the same run gives 96.5% of the lines and 98.9% of the branches.
 
 .. list-table::
    :header-rows: 1
@@ -415,96 +403,48 @@ The last run of ``make coverage`` with two jobs reached 96.8% of the lines and 9
      - 95.8% (46 of 48)
      - 99.1% (113 of 114)
    * - ctrl
-     - 99.4% (331 of 333)
-     - 97.9% (417 of 426)
+     - 99.4% (326 of 328)
+     - 97.9% (415 of 424)
    * - eq
-     - 97.4% (372 of 382)
-     - 98.2% (373 of 380)
+     - 97.6% (369 of 378)
+     - 98.2% (375 of 382)
    * - fft
      - 100.0% (617 of 617)
      - 100.0% (204 of 204)
    * - finterp
-     - 77.8% (245 of 315)
+     - 100.0% (243 of 243)
      - 98.4% (63 of 64)
    * - ingress
-     - 98.4% (317 of 322)
+     - 98.8% (317 of 321)
      - 99.0% (97 of 98)
    * - lib
-     - 99.7% (347 of 348)
+     - 100.0% (347 of 347)
      - 100.0% (132 of 132)
    * - loops
-     - 95.0% (57 of 60)
-     - 98.6% (140 of 142)
+     - 85.2% (92 of 108)
+     - 98.8% (160 of 162)
    * - ls
-     - 98.4% (810 of 823)
+     - 99.8% (810 of 812)
      - 98.4% (364 of 370)
    * - pilot
      - 100.0% (12 of 12)
      - 100.0% (36 of 36)
    * - search
-     - 97.0% (389 of 401)
+     - 99.7% (385 of 386)
      - 100.0% (286 of 286)
    * - ssb
-     - 97.1% (198 of 204)
+     - 98.5% (198 of 201)
      - 99.6% (279 of 280)
    * - tinterp
-     - 94.9% (75 of 79)
+     - 100.0% (74 of 74)
      - 100.0% (58 of 58)
    * - Total
-     - 96.8% (3,816 of 3,944)
-     - 98.9% (2,562 of 2,590)
+     - 99.0% (3,836 of 3,875)
+     - 98.9% (2,582 of 2,610)
 
-That run took 16 minutes on a shared machine under a load of about 25. The slowest unit test under coverage, test_fft, took 7 minutes of it, and a run with all seven unit tests at once cannot finish sooner. The target is not yet part of CI.
+Most lines that fi_loops misses are entries of the span reciprocal of the pilot CFO, for symbol distances and long cyclic prefixes that the loop unit tests do not pair.
 
-Mutants
--------
-
-``make mutants`` checks that the unit tests catch faults in the RTL. The table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic and 15 in the datapath, each with its file, line, original text, faulty text and the test that must catch it. ``scripts/mutants_draw.py`` draws the lines with shuf from the units' RTL and gives each the first operator of a fixed list that applies to it (for example ``==`` to ``!=``, ``&&`` to ``||``, ``+`` to ``-`` or a flipped one-bit constant). A line is classed as control when it names a valid, ready, state, count, pointer, page, tag or similar signal. Draws only add rows, and a row number is never given twice.
-
-Each row is applied to its own copy of the tree in ``build/mutants`` and its test is run there, ``JOBS`` copies at a time. Only the units in ``MUTANT_UNITS`` of the Makefile take part, and ``MUTANT_IDS`` restricts a run to the rows it names. The outcome of a row is one of the following.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Outcome
-     - Condition
-   * - killed
-     - The test reports a failure, an assertion fires, the simulation crashes or the testbench's cycle watchdog ends it.
-   * - survived
-     - The test passes. The run fails unless the row is listed in ``dv/mutants/KNOWN_SURVIVING``.
-   * - waived
-     - The row is listed in ``dv/mutants/waivers.txt`` with its reason, and its equivalence proof passes in this run.
-   * - proof-failed
-     - The proof of a waived row fails, has no script, or does not finish within ``MUTANT_PROOF_TIMEOUT`` (3,600 s). The run fails.
-   * - not building
-     - The copy does not compile. The row leaves the table.
-   * - gone
-     - The table's line is no longer found at its place. The run fails until the table is relocated.
-
-A wall-clock time-out of the test (1,200 s) is reported as a survivor, never as a kill. The equivalence proofs of waived rows run beside the pool of copies from the start of the run, and their results are collected when the pool has finished. The run closes with its time and ``mutants: K killed, S survived, N known survivors, W waived, X not run, not building or unproved``.
-
-When a fault survives because its line carries logic that never decides, the logic is removed from the RTL and the row leaves the table with its line. New rows are then drawn in the same class. After RTL edits, ``python3 scripts/mutants_draw.py --relocate`` moves every row whose text has moved to its new file and line. A text that occurs more than once in the unit is placed where the lines around it match those of the revision in which the table was last committed (or of a revision given after ``--relocate``). A row whose text is gone leaves the table.
-
-At most two rows may be waived, each proved equivalent with its reason.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 45 45
-
-   * - Row
-     - Fault
-     - Proof
-   * - M06
-     - busy of the fi_loops multiplier reset to one
-     - ``dv/mutants/sby/m06_sby.sh``, unbounded (ABC PDR) on a miter of the two multipliers. Busy is read only after a start, which loads it.
-   * - M19
-     - write address of the fi_eq RAM delay line reset to all ones
-     - ``dv/mutants/eqy/m19_eqy.sh`` at 257 x 16, the smallest line kept in RAM. The proof at 542 x 50 did not finish within an hour.
-
-M26 (one more turn of the antenna loop of fi_ls_front) survives ``test_chest`` and is listed in ``dv/mutants/KNOWN_SURVIVING``. The extra turn reads past the antenna vector and writes past the end of ``z_next``, and both accesses are dropped. ``dv/mutants/eqy/m26_eqy.sh`` proves the fault equivalent with eqy, but the row cannot be waived while M06 and M19 hold the two waivers, and ``make mutants`` does not run that proof.
-
-On the last run of ``make JOBS=4 mutants``, 27 rows were killed, M06 and M19 were waived with both proofs passing, and M26 was the one known survivor (``mutants: 27 killed, 0 survived, 1 known survivors, 2 waived, 0 not run, not building or unproved``). The run took 2,712 s on a machine shared with other jobs.
+That run took 11 minutes on a shared machine under a load of about 20. The slowest unit tests under coverage, test_ssb and test_lib, took about 5 minutes each, and a run with all seven unit tests at once cannot finish sooner. The target is not yet part of CI.
 
 Results
 -------
