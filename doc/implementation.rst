@@ -40,7 +40,11 @@ Synthesis
 
 A synchronous reset or set is kept as one AND2 or OR2 gate directly in front of its flop, outside the logic that ABC restructures. Folded into the next-state logic, a reset can come out as ``q & ~q`` on the flop's own output, which a gate-level simulation started from X never resolves although the silicon would. The gates cost about one cell per reset flop.
 
-The netlist is then timed by OpenROAD at the slow corner. Before the timing report, repair_design buffers high-fanout nets and resizes gates without placement, as the layout flow does before placement, because the mapper sees neither the macro pins nor the flops behind the reset gates as loads. Without placement there are no wire lengths, so wire delay is not part of these figures. The whole-design run links the buffered unit netlists under a netlist of fi_irx in which every unit is a box with the ports of its own RTL, and times the whole block without further repair. A unit that fails to synthesize is left as an empty box, and the run fails.
+The netlist is then timed by OpenROAD at the slow corner. Before the timing report, repair_design buffers high-fanout nets and resizes gates without placement, as the layout flow does before placement, because the mapper sees neither the macro pins nor the flops behind the reset gates as loads. Without placement there are no wire lengths, so wire delay is not part of these figures. Every unit run also writes a boundary timing model of its buffered netlist (OpenSTA write_timing_model). The model holds the setup and hold constraint of every input and the delay to every output, measured from the unit's own pins, so the input and output delays of the constraint file are not part of it.
+
+The whole-design run maps the top-level wiring of fi_irx, in which every unit is a box with the ports of its own RTL, fills each box with the model of that unit, and times the paths between units with OpenSTA, without further repair. A unit netlist without a model (from an earlier run) gets one first. The paths inside each unit are those of its own run, so the worst slack, total negative slack and violating endpoints of the whole design include the figures of every unit. Linking models instead of the unit netlists keeps the run within a few hundred megabytes, where the netlists together would need more memory than the machine has. The models are scalar, taken at an ideal input slew and no output load, because the units are timed without wire load or placement. A unit with neither a netlist nor a model fails the run.
+
+fi_eq is synthesized in parts, because flattened it does not map within the memory cap of a run. Every instance directly under fi_eq (u_ctl, u_front, u_gram, u_load, u_fac, u_wgt, u_apply, u_out and the two FIFOs u_side and u_fac_fifo) is synthesized, buffered and timed alone as a unit named fi_eq_<instance> (fi_eq_u_gram, for example), with the same constraint file. The fi_eq run then maps the logic of fi_eq itself with the parts as boxes and links their models as the whole-design run does for the units. Its cells, area and slack include every part. Constants and unused outputs are not propagated across a part boundary, so the cell count can be slightly higher than that of a flattened run.
 
 The default effort skips SAT-based resource sharing and maps in one ABC round, so that most units finish within half an hour (fi_eq takes much longer). ``EFFORT=full`` adds resource sharing and the five-round speed script of the layout flow.
 
@@ -53,17 +57,21 @@ The default effort skips SAT-based resource sharing and maps in one ABC round, s
    * - ``make synth``
      - Every unit, then the whole design linked from them
    * - ``make synth UNIT=fi_eq``
-     - One unit
+     - One unit, fi_eq with all its parts
+   * - ``make synth UNIT=fi_eq.u_gram``
+     - One part of fi_eq alone
+   * - ``make synth UNIT=link``
+     - Only the whole-design link, from the unit netlists already in build/synth
    * - ``make synth UNIT=lib``
      - The leaf modules of rtl/lib at the parameters the units use most
    * - ``make synth UNIT=fi_cmul_16``
      - One of those leaf configurations, named as in the summary
    * - ``make gate_check``
-     - Gate-level reset check of fi_ingress in Icarus
+     - Gate-level reset check of fi_ingress and fi_ctrl in Icarus
    * - ``make pnr``
      - Layout unit by unit, ``PNR_UNITS`` selects the units
 
-``SYNTH_JOBS`` (default 3) sets how many units are synthesized at once, ``SYNTH_MEM_GB`` (default 8) caps the memory of each run and ``SYNTH_TIMEOUT`` (default 10,800 s) its time. Every run writes into build/synth/<run>/.
+``SYNTH_JOBS`` (default 3) sets how many units or parts are synthesized at once, ``SYNTH_MEM_GB`` (default 8) caps the memory of each run and ``SYNTH_TIMEOUT`` (default 10,800 s) its time. Every run writes into build/synth/<run>/.
 
 .. list-table::
    :header-rows: 1
@@ -74,11 +82,13 @@ The default effort skips SAT-based resource sharing and maps in one ABC round, s
    * - netlist.v
      - Mapped netlist from Yosys
    * - netlist_timed.v
-     - Netlist after buffering and resizing, used for the whole-design link
+     - Netlist after buffering and resizing (not written for fi_eq and fi_irx, which are not repaired)
+   * - model.lib
+     - Boundary timing model of that netlist, used by the run that links it
    * - stat.txt
-     - Cells and area by type
+     - Cells and area by type (for fi_eq, its own logic followed by the totals with its parts)
    * - timing.txt
-     - Worst setup slack before and after buffering, total negative slack, violating endpoints, the 40 worst endpoints, the worst path of each class (register, input, output) and, for fi_irx, of each unit
+     - Worst setup slack before and after buffering, total negative slack, violating endpoints, the 40 worst endpoints and the worst path of each class (register, input, output). For fi_eq and fi_irx also the worst slack between the linked pieces and, for each piece, its own worst slack, its violating endpoints and the worst path into it
    * - setup_paths.txt, hold_paths.txt
      - Full reports of the five worst setup and hold paths
    * - drv.txt
@@ -123,7 +133,23 @@ SYNTH_MEMORY_MAX_BITS is raised because the flow counts constant tables as memor
 Gate-level check
 ----------------
 
-``make gate_check`` simulates the fi_ingress netlist of make synth with the ASAP7 standard-cell models in Icarus. Every flop starts at X, the data inputs stay X throughout and the valid inputs are low. After 16 cycles of reset the testbench requires s_rx0_tready to s_rx3_tready low, and then for 64 cycles after reset it requires every handshake, flag and counter output (s_rx*_tready, sv_valid, clip_valid, lane_err, pwr_valid, slip_count, insert_count, nco_phase, clip_count) to be 0 or 1. sv_index and the data outputs are qualified by their valid and are not checked. The target is outside CI.
+``make gate_check`` simulates the fi_ingress and fi_ctrl netlists of make synth with the ASAP7 standard-cell models and the project's macro models in Icarus (``GATE_UNITS`` selects the units). Every flop starts at X, the data inputs stay X throughout and the valid inputs are low. Each testbench applies reset for 16 cycles, checks the ports that must be idle in reset, and then requires every control output to be 0 or 1 in the reset cycle and for 64 cycles after it. Data words are qualified by their valid and are not checked. The target is outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Unit
+     - Low in reset
+     - Known in and after reset
+   * - fi_ingress
+     - s_rx0_tready to s_rx3_tready
+     - s_rx*_tready, sv_valid, clip_valid, lane_err, pwr_valid, slip_count, insert_count, nco_phase, clip_count
+   * - fi_ctrl
+     - s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, m_meas_tvalid, irq_event, irq_error
+     - those, flush, the five report readies (srch_rep_ready to eq_rep_ready), the request valids (place_valid, renum_valid, fw_nco_valid, tl_stop, srch_start, cpml_acq_start, ssb_wi_valid, ls_wi_valid, eq_wi_valid, coef_valid), page_free and every cfg_* field
+
+The fi_ctrl testbench holds the AXI4-Lite response readies, m_meas_tready and the work-item readies high and ssb_idle and eq_idle high, as the units behind them are idle after reset.
 
 Results
 -------

@@ -1,11 +1,16 @@
 #!/usr/bin/env bash
-# synthesize and time one unit, the leaf modules (lib) or the whole design (fi_irx)
+# synthesize and time one unit, the leaf modules (lib) or the whole design
+# (fi_irx), or only link the whole design from the unit netlists (link)
 set -uo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 target=${1:-fi_irx}
 jobs=${SYNTH_JOBS:-3}
 units="fi_ingress fi_search fi_cpml fi_loops fi_fft fi_ssb fi_pilot fi_ls fi_finterp fi_tinterp fi_eq fi_ctrl"
+
+# fi_eq flattened does not map within the memory cap, so every instance
+# directly under it is mapped alone as UNIT.INSTANCE and the unit run links them
+export parts_fi_eq="u_ctl u_fac u_fac_fifo u_front u_side u_gram u_load u_wgt u_apply u_out"
 
 # leaf modules at the parameters the units use most: tag module parameters
 leaves=(
@@ -29,11 +34,17 @@ run_one() {
   local tag=$1 module=$2
   shift 2
   local out=build/synth/$tag
+  local part="" parts_name=parts_$module
+  local parts=${!parts_name:-}
+  if [[ $tag == *.* ]]; then
+    part=${tag#*.}
+    parts=""
+  fi
   mkdir -p "$out"
-  rm -f "$out/timing.txt" "$out/netlist.v" "$out/netlist_timed.v"
+  rm -f "$out/timing.txt" "$out/netlist.v" "$out/netlist_timed.v" "$out/model.lib"
   # a memory cap per run keeps a runaway unit from starving the machine
   if (ulimit -v $((${SYNTH_MEM_GB:-8} * 1024 * 1024)) &&
-    UNIT=$module TAG=$tag PARAMS="$*" timeout "${SYNTH_TIMEOUT:-10800}" \
+    UNIT=$module TAG=$tag PART=$part PARTS=$parts PARAMS="$*" timeout "${SYNTH_TIMEOUT:-10800}" \
       yosys -q -l "$out/synth.log" -c syn/synth.tcl) >"$out/run.out" 2>&1 &&
     grep -q "^SYNTH_DONE $tag" "$out/run.out" && [ -s "$out/timing.txt" ]; then
     echo "synth $tag: done"
@@ -43,31 +54,52 @@ run_one() {
   fi
 }
 
-# the work list, one run per line
+# the work list, one run per line, parts ahead of the units that link them
 runs=build/synth/runs_$target.txt
+linked=build/synth/linked_$target.txt
+: >$linked
 case $target in
   fi_irx)
     for unit in $units; do
       echo "$unit $unit"
     done >$runs
     ;;
+  link)
+    : >$runs
+    ;;
   lib)
     printf '%s\n' "${leaves[@]}" >$runs
     ;;
   *)
     printf '%s\n' "${leaves[@]}" | awk -v tag="$target" '$1 == tag' >$runs
-    [ -s $runs ] || echo "$target $target" >$runs
+    [ -s $runs ] || echo "$target ${target%%.*}" >$runs
     ;;
 esac
+while read -r line; do
+  tag=${line%% *}
+  parts_name=parts_${tag//./_}
+  if [ -n "${!parts_name:-}" ]; then
+    echo "$tag $tag" >>$linked
+    for part in ${!parts_name}; do
+      echo "$tag.$part $tag"
+    done
+  else
+    echo "$line"
+  fi
+done <$runs >$runs.next
+mv $runs.next $runs
 
 status=0
 export -f run_one
-if ! xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <$runs; then
+if ! xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <$runs; then
+  status=1
+fi
+if ! xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <$linked; then
   status=1
 fi
 
 # the whole design links what exists, a failed unit as an empty box
-if [ "$target" = fi_irx ]; then
+if [ "$target" = fi_irx ] || [ "$target" = link ]; then
   run_one fi_irx fi_irx || status=1
 fi
 
@@ -87,10 +119,10 @@ fi
     viol=$(awk '/^setup violating_endpoints/ { print $3 }' "$timing")
     path=$(awk '/^worst paths/ { getline; $1 = ""; print; exit }' "$timing")
     printf '%-20s %9s %11s %10s %6s %s\n' "$tag" "$cells" "$area" "$slack" "$viol" "$path"
-  done < <(cat $runs; [ "$target" = fi_irx ] && echo fi_irx)
+  done < <(cat $runs $linked; [ "$target" = fi_irx ] || [ "$target" = link ] && echo fi_irx)
 } >build/synth/summary_$target.txt
 cat build/synth/summary_$target.txt
-if [ -s build/synth/fi_irx/timing.txt ] && [ "$target" = fi_irx ]; then
-  sed -n '/^worst path per unit/,$p' build/synth/fi_irx/timing.txt
+if [ -s build/synth/fi_irx/timing.txt ] && { [ "$target" = fi_irx ] || [ "$target" = link ]; }; then
+  sed -n '/^linked instances/,$p' build/synth/fi_irx/timing.txt
 fi
 exit $status

@@ -2,7 +2,7 @@ yosys -import
 
 # UNIT selects the block, PARAMS overrides its top-level parameters as
 # NAME=VALUE words and TAG names the result folder. UNIT=fi_irx maps only the
-# top-level wiring and links the unit netlists already in build/synth.
+# top-level wiring and links the units already synthesized in build/synth.
 set repo [pwd]
 set unit fi_irx
 if { [info exists ::env(UNIT)] && $::env(UNIT) ne "" } {
@@ -16,6 +16,21 @@ set tag $unit
 if { [info exists ::env(TAG)] && $::env(TAG) ne "" } {
   set tag $::env(TAG)
 }
+
+# PART names one instance under UNIT to map alone, as module UNIT_PART.
+# PARTS lists the instances that a unit run takes as boxes from those runs.
+set part ""
+if { [info exists ::env(PART)] } {
+  set part $::env(PART)
+}
+set parts {}
+if { [info exists ::env(PARTS)] } {
+  set parts $::env(PARTS)
+}
+set top $unit
+if { $part ne "" } {
+  set top ${unit}_$part
+}
 set out $repo/build/synth/$tag
 file mkdir $out
 
@@ -25,21 +40,14 @@ source $repo/syn/libs.tcl
 read_liberty -overwrite -setattr liberty_cell -lib {*}$wc_libs
 
 # sources
-set netlists {}
 set slang_args [list -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top $unit]
 if { $unit eq "fi_irx" } {
   set units {fi_ingress fi_search fi_cpml fi_loops fi_fft fi_ssb fi_pilot fi_ls fi_finterp fi_tinterp fi_eq fi_ctrl}
   # Every unit is a box with the port list of its own RTL, cut at the
-  # first line that closes it, and is filled at timing by its buffered
-  # netlist. A unit without a netlist stays empty.
+  # first line that closes it, and is filled at timing by the model of its
+  # buffered netlist.
   set stubs [open $out/boxes.v w]
   foreach name $units {
-    set netlist $repo/build/synth/$name/netlist_timed.v
-    if { [file exists $netlist] } {
-      lappend netlists $netlist
-    } else {
-      puts "SYNTH_MISSING $name"
-    }
     set source [open $repo/rtl/[string range $name 3 end]/$name.v r]
     foreach line [split [read $source] "\n"] {
       if { [regexp "^module $name\\M" $line] } {
@@ -74,6 +82,67 @@ read_slang {*}$slang_args {*}$files
 setattr -unset init
 hierarchy -check -top $unit
 
+# the module that slang elaborated for one instance of the unit
+proc part_module { unit instance } {
+  set objects [split [string trim [tee -q -s result.string select -list =$unit/$instance %M]] "\n"]
+  set module [lsearch -inline -not $objects */*]
+  if { $module eq "" } {
+    error "SYNTH_FAILED no instance $instance in $unit"
+  }
+  return $module
+}
+
+if { $part ne "" } {
+  set module [part_module $unit $part]
+  hierarchy -top $module
+  yosys rename $module $top
+}
+foreach name $parts {
+  set module [part_module $unit $name]
+  blackbox =$module
+  yosys rename $module ${unit}_$name
+  chtype -map $module ${unit}_$name
+}
+
+# Units of the whole design and parts of a unit are linked as boundary
+# timing models of their buffered netlists, which keeps the linked design
+# small. A model is made here where the run of the piece did not write one.
+set linked {}
+if { $unit eq "fi_irx" } {
+  foreach name $units {
+    lappend linked $name [lindex [split [tee -q -s result.string select -list =fi_irx/t:$name] "/"] end] \
+      $repo/build/synth/$name
+  }
+}
+foreach name $parts {
+  lappend linked ${unit}_$name $name $repo/build/synth/$unit.$name
+}
+set models {}
+set pieces {}
+set missing {}
+foreach {module instance dir} $linked {
+  set instance [string trim $instance]
+  set netlist $dir/netlist_timed.v
+  set model $dir/model.lib
+  if { [file exists $netlist] && [file exists $dir/timing.txt] &&
+    (![file exists $model] || [file mtime $model] < [file mtime $netlist]) } {
+    set ::env(MODEL_TOP) $module
+    set ::env(MODEL_NETLIST) $netlist
+    set ::env(MODEL_OUT) $model
+    if { [catch { exec sta -no_init -no_splash -threads 1 -exit $repo/syn/model.tcl >@ stdout 2>@ stderr } message] } {
+      file delete $model
+      puts "SYNTH_MODEL_FAILED $module: $message"
+    }
+  }
+  if { [file exists $model] && [file exists $dir/timing.txt] } {
+    lappend models $model
+    lappend pieces $instance $dir/timing.txt
+  } else {
+    puts "SYNTH_MISSING $module"
+    lappend missing $module
+  }
+}
+
 # EFFORT=full adds resource sharing and the stock five-round mapping script
 set full [expr { [info exists ::env(EFFORT)] && $::env(EFFORT) eq "full" }]
 set coarse_args [list -noabc -extra-map $flow/platforms/common/lcu_kogge_stone.v]
@@ -82,7 +151,7 @@ if { !$full } {
 }
 
 # coarse
-synth -flatten -top $unit -run :fine {*}$coarse_args
+synth -flatten -top $top -run :fine {*}$coarse_args
 
 # Writable arrays over 4096 bits belong in macros. Constant tables become
 # gates and are only listed.
@@ -108,7 +177,7 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v
 close $listing
 
 # fine and mapping
-synth -top $unit -run fine: {*}$coarse_args
+synth -top $top -run fine: {*}$coarse_args
 chformal -remove
 delete t:\$print
 opt -purge
@@ -143,18 +212,71 @@ insbuf -buf BUFx2_ASAP7_75t_R A Y
 
 # reports and netlist
 tee -q -o $out/check.txt check -mapped
-tee -q -o $out/stat.txt stat {*}$abc_libs -top $unit
+tee -q -o $out/stat.txt stat {*}$abc_libs -top $top
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
 
-set ::env(STA_TOP) $unit
+# A linked design adds the cells of every unit or part to its own. Where a
+# piece is linked itself, only its totals are read.
+if { [llength $linked] > 0 } {
+  set counts [dict create]
+  set area 0.0
+  set stats [list $out/stat.txt]
+  foreach {module instance dir} $linked {
+    lappend stats $dir/stat.txt
+  }
+  foreach stat $stats {
+    if { ![file exists $stat] } {
+      continue
+    }
+    set handle [open $stat r]
+    set lines [split [read $handle] "\n"]
+    close $handle
+    set first [lsearch -regexp $lines {^=== .* with its pieces ===$}]
+    if { $first >= 0 } {
+      set lines [lrange $lines $first end]
+    }
+    set piece_area 0.0
+    foreach line $lines {
+      if { [regexp {^\s*([0-9]+)\s+\S+\s+(\S+_ASAP7_\S+|fake\S+)$} $line match count type] } {
+        dict incr counts $type $count
+      } elseif { [regexp {Chip area for module .* ([0-9.]+)$} $line match value] } {
+        set piece_area $value
+      }
+    }
+    set area [expr { $area + $piece_area }]
+  }
+  set total 0
+  foreach count [dict values $counts] {
+    incr total $count
+  }
+  set handle [open $out/stat.txt a]
+  puts $handle "\n=== $unit with its pieces ===\n"
+  puts $handle [format "   %9d        - cells" $total]
+  foreach type [lsort [dict keys $counts]] {
+    puts $handle [format "   %9d        -   %s" [dict get $counts $type] $type]
+  }
+  puts $handle [format "\n   Chip area for module '\\%s' with its pieces: %.6f" $unit $area]
+  close $handle
+}
+
+set ::env(STA_TOP) $top
 set ::env(STA_OUT) $out
-set ::env(STA_NETLISTS) [concat $netlists [list $out/netlist.v]]
-set ::env(STA_REPAIR) [expr { $unit ne "fi_irx" }]
+set ::env(STA_NETLISTS) [list $out/netlist.v]
+set ::env(STA_MODELS) $models
+set ::env(STA_PIECES) $pieces
+set ::env(STA_REPAIR) [expr { [llength $linked] == 0 }]
+set tool openroad
+if { [llength $linked] > 0 } {
+  set tool sta
+}
 set status [catch {
-  exec openroad -no_init -no_splash -threads 1 -exit $repo/syn/sta.tcl >@ stdout 2>@ stderr
+  exec $tool -no_init -no_splash -threads 1 -exit $repo/syn/sta.tcl >@ stdout 2>@ stderr
 } message]
 if { $status } {
   error "SYNTH_FAILED timing run: $message"
+}
+if { [llength $missing] > 0 } {
+  error "SYNTH_FAILED no netlist or model for [join $missing]"
 }
 if { $big > 0 } {
   error "SYNTH_FAILED $big writable arrays over 4096 bits are left as flops"
