@@ -42,7 +42,7 @@ A synchronous reset or set is kept as one AND2 or OR2 gate directly in front of 
 
 The netlist is then timed by OpenROAD at the slow corner. Before the timing report, repair_design buffers high-fanout nets and resizes gates without placement, as the layout flow does before placement, because the mapper sees neither the macro pins nor the flops behind the reset gates as loads. Without placement there are no wire lengths, so wire delay is not part of these figures. Every unit run also writes a boundary timing model of its buffered netlist (OpenSTA write_timing_model). The model holds the setup and hold constraint of every input and the delay to every output, measured from the unit's own pins, so the input and output delays of the constraint file are not part of it.
 
-The whole-design run maps the top-level wiring of fi_irx, in which every unit is a box with the ports of its own RTL, fills each box with the model of that unit, and times the paths between units with OpenSTA, without further repair. A unit netlist without a model (from an earlier run) gets one first. The paths inside each unit are those of its own run, so the worst slack, total negative slack and violating endpoints of the whole design include the figures of every unit. Linking models instead of the unit netlists keeps the run within a few hundred megabytes, where the netlists together would need more memory than the machine has. The models are scalar, taken at an ideal input slew and no output load, because the units are timed without wire load or placement. A unit with neither a netlist nor a model fails the run.
+The whole-design run maps the top-level wiring of fi_irx, in which every unit is a box with the ports of its own RTL, fills each box with the model of that unit, and times the paths between units with OpenSTA, without further repair. A unit netlist without a model (from an earlier run) gets one first. The paths inside each unit are those of its own run, so the worst slack, total negative slack and violating endpoints of the whole design include the figures of every unit. Linking models instead of the unit netlists keeps the timing run near 200 MB. The unit netlists together have about four million instances and would take about 12 GB, going by the 1.4 GB that OpenSTA takes for the 430,000 instances of fi_fft. The models are scalar, taken at an ideal input slew and no output load, because the units are timed without wire load or placement. A unit with neither a netlist nor a model fails the run.
 
 fi_eq is synthesized in parts, because flattened it does not map within the memory cap of a run. Every instance directly under fi_eq (u_ctl, u_front, u_gram, u_load, u_fac, u_wgt, u_apply, u_out and the two FIFOs u_side and u_fac_fifo) is synthesized, buffered and timed alone as a unit named fi_eq_<instance> (fi_eq_u_gram, for example), with the same constraint file. The fi_eq run then maps the logic of fi_eq itself with the parts as boxes and links their models as the whole-design run does for the units. Its cells, area and slack include every part. Constants and unused outputs are not propagated across a part boundary, so the cell count can be slightly higher than that of a flattened run.
 
@@ -190,11 +190,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 40
      - +1,225.4
    * - fi_loops
-     - 28,734
-     - 3,892
+     - 28,768
+     - 3,896
      - 4,251
      - 0
-     - +1,178.2
+     - +1,220.5
    * - fi_fft
      - 408,565
      - 421,741
@@ -214,11 +214,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 0
      - +1,321.8
    * - fi_ls
-     - 416,139
-     - 64,879
+     - 417,030
+     - 64,985
      - 32,603
      - 76
-     - +907.8
+     - +818.3
    * - fi_finterp
      - 398,090
      - 52,955
@@ -238,13 +238,163 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 12
      - +307.5
    * - fi_eq
-     - not measured
-     -
-     -
-     -
-     -
+     - 1,568,986
+     - 232,805
+     - 143,881
+     - 217
+     - +434.0
 
-Every synthesized unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (307.5 ps). fi_search had 501,338 cells before its redesign. The fi_ls line is from the revision before the last change to its residual stage, whose paths had 927 ps of slack in that run. fi_eq did not finish synthesis: both the run before its solver was folded and the run after it stopped in the fine mapping step at the 8 GB memory cap of ``syn/synth.sh``, after about an hour. Its elaborated word-level counts (read_slang, ``synth -run :fine``, ``memory_map``) fell from 31,118 cells, 1,115 multipliers and 191,516 flop bits to 27,361 cells, 713 multipliers and 167,729 flop bits with the fold, with 207 fakeregfile_32x46 and 10 fakeregfile_128x64 macros in both.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (307.5 ps). fi_search had 501,338 cells before its redesign. The lines of fi_cpml, fi_fft, fi_ssb, fi_pilot, fi_finterp and fi_tinterp are from runs on an earlier revision of the tree in which the RTL of these units was the same.
+
+fi_eq
+~~~~~
+
+Measured with ``make synth UNIT=fi_eq``. Flattened, fi_eq stopped twice in the fine mapping step at the 8 GB memory cap after about an hour. Synthesized in parts, no run needed more than 2.2 GB. The fi_eq line above includes every part, and its 217 macros are the 207 fakeregfile_32x46 and 10 fakeregfile_128x64 of the elaborated design. Slack is the worst setup slack of each part alone after buffering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 12 12 14
+
+   * - Part
+     - Cells
+     - Area (um2)
+     - Flops
+     - Macros
+     - Slack (ps)
+   * - u_gram
+     - 437,316
+     - 59,097
+     - 29,387
+     - 0
+     - +1,012.8
+   * - u_wgt
+     - 446,514
+     - 58,649
+     - 33,220
+     - 0
+     - +862.5
+   * - u_apply
+     - 220,397
+     - 28,910
+     - 13,368
+     - 0
+     - +1,031.0
+   * - u_load
+     - 169,468
+     - 26,635
+     - 24,985
+     - 24
+     - +434.0
+   * - u_fac
+     - 167,838
+     - 24,799
+     - 25,944
+     - 0
+     - +929.4
+   * - u_ctl
+     - 44,156
+     - 10,477
+     - 7,367
+     - 55
+     - +1,003.2
+   * - u_front
+     - 38,821
+     - 5,156
+     - 3,714
+     - 0
+     - +935.6
+   * - u_out
+     - 24,439
+     - 6,088
+     - 3,770
+     - 10
+     - +1,166.6
+   * - u_side
+     - 16,068
+     - 11,756
+     - 1,401
+     - 120
+     - +1,674.2
+   * - u_fac_fifo
+     - 3,921
+     - 1,229
+     - 718
+     - 8
+     - +1,752.7
+
+The worst slack of fi_eq (+434.0 ps) is the input path of u_load from in_q[107] to u_qnorm.lrs_1_reg[2], timed in the run of u_load with the input delay of the constraint file. In the link the same path starts at u_gram/out_q[107] and has +866.1 ps. The worst register-to-register path inside a part has +576.6 ps (u_load, g_arow[0].g_acol[0].u_re.shift[2] to al_re_4_reg[3][78]), and the worst path between parts +861.0 ps (the fi_eq input flush to fac_inflight_reg[0]). No endpoint of fi_eq violates.
+
+Whole design
+~~~~~~~~~~~~
+
+Measured with ``make synth UNIT=link`` from the unit runs above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - fi_irx
+   * - Cells
+     - 3,797,423
+   * - Area
+     - 1,363,080 um2
+   * - Flops
+     - 301,459
+   * - Macros
+     - 1,827
+   * - Worst setup slack
+     - +307.5 ps (inside fi_ctrl)
+   * - Worst setup slack between units
+     - +704.4 ps
+   * - Violating endpoints
+     - 0
+
+The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41 fakeram7_256x34, 13 fakeram7_64x25, 5 fakeram7_128x64, 4 fakeram7_64x256, 342 fakeregfile_32x46, 34 fakeregfile_128x64 and 6 fakeregfile_64x64. The worst path inside a unit is that of fi_ctrl, from page_drop_slot[2] to u_jobs.commit_amount_reg[8]. The paths between units with the least slack run from the page_start_slot outputs of fi_fft into fi_ctrl.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Unit
+     - Slack in (ps)
+     - Worst path into the unit
+   * - fi_ctrl
+     - +704.4
+     - u_fft/page_start_slot[2] to u_ctrl/page_start_slot[2]
+   * - fi_loops
+     - +1,077.4
+     - u_ctrl/lp_rep_ready to u_loops/rep_ready
+   * - fi_ls
+     - +1,156.1
+     - u_finterp/comb_ready to u_ls/comb_ready
+   * - fi_eq
+     - +1,202.1
+     - u_ctrl/eq_rep_ready to u_eq/rep_ready
+   * - fi_finterp
+     - +1,208.1
+     - u_ls/row_ready to u_finterp/row_ready
+   * - fi_search
+     - +1,222.9
+     - u_ctrl/cfg_fft_log2[0] to u_search/cfg_fft_log2[0]
+   * - fi_tinterp
+     - +1,294.2
+     - u_ls/row_ready to u_tinterp/row_ready
+   * - fi_ssb
+     - +1,443.3
+     - u_ctrl/ssb_rep_ready to u_ssb/rep_ready
+   * - fi_fft
+     - +1,577.1
+     - u_ls/rd_page[1] to u_fft/ls_rd_page[1]
+   * - fi_cpml
+     - +1,658.3
+     - u_ctrl/cfg_gate[2] to u_cpml/cfg_gate[2]
+   * - fi_pilot
+     - +1,697.1
+     - u_ls/pil_ready to u_pilot/pil_ready
+   * - fi_ingress
+     - +1,729.0
+     - u_ctrl/cfg_pwr_log2win[2] to u_ingress/cfg_pwr_log2win[2]
 
 Leaf modules
 ~~~~~~~~~~~~
@@ -365,9 +515,9 @@ The timing is from the extracted parasitics of the final layout with propagated 
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-``make gate_check`` passed on the fi_ingress netlist: every checked output was known in all 65 checked cycles and every tready was low in reset.
+``make gate_check`` passed on the fi_ingress and fi_ctrl netlists: every checked output was known in all 65 checked cycles of each, and every port that must be idle in reset was low. With aresetn held high from the start instead, the fi_ctrl testbench reports an unknown output in every cycle.
 
 Not run
 ~~~~~~~
 
-The whole design was not linked and timed, because fi_eq has no netlist. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress only.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress and fi_ctrl only.
