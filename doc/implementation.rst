@@ -46,7 +46,7 @@ The whole-design run maps the top-level wiring of fi_irx, in which every unit is
 
 fi_eq is synthesized in parts, because flattened it does not map within the memory cap of a run. Every instance directly under fi_eq (u_ctl, u_front, u_gram, u_load, u_fac, u_wgt, u_apply, u_out and the two FIFOs u_side and u_fac_fifo) is synthesized, buffered and timed alone as a unit named fi_eq_<instance> (fi_eq_u_gram, for example), with the same constraint file. The fi_eq run then maps the logic of fi_eq itself with the parts as boxes and links their models as the whole-design run does for the units. Its cells, area and slack include every part. Constants and unused outputs are not propagated across a part boundary, so the cell count can be slightly higher than that of a flattened run.
 
-The default effort skips SAT-based resource sharing and maps in one ABC round, so that most units finish within half an hour (fi_eq takes much longer). ``EFFORT=full`` adds resource sharing and the five-round speed script of the layout flow.
+The default effort skips SAT-based resource sharing and maps in one ABC round, so that most units finish within half an hour. fi_eq takes about 1 h 45 min with two parts at a time (``SYNTH_JOBS=2``), most of it in ABC and repair_design for u_gram and u_wgt. ``EFFORT=full`` adds resource sharing and the five-round speed script of the layout flow.
 
 .. list-table::
    :header-rows: 1
