@@ -5,6 +5,7 @@ module fi_loops_fuse_sva (
     input logic        table_clear,
     input logic [ 1:0] epoch,
     input logic        rec_valid,
+    input logic        pop_pil,
     input logic        same_slot,
     input logic [ 3:0] rec_class,
     input logic [31:0] rec_freq,
@@ -46,6 +47,15 @@ module fi_loops_fuse_sva (
   a_record_spacing :
   assert property (@(posedge aclk) disable iff (!aresetn || flush) rec_valid |=> !rec_valid [* 4])
   else $error("fi_loops: symbol records closer than five cycles");
+
+  // the earlier record of a pilot cfo is read one cycle ahead of its lookup
+  a_first_read_steady :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) pop_pil |-> !rec_valid && !table_clear)
+  else $error("fi_loops: symbol record written while a pilot cfo reads its earlier symbol");
+
+  a_first_read_port :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) pop_pil |-> !s1_valid)
+  else $error("fi_loops: pilot cfo taken while the record memory reads for another input");
 
   // weighted frequency sum, from its own copy of the previous record
   logic        [31:0] last_freq;
@@ -140,6 +150,7 @@ bind fi_loops_fuse fi_loops_fuse_sva u_fi_loops_fuse_sva (
     .table_clear (table_clear),
     .epoch       (epoch),
     .rec_valid   (rec_valid),
+    .pop_pil     (pop_pil),
     .same_slot   (same_slot),
     .rec_class   (rec_class),
     .rec_freq    (rec_freq),
@@ -159,7 +170,7 @@ bind fi_loops_fuse fi_loops_fuse_sva u_fi_loops_fuse_sva (
     .s2_first    (s2_first_reg),
     .s2_value    (s2_value_reg),
     .s2_sum_then (rec_sum_then),
-    .s2_first_sum(first_sum),
+    .s2_first_sum(first_sum_reg),
     .s3_valid    (s3_valid_reg),
     .s3_hit      (s3_hit_reg),
     .s6_valid    (s6_valid_reg),

@@ -268,7 +268,6 @@ module fi_loops_fuse (
   wire             long_first;
   wire             long_inside;
   wire [REC_W-1:0] rec_data;
-  wire [SUM_W-1:0] first_sum;
 
   assign match_0 = slot_valid_reg[0] && (slot_num_reg[0] == s1_slot_reg);
   assign match_1 = slot_valid_reg[1] && (slot_num_reg[1] == s1_slot_reg);
@@ -285,6 +284,20 @@ module fi_loops_fuse (
   assign span_extra = slot_scs_reg[which] ? {long_first, 1'b0} :
       {1'b0, long_first} + {1'b0, long_inside};
 
+  // a pilot cfo reads the record of its earlier symbol in the cycle it leaves its queue
+  wire [SLOT_W-1:0] pil_head_slot;
+  wire [ SYM_W-1:0] pil_head_first;
+  wire              pil_which;
+  wire              rd_en;
+  wire [ADDR_W-1:0] rd_addr;
+  reg  [ SUM_W-1:0] first_sum_reg;
+
+  assign pil_head_slot = pil_head[SYM_W+:SLOT_W];
+  assign pil_head_first = pil_head[PIL_Q_W-1-:SYM_W];
+  assign pil_which = !(slot_valid_reg[0] && (slot_num_reg[0] == pil_head_slot));
+  assign rd_en = s1_valid_reg || pop_pil;
+  assign rd_addr = s1_valid_reg ? {which, s1_sym_reg} : {pil_which, pil_head_first};
+
   fi_ram_1r1w #(
       .WIDTH (REC_W),
       .DEPTH (NENTRY),
@@ -294,24 +307,16 @@ module fi_loops_fuse (
       .wr_en  (rec_valid),
       .wr_addr(rec_addr),
       .wr_data({rec_slip, rec_sum}),
-      .rd_en  (s1_valid_reg),
-      .rd_addr({which, s1_sym_reg}),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
       .rd_data(rec_data)
   );
 
-  fi_ram_1r1w #(
-      .WIDTH (SUM_W),
-      .DEPTH (NENTRY),
-      .ADDR_W(ADDR_W)
-  ) u_first_sums (
-      .aclk   (aclk),
-      .wr_en  (rec_valid),
-      .wr_addr(rec_addr),
-      .wr_data(rec_sum),
-      .rd_en  (s1_valid_reg && s1_pil),
-      .rd_addr({which, s1_first_reg}),
-      .rd_data(first_sum)
-  );
+  always @(posedge aclk) begin
+    if (s1_valid_reg && s1_pil) begin
+      first_sum_reg <= rec_data[SUM_W-1:0];
+    end
+  end
 
   reg                      s2_valid_reg;
   reg        [        1:0] s2_kind_reg;
@@ -379,7 +384,7 @@ module fi_loops_fuse (
     s3_gate_reg  <= s2_gate_reg;
     s3_freq_reg  <= freq_base + value_scaled;
     s3_time_reg  <= (s2_kind_reg == KIND_EST) ? {slip_time, 16'd0} : s2_tref_reg + value_scaled;
-    s3_sum_reg   <= (s2_kind_reg == KIND_PIL) ? rec_sum_then - first_sum : {SUM_W{1'b0}};
+    s3_sum_reg   <= (s2_kind_reg == KIND_PIL) ? rec_sum_then - first_sum_reg : {SUM_W{1'b0}};
     s3_recip_reg <= s2_recip_reg;
   end
 
