@@ -287,6 +287,6 @@ Requests that meet
    * - Two units report a record
      - Records are merged round robin, whole
    * - Timeline placement while estimates of the previous placement are still on their way
-     - Every event, estimate and page carries the placement epoch. An estimate, pilot CFO or first-path timing of an earlier placement is dropped even where the new timeline has a symbol of the same slot and number, and is counted in word 7 of the next LOOPS record.
+     - Every event, estimate, page header, page start and page drop carries the placement epoch. An estimate, pilot CFO or first-path timing of an earlier placement is dropped even where the new timeline has a symbol of the same slot and number, and is counted in word 7 of the next LOOPS record. A page start or page drop of an earlier placement is matched to no job and retires none, even where a queued job has the same slot and symbol. Its page gets no reader and is free again once written (see Job life).
 
 .. include:: registers.rst

@@ -619,9 +619,23 @@ claimed by an active HOLD job of the same slot. A symbol has started once
 fi_fft has announced ``page_start_valid`` or ``page_drop_valid`` for it (or
 for a later symbol) since the timeline was last placed.
 
-When fi_fft starts a page, every accepted job of that slot adds one reader
-to the page for each unit that will read it: fi_ls for an RS symbol, fi_eq
-for a data symbol (also when the symbol is an RS symbol too), fi_ssb for an
+Page starts and drops carry the placement epoch of their timeline event
+(``page_start_epoch``, ``page_drop_epoch``). fi_ctrl keeps the epoch of the
+latest ``tl_event``. The kept epoch is cleared by reset and flush and takes
+the epoch field of every ``tl_event`` at the end of its cycle. A page start
+or drop is current when its epoch equals the epoch of a ``tl_event`` in the
+same cycle, or the kept epoch when there is none. Only a current page start
+or drop starts a symbol, is matched to jobs and retires jobs as LATE. A page
+start or drop of an earlier epoch, from an event that fi_fft still held when
+the timeline was placed again, does none of these, even where a job has the
+same slot and symbol. Its page gets no reader, so it is free again once
+written, and a commit in its cycle is decided as if it were absent. A drop
+of an earlier epoch still counts in ``CNT_PAGE_DROP`` and gives a PAGE_DROP
+error record. Epochs are compared as 2-bit values.
+
+When fi_fft starts a current page, every accepted job of that slot adds one
+reader to the page for each unit that will read it: fi_ls for an RS symbol,
+fi_eq for a data symbol (also when the symbol is an RS symbol too), fi_ssb for an
 SSB symbol and one hold reference for a HOLD job. A job accepted under a
 HOLD adds its readers to the held pages at commit. Each reader is released
 when its work item is done, and the HOLD reference at ``HOLD_RELEASE``.
@@ -656,7 +670,7 @@ At every ``tl_event``, a job that is still QUEUED and belongs to the
 announced slot is checked against the numerology in the event: PRB range
 within its N_PRB, SSB fields within it, and unchanged FFT size and spacing
 against the active set at commit. A job that no longer fits is retired with
-outcome UNFIT. At every page start or drop, a QUEUED job whose first needed
+outcome UNFIT. At every current page start or drop, a QUEUED job whose first needed
 symbol is earlier than the started symbol is retired with outcome LATE.
 Retired jobs output nothing. Placing or stopping the timeline ends no job,
 so firmware flushes before it places the timeline again while jobs are in
@@ -696,8 +710,8 @@ Page ownership
 ``page_free`` is registered. Page p is free when it has no readers and it is
 not being written. It becomes busy in the cycle after fi_fft starts it and
 can be free again from the cycle after its ``page_written_valid`` when no
-reader counts it. A page started for a symbol no job needs is therefore free
-again once written. A reader release reaches the counts one cycle late, so a
+reader counts it. A page started for a symbol no job needs, or started
+with an earlier epoch, is therefore free again once written. A reader release reaches the counts one cycle late, so a
 page whose last reader is released is free from the second cycle after the
 release. Reader counts are 4 bits and saturate. With 16 jobs a count cannot
 reach 15 unless many jobs of one slot share a symbol, and an assertion
