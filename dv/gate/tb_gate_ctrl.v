@@ -51,11 +51,13 @@ module tb_gate_ctrl;
   reg [`FI_PAGE_W-1:0] page_start_page;
   reg [`FI_SLOT_W-1:0] page_start_slot;
   reg [`FI_SYM_W-1:0] page_start_sym;
+  reg [`FI_EPOCH_W-1:0] page_start_epoch;
   reg page_written_valid;
   reg [`FI_PAGE_W-1:0] page_written_page;
   reg page_drop_valid;
   reg [`FI_SLOT_W-1:0] page_drop_slot;
   reg [`FI_SYM_W-1:0] page_drop_sym;
+  reg [`FI_EPOCH_W-1:0] page_drop_epoch;
   reg ssb_wi_ready;
   reg ssb_done_valid;
   reg [`FI_TAG_W-1:0] ssb_done_tag;
@@ -219,11 +221,13 @@ module tb_gate_ctrl;
       .page_start_page(page_start_page),
       .page_start_slot(page_start_slot),
       .page_start_sym(page_start_sym),
+      .page_start_epoch(page_start_epoch),
       .page_written_valid(page_written_valid),
       .page_written_page(page_written_page),
       .page_drop_valid(page_drop_valid),
       .page_drop_slot(page_drop_slot),
       .page_drop_sym(page_drop_sym),
+      .page_drop_epoch(page_drop_epoch),
       .ssb_wi_valid(ssb_wi_valid),
       .ssb_wi_ready(ssb_wi_ready),
       .ssb_wi(ssb_wi),
@@ -395,11 +399,13 @@ module tb_gate_ctrl;
     page_start_page = 'bx;
     page_start_slot = 'bx;
     page_start_sym = 'bx;
+    page_start_epoch = 'bx;
     page_written_valid = 1'b0;
     page_written_page = 'bx;
     page_drop_valid = 1'b0;
     page_drop_slot = 'bx;
     page_drop_sym = 'bx;
+    page_drop_epoch = 'bx;
     ssb_wi_ready = 1'b1;
     ssb_done_valid = 1'b0;
     ssb_done_tag = 'bx;

@@ -59,8 +59,17 @@ bind fi_ctrl_jobs fi_ctrl_jobs_sva u_fi_ctrl_jobs_sva (
     .eq_done_tag  (eq_done_tag),
     .eq_done_take (eq_done_take),
     .head_done_tag(head_done_tag),
-    .commit_done  (commit_done),
-    .commit_error (commit_error)
+    .commit_done     (commit_done),
+    .commit_error    (commit_error),
+    .tl_valid        (tl_valid),
+    .tl_epoch        (tl_epoch),
+    .page_start_valid(page_start_valid),
+    .page_start_epoch(page_start_epoch),
+    .page_drop_valid (page_drop_valid),
+    .page_drop_epoch (page_drop_epoch),
+    .counted         (counted),
+    .retire_late     (retire_late),
+    .start_amount    (start_amount)
 );
 
 bind fi_ctrl_dispatch fi_ctrl_dispatch_sva u_fi_ctrl_dispatch_sva (

@@ -15,7 +15,16 @@ module fi_ctrl_jobs_sva #(
     input logic            eq_done_take,
     input logic [     3:0] head_done_tag,
     input logic            commit_done,
-    input logic            commit_error
+    input logic            commit_error,
+    input logic            tl_valid,
+    input logic [     1:0] tl_epoch,
+    input logic            page_start_valid,
+    input logic [     1:0] page_start_epoch,
+    input logic            page_drop_valid,
+    input logic [     1:0] page_drop_epoch,
+    input logic [NJOB-1:0] counted,
+    input logic [NJOB-1:0] retire_late,
+    input logic [     5:0] start_amount
 );
 
   // a job enters a free tag and leaves it exactly once, through its record
@@ -46,6 +55,32 @@ module fi_ctrl_jobs_sva #(
   // a refusal is only signalled with its commit response
   a_error_with_done :
   assert property (@(posedge aclk) disable iff (!aresetn) commit_error |-> commit_done);
+
+  // a page start or drop of an earlier placement epoch matches no job, retires none and gets
+  // no reader
+  logic [1:0] epoch_seen;
+  logic [1:0] epoch_now;
+  logic       start_stale;
+  logic       drop_stale;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      epoch_seen <= 2'd0;
+    end else if (tl_valid) begin
+      epoch_seen <= tl_epoch;
+    end
+  end
+
+  assign epoch_now   = tl_valid ? tl_epoch : epoch_seen;
+  assign start_stale = page_start_valid && !page_drop_valid && page_start_epoch != epoch_now;
+  assign drop_stale  = page_drop_valid && page_drop_epoch != epoch_now;
+
+  a_stale_page_unmatched :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush)
+                   start_stale || drop_stale |-> counted == '0 && retire_late == '0);
+  a_stale_page_unread :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush)
+                   start_stale |=> start_amount == 6'd0);
 
   // fi_eq completes its work items in dispatch order
   a_eq_order :

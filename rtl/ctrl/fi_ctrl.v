@@ -86,11 +86,13 @@ module fi_ctrl (
     input wire [`FI_PAGE_W-1:0] page_start_page,
     input wire [`FI_SLOT_W-1:0] page_start_slot,
     input wire [`FI_SYM_W-1:0] page_start_sym,
+    input wire [`FI_EPOCH_W-1:0] page_start_epoch,
     input wire page_written_valid,
     input wire [`FI_PAGE_W-1:0] page_written_page,
     input wire page_drop_valid,
     input wire [`FI_SLOT_W-1:0] page_drop_slot,
     input wire [`FI_SYM_W-1:0] page_drop_sym,
+    input wire [`FI_EPOCH_W-1:0] page_drop_epoch,
     output wire ssb_wi_valid,
     input wire ssb_wi_ready,
     output wire [`FI_SSBWI_W-1:0] ssb_wi,
@@ -131,7 +133,7 @@ module fi_ctrl (
 
   // access protection is not checked, and the rest of the event is for other units
   wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, tl_event[`FI_TL_NPRB_LSB-1:`FI_TL_SLOT_LSB+`FI_SLOT_W],
-                         tl_event[`FI_TL_LOG2_LSB-1:0], tl_event[`FI_TL_W-1:`FI_TL_EPOCH_LSB]};
+                         tl_event[`FI_TL_LOG2_LSB-1:0]};
 
   // register access
   wire wr_valid;
@@ -439,15 +441,18 @@ module fi_ctrl (
       .tl_log2           (tl_event[`FI_TL_LOG2_LSB+:`FI_FFT_LOG2_W]),
       .tl_slot           (tl_event[`FI_TL_SLOT_LSB+:`FI_SLOT_W]),
       .tl_n_prb          (tl_event[`FI_TL_NPRB_LSB+:`FI_PRB_W]),
+      .tl_epoch          (tl_event[`FI_TL_EPOCH_LSB+:`FI_EPOCH_W]),
       .page_start_valid  (page_start_valid),
       .page_start_page   (page_start_page),
       .page_start_slot   (page_start_slot),
       .page_start_sym    (page_start_sym),
+      .page_start_epoch  (page_start_epoch),
       .page_written_valid(page_written_valid),
       .page_written_page (page_written_page),
       .page_drop_valid   (page_drop_valid),
       .page_drop_slot    (page_drop_slot),
       .page_drop_sym     (page_drop_sym),
+      .page_drop_epoch   (page_drop_epoch),
       .ssb_done_valid    (ssb_done_valid),
       .ssb_done_tag      (ssb_done_tag),
       .ls_done_valid     (ls_done_valid),

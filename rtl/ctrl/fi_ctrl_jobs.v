@@ -44,15 +44,18 @@ module fi_ctrl_jobs (
     input wire [`FI_FFT_LOG2_W-1:0] tl_log2,
     input wire [    `FI_SLOT_W-1:0] tl_slot,
     input wire [     `FI_PRB_W-1:0] tl_n_prb,
+    input wire [   `FI_EPOCH_W-1:0] tl_epoch,
     input wire                      page_start_valid,
     input wire [    `FI_PAGE_W-1:0] page_start_page,
     input wire [    `FI_SLOT_W-1:0] page_start_slot,
     input wire [     `FI_SYM_W-1:0] page_start_sym,
+    input wire [   `FI_EPOCH_W-1:0] page_start_epoch,
     input wire                      page_written_valid,
     input wire [    `FI_PAGE_W-1:0] page_written_page,
     input wire                      page_drop_valid,
     input wire [    `FI_SLOT_W-1:0] page_drop_slot,
     input wire [     `FI_SYM_W-1:0] page_drop_sym,
+    input wire [   `FI_EPOCH_W-1:0] page_drop_epoch,
 
     // unit completions
     input wire                   ssb_done_valid,
@@ -126,6 +129,7 @@ module fi_ctrl_jobs (
   localparam PAGE_W = `FI_PAGE_W;
   localparam ENTRY_W = `FI_ENTRY_W;
   localparam TYPE_W = `FI_TYPE_W;
+  localparam EPOCH_W = `FI_EPOCH_W;
   localparam CAUSE_W = 5;
 
   localparam [CAUSE_W-1:0] CAUSE_NONE = 5'd0;
@@ -176,6 +180,9 @@ module fi_ctrl_jobs (
   reg [NJOB-1:0] trig_older_reg[0:NJOB-1];
   reg order_pending_reg;
   reg [TAG_W-1:0] order_tag_reg;
+
+  // placement epoch of the latest timeline event
+  reg [EPOCH_W-1:0] epoch_reg;
 
   // timeline position of the latest started symbol
   reg last_valid_reg;
@@ -235,7 +242,13 @@ module fi_ctrl_jobs (
   );
 
   // page event of this cycle
-  wire event_valid = (page_start_valid || page_drop_valid) && !flush;
+  //
+  // A page of an event that fi_fft held across a placement carries the old epoch. It is kept out
+  // of matching and retiring, so its page gets no reader and is freed once written.
+  wire [EPOCH_W-1:0] current_epoch = tl_valid ? tl_epoch : epoch_reg;
+  wire [EPOCH_W-1:0] event_epoch = page_drop_valid ? page_drop_epoch : page_start_epoch;
+  wire event_current = event_epoch == current_epoch;
+  wire event_valid = (page_start_valid || page_drop_valid) && event_current && !flush;
   wire event_drop = page_drop_valid;
   wire [SLOT_W-1:0] event_slot = page_drop_valid ? page_drop_slot : page_start_slot;
   wire [SYM_W-1:0] event_sym = page_drop_valid ? page_drop_sym : page_start_sym;
@@ -804,6 +817,14 @@ module fi_ctrl_jobs (
         end
         commit_older_reg[new_tag] <= {NJOB{1'b0}};
       end
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      epoch_reg <= {EPOCH_W{1'b0}};
+    end else if (tl_valid) begin
+      epoch_reg <= tl_epoch;
     end
   end
 

@@ -19,11 +19,13 @@ module fi_fft (
     output wire [`FI_PAGE_W-1:0] page_start_page,
     output wire [`FI_SLOT_W-1:0] page_start_slot,
     output wire [`FI_SYM_W-1:0] page_start_sym,
+    output wire [`FI_EPOCH_W-1:0] page_start_epoch,
     output wire page_written_valid,
     output wire [`FI_PAGE_W-1:0] page_written_page,
     output wire page_drop_valid,
     output wire [`FI_SLOT_W-1:0] page_drop_slot,
     output wire [`FI_SYM_W-1:0] page_drop_sym,
+    output wire [`FI_EPOCH_W-1:0] page_drop_epoch,
     output wire [`FI_NPAGE*`FI_HDR_W-1:0] page_hdr,
     input wire ssb_rd_valid,
     output wire ssb_rd_ready,
@@ -96,6 +98,7 @@ module fi_fft (
       .drop_valid   (page_drop_valid),
       .drop_slot    (page_drop_slot),
       .drop_sym     (page_drop_sym),
+      .drop_epoch   (page_drop_epoch),
       .wr_valid     (window_valid),
       .wr_data      (window_data),
       .frame_valid  (frame_valid),
@@ -108,6 +111,7 @@ module fi_fft (
   assign page_start_page  = claim_page;
   assign page_start_slot  = claim_slot;
   assign page_start_sym   = claim_sym;
+  assign page_start_epoch = claim_epoch;
 
   // input buffer and transform bursts
   wire                      sdf_restart;

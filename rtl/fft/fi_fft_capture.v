@@ -25,6 +25,7 @@ module fi_fft_capture (
     output wire                         drop_valid,
     output wire [       `FI_SLOT_W-1:0] drop_slot,
     output wire [        `FI_SYM_W-1:0] drop_sym,
+    output wire [      `FI_EPOCH_W-1:0] drop_epoch,
     output wire                         wr_valid,
     output wire [        `FI_VEC_W-1:0] wr_data,
     output wire                         frame_valid,
@@ -269,6 +270,7 @@ module fi_fft_capture (
   assign drop_valid = drop_valid_reg;
   assign drop_slot = event_reg[EV_SLOT_LSB+:SLOT_W];
   assign drop_sym = event_reg[EV_SYM_LSB+:SYM_W];
+  assign drop_epoch = event_reg[EV_EPOCH_LSB+:EPOCH_W];
   assign wr_valid = wr_valid_reg;
   assign wr_data = wr_data_reg;
   assign frame_valid = claim_valid_reg;

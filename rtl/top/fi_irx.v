@@ -155,11 +155,13 @@ module fi_irx (
   wire [          `FI_PAGE_W-1:0] page_start_page;
   wire [          `FI_SLOT_W-1:0] page_start_slot;
   wire [           `FI_SYM_W-1:0] page_start_sym;
+  wire [         `FI_EPOCH_W-1:0] page_start_epoch;
   wire                            page_written_valid;
   wire [          `FI_PAGE_W-1:0] page_written_page;
   wire                            page_drop_valid;
   wire [          `FI_SLOT_W-1:0] page_drop_slot;
   wire [           `FI_SYM_W-1:0] page_drop_sym;
+  wire [         `FI_EPOCH_W-1:0] page_drop_epoch;
   wire [ `FI_NPAGE*`FI_HDR_W-1:0] page_hdr;
 
   // page read ports
@@ -426,11 +428,13 @@ module fi_irx (
       .page_start_page   (page_start_page),
       .page_start_slot   (page_start_slot),
       .page_start_sym    (page_start_sym),
+      .page_start_epoch  (page_start_epoch),
       .page_written_valid(page_written_valid),
       .page_written_page (page_written_page),
       .page_drop_valid   (page_drop_valid),
       .page_drop_slot    (page_drop_slot),
       .page_drop_sym     (page_drop_sym),
+      .page_drop_epoch   (page_drop_epoch),
       .page_hdr          (page_hdr),
       .ssb_rd_valid      (ssb_rd_valid),
       .ssb_rd_ready      (ssb_rd_ready),
@@ -726,11 +730,13 @@ module fi_irx (
       .page_start_page   (page_start_page),
       .page_start_slot   (page_start_slot),
       .page_start_sym    (page_start_sym),
+      .page_start_epoch  (page_start_epoch),
       .page_written_valid(page_written_valid),
       .page_written_page (page_written_page),
       .page_drop_valid   (page_drop_valid),
       .page_drop_slot    (page_drop_slot),
       .page_drop_sym     (page_drop_sym),
+      .page_drop_epoch   (page_drop_epoch),
       .ssb_wi_valid      (ssb_wi_valid),
       .ssb_wi_ready      (ssb_wi_ready),
       .ssb_wi            (ssb_wi),

@@ -72,11 +72,13 @@ interface ctrl_if (
   logic [4:0] page_start_page;
   logic [15:0] page_start_slot;
   logic [3:0] page_start_sym;
+  logic [1:0] page_start_epoch;
   logic page_written_valid;
   logic [4:0] page_written_page;
   logic page_drop_valid;
   logic [15:0] page_drop_slot;
   logic [3:0] page_drop_sym;
+  logic [1:0] page_drop_epoch;
   logic ssb_wi_valid, ssb_wi_ready;
   logic [`FI_SSBWI_W-1:0] ssb_wi;
   logic ssb_done_valid;

@@ -20,11 +20,13 @@ interface fft_if (
   logic [                 `FI_PAGE_W-1:0] page_start_page;
   logic [                 `FI_SLOT_W-1:0] page_start_slot;
   logic [                  `FI_SYM_W-1:0] page_start_sym;
+  logic [                `FI_EPOCH_W-1:0] page_start_epoch;
   logic                                   page_written_valid;
   logic [                 `FI_PAGE_W-1:0] page_written_page;
   logic                                   page_drop_valid;
   logic [                 `FI_SLOT_W-1:0] page_drop_slot;
   logic [                  `FI_SYM_W-1:0] page_drop_sym;
+  logic [                `FI_EPOCH_W-1:0] page_drop_epoch;
   logic [        `FI_NPAGE*`FI_HDR_W-1:0] page_hdr;
   logic [                `FI_NREADER-1:0] rd_valid;
   logic [                `FI_NREADER-1:0] rd_ready;

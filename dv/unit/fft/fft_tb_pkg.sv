@@ -417,6 +417,7 @@ package fft_tb_pkg;
       vif.tl_event[`FI_TL_CPE_LSB+:16] = s.cpe[15:0];
       vif.tl_event[`FI_TL_BACKOFF_LSB+:`FI_BACKOFF_W] = s.backoff[`FI_BACKOFF_W-1:0];
       vif.tl_event[`FI_TL_NPRB_LSB+:`FI_PRB_W] = s.n_prb[`FI_PRB_W-1:0];
+      vif.tl_event[`FI_TL_EPOCH_LSB+:`FI_EPOCH_W] = s.id[`FI_EPOCH_W-1:0];
       ev_next++;
     endfunction
 
@@ -616,6 +617,8 @@ package fft_tb_pkg;
           rep.check("page_select_lowest_free", expected == int'(vif.page_start_page), $sformatf(
                     "symbol %0d got page %0d, expected %0d", id, vif.page_start_page, expected));
           rep.check("late_window_drop", !s.late, "late window was claimed");
+          rep.check("page_epoch", vif.page_start_epoch == s.id[`FI_EPOCH_W-1:0], $sformatf(
+                    "symbol %0d started with epoch %0d", id, vif.page_start_epoch));
           s.state = SYM_STARTED;
           s.page = vif.page_start_page;
           busy[s.page] = 1'b1;
@@ -629,6 +632,8 @@ package fft_tb_pkg;
         rep.check("page_events", id >= 0, "page drop for an unknown symbol");
         if (id >= 0) begin
           SymbolRec s = syms[id];
+          rep.check("page_epoch", vif.page_drop_epoch == s.id[`FI_EPOCH_W-1:0], $sformatf(
+                    "symbol %0d dropped with epoch %0d", id, vif.page_drop_epoch));
           if (s.late) begin
             rep.check("late_window_drop", 1'b1);
           end else begin
