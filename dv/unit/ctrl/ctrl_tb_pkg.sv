@@ -447,6 +447,8 @@ package ctrl_tb_pkg;
     int scs = 1;
     int log2 = 12;
     int n_prb = 273;
+    int epoch = 0;
+    int page_epoch = 0;
 
     function new(virtual ctrl_if vif, Score score);
       this.vif   = vif;
@@ -543,6 +545,7 @@ package ctrl_tb_pkg;
       e[`FI_TL_SYM_LSB+:4] = sym;
       e[`FI_TL_SLOT_LSB+:16] = slot;
       e[`FI_TL_NPRB_LSB+:9] = n_prb;
+      e[`FI_TL_EPOCH_LSB+:2] = epoch;
       return e;
     endfunction
 
@@ -571,6 +574,7 @@ package ctrl_tb_pkg;
         vif.page_start_page = page;
         vif.page_start_slot = slot;
         vif.page_start_sym = sym;
+        vif.page_start_epoch = page_epoch;
         page_writing[page] = 1;
         page_of_sym[slot*16+sym] = page;
       end else begin
@@ -578,6 +582,7 @@ package ctrl_tb_pkg;
         vif.page_drop_valid = 1;
         vif.page_drop_slot  = slot;
         vif.page_drop_sym   = sym;
+        vif.page_drop_epoch = page_epoch;
       end
       @(negedge vif.aclk);
       vif.page_start_valid = 0;

@@ -217,6 +217,7 @@ class ctrl_test;
     t_meas_holdoff();
     score.current = "config";
     t_retire();
+    t_stale_epoch();
     t_arm();
     score.current = "flush";
     t_flush();

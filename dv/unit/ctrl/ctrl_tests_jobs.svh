@@ -657,6 +657,47 @@ task automatic t_retire();
   vif.tl_running = 0;
 endtask
 
+// timeline placed again while fi_fft still holds two events of the old placement
+task automatic t_stale_epoch();
+  desc_t first;
+  desc_t second;
+  int tag_first;
+  int tag_second;
+  int stale[2];
+  reset();
+  vif.tl_running = 1;
+  first = Desc::pdsch(41, 14'h0008, 14'h0010);
+  second = Desc::pdsch(41, 14'h0010, 14'h0040);
+  commit_ok(first, tag_first, "job on symbol 3");
+  commit_ok(second, tag_second, "job on symbol 4");
+  models.announce(41, 3);
+  models.announce(41, 5);
+  models.epoch = 1;
+  models.announce(41, 2);
+  wait_cycles(8);
+
+  // old pages of the jobs' slot and symbols
+  models.page_epoch = 0;
+  models.start_symbol(41, 3, stale[0]);
+  wait_cycles(4);
+  models.start_symbol(41, 5, stale[1]);
+  wait_cycles(4);
+  for (int i = 0; i < 2; i++) models.write_page(stale[i]);
+  wait_cycles(3);
+  for (int i = 0; i < 2; i++)
+    score.check(vif.page_free[stale[i]], $sformatf("old page %0d free once written", stale[i]));
+  expect_read(R_CNT_RETIRED, 0, "no job retired by an old page");
+
+  models.page_epoch = 1;
+  for (int s = 3; s <= 13; s++) models.symbol(41, s, 8);
+  wait_queue_empty();
+  check_job(tag_first, first, O_DONE, "job on symbol 3");
+  check_job(tag_second, second, O_DONE, "job on symbol 4");
+  models.epoch = 0;
+  models.page_epoch = 0;
+  vif.tl_running = 0;
+endtask
+
 // arm before, in and after the boundary cycle, and an inconsistent arm
 task automatic t_arm();
   bit [ 1:0] resp;
