@@ -71,7 +71,7 @@ The cover tasks reach: a full FIFO or slice passing the tracked word (depth 14 a
 Environment of the fi_ctrl harnesses
 ------------------------------------
 
-fi_ctrl_jobs is driven as fi_ctrl drives it, with its page table and the event, release and record blocks inside it. Descriptors arrive as fi_ctrl_check passes them (RS symbols ascending inside the slot, single-port jobs without symbol pairs, four SSB symbols, a nonzero HOLD mask), with one commit outstanding at a time. fi_fft announces the symbols of the timeline one after another, claims the lowest free page or drops the symbol when none is free, and writes at most two pages at a time in the order it claimed them. The timeline is placed again only with no job active and no commit outstanding. fi_ls, fi_eq and fi_ssb take work items and finish them in order, two at most at a time (one for fi_ssb). HOLD releases come only for active HOLD jobs. Flush, reset, ready signals and completion times are free.
+fi_ctrl_jobs is driven as fi_ctrl drives it, with its page table and the event, release and record blocks inside it. Descriptors arrive as fi_ctrl_check passes them (RS symbols ascending inside the slot, single-port jobs without symbol pairs, four SSB symbols, a nonzero HOLD mask), with one commit outstanding at a time. fi_fft announces the symbols of the timeline one after another, claims the lowest free page or drops the symbol when none is free, and writes at most two pages at a time in the order it claimed them. The timeline is placed again only with no job active and no commit outstanding. Every page start and drop carries the epoch of the latest timeline event, so the harness never presents a page of an earlier epoch. That case is asserted by the fi_ctrl checker in simulation. fi_ls, fi_eq and fi_ssb take work items and finish them in order, two at most at a time (one for fi_ssb). HOLD releases come only for active HOLD jobs. Flush, reset, ready signals and completion times are free.
 
 fi_ctrl_dispatch is checked against a model of the job table that keeps the bookkeeping of fi_ctrl_jobs: jobs are committed to free tags, their symbols start, drop and are written in any order, the trigger follows the first RS page, the age matrix is kept as fi_ctrl_jobs keeps it, and a triggered job ends only once its work is back.
 
