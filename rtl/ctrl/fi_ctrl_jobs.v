@@ -242,7 +242,6 @@ module fi_ctrl_jobs (
   );
 
   // page event of this cycle
-  //
   // A page of an event that fi_fft held across a placement carries the old epoch. It is kept out
   // of matching and retiring, so its page gets no reader and is freed once written.
   wire [EPOCH_W-1:0] current_epoch = tl_valid ? tl_epoch : epoch_reg;
@@ -820,6 +819,7 @@ module fi_ctrl_jobs (
     end
   end
 
+  // latest placement epoch
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
       epoch_reg <= {EPOCH_W{1'b0}};
