@@ -134,7 +134,7 @@ The rotation lowers the leakage between the ports of one CDM group, because the 
      - -24.8 dB
      - -21.7 dB
    * - type 2 (pair, S = 6, FCC)
-     - -31.0 dB
+     - -31.1 dB
      - -28.1 dB
 
 Despreading

@@ -25,6 +25,9 @@
 // mean-delay slope
 `define FI_SLOPE_W 20
 
+// estimate gain in bits, set by the fft size
+`define FI_GAIN_W 3
+
 // residual scales, one per cdm group
 `define FI_RSCALE_W 48
 

@@ -81,6 +81,7 @@ module fi_ls (
   wire [               7:0] item_pscale;
   wire [               2:0] item_kernel;
   wire [     `FI_EXP_W-1:0] item_common;
+  wire [    `FI_GAIN_W-1:0] item_gain;
   wire [              39:0] item_shifts;
   wire [              15:0] item_scale_k;
   wire [      `FI_SC_W-1:0] item_nsc;
@@ -116,6 +117,7 @@ module fi_ls (
       .pscale           (item_pscale),
       .kernel           (item_kernel),
       .common_exp       (item_common),
+      .gain             (item_gain),
       .shifts           (item_shifts),
       .scale_k          (item_scale_k),
       .nsc              (item_nsc),
@@ -406,6 +408,7 @@ module fi_ls (
       .ports        (item_ports),
       .shifts       (item_shifts),
       .scale_k      (item_scale_k),
+      .gain         (item_gain),
       .slope        (slope_use_reg),
       .nsc          (item_nsc),
       .first_seg_sc (item_first_seg),

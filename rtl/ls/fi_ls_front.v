@@ -13,6 +13,7 @@ module fi_ls_front #(
     input  wire [               23:0] ports,
     input  wire [               39:0] shifts,
     input  wire [               15:0] scale_k,
+    input  wire [     `FI_GAIN_W-1:0] gain,
     input  wire [    `FI_SLOPE_W-1:0] slope,
     input  wire [       `FI_SC_W-1:0] nsc,
     input  wire [       `FI_SC_W-1:0] first_seg_sc,
@@ -62,6 +63,7 @@ module fi_ls_front #(
   reg [           23:0] ports_reg;
   reg [           39:0] shifts_reg;
   reg [           15:0] scale_k_reg;
+  reg [ `FI_GAIN_W-1:0] gain_reg;
   reg [`FI_SLOPE_W-1:0] slope_reg;
   reg [   `FI_SC_W-1:0] seg_sc_reg;
   reg [            2:0] loo_reg;
@@ -73,6 +75,7 @@ module fi_ls_front #(
       ports_reg   <= ports;
       shifts_reg  <= shifts;
       scale_k_reg <= scale_k;
+      gain_reg    <= gain;
       slope_reg   <= slope;
       seg_sc_reg  <= seg_sc;
       loo_reg     <= loo;
@@ -342,16 +345,20 @@ module fi_ls_front #(
     b3_sin_reg <= b2_sin_reg;
   end
 
-  // b4: round to 16 bits
+  // b4: round to 16 bits, keeping the estimate gain
   reg [WORD_W-1:0] b4_v_reg;
   reg [      15:0] b4_cos_reg;
   reg [      15:0] b4_sin_reg;
   reg [WORD_W-1:0] v_next;
   reg [      34:0] v_round;
+  reg [      34:0] v_half;
+  reg [       4:0] v_shift;
 
   always @(*) begin
+    v_shift = 5'd16 - {{(5 - `FI_GAIN_W) {1'b0}}, gain_reg};
+    v_half  = 35'd32768 >> gain_reg;
     for (c_3 = 0; c_3 < NCOMP; c_3 = c_3 + 1) begin
-      v_round = $signed(b3_p_reg[35*c_3+:35] + 35'd32768) >>> 16;
+      v_round = $signed(b3_p_reg[35*c_3+:35] + v_half) >>> v_shift;
       if (v_round[34:15] == {20{v_round[15]}}) begin
         v_next[16*c_3+:16] = v_round[15:0];
       end else begin

@@ -23,6 +23,7 @@ module fi_ls_setup (
     output wire [                    7:0] pscale,
     output wire [                    2:0] kernel,
     output wire [          `FI_EXP_W-1:0] common_exp,
+    output wire [         `FI_GAIN_W-1:0] gain,
     output wire [                   39:0] shifts,
     output wire [                   15:0] scale_k,
     output wire [           `FI_SC_W-1:0] nsc,
@@ -211,6 +212,37 @@ module fi_ls_setup (
     end
   end
 
+  // estimate gain and exponent
+  reg [`FI_GAIN_W-1:0] gain_next;
+  reg [`FI_GAIN_W-1:0] gain_reg;
+  reg [`FI_EXP_W-1:0] estimate_exp_reg;
+  wire [`FI_EXP_W:0] gain_wide;
+  wire [`FI_EXP_W:0] estimate_diff;
+
+  always @(*) begin
+    if (hdr0_reg[`FI_HDR_LOG2_LSB+1+:`FI_FFT_LOG2_W-1] > 3'd3) begin
+      gain_next = hdr0_reg[`FI_HDR_LOG2_LSB+1+:`FI_FFT_LOG2_W-1] - 3'd3;
+    end else begin
+      gain_next = {`FI_GAIN_W{1'b0}};
+    end
+  end
+
+  assign gain_wide = {{(`FI_EXP_W + 1 - `FI_GAIN_W) {1'b0}}, gain_reg};
+  assign estimate_diff = {exp_max_reg[`FI_EXP_W-1], exp_max_reg} - gain_wide;
+
+  always @(posedge aclk) begin
+    if (state_reg == ST_EXPONENT) begin
+      gain_reg <= gain_next;
+    end
+    if (state_reg == ST_SHIFT) begin
+      if (estimate_diff[`FI_EXP_W] != estimate_diff[`FI_EXP_W-1]) begin
+        estimate_exp_reg <= {1'b1, {(`FI_EXP_W - 1) {1'b0}}};
+      end else begin
+        estimate_exp_reg <= estimate_diff[`FI_EXP_W-1:0];
+      end
+    end
+  end
+
   // alignment shifts
   reg     [         39:0] shifts_reg;
   reg     [         39:0] shifts_next;
@@ -295,7 +327,8 @@ module fi_ls_setup (
   assign item_valid = (state_reg == ST_READY);
   assign pilots_sent = pil_sent_reg;
 
-  assign common_exp = exp_max_reg;
+  assign common_exp = estimate_exp_reg;
+  assign gain = gain_reg;
   assign shifts = shifts_reg;
   assign scale_k = scale_k_reg;
   assign nsc = nsc_reg;

@@ -328,6 +328,10 @@ def header_exponents(header):
     return [to_signed(field(header, 29 + 6 * a, 6), 6) for a in range(NANT)]
 
 
+def estimate_gain(fft_log2):
+    return max(0, fft_log2 // 2 - 3)
+
+
 def header_tref(header):
     return to_signed(field(header, 54, 10), 10)
 
@@ -407,8 +411,10 @@ def ls_symbol(item, pages, headers, state):
 
     # exponents
     exps = [header_exponents(headers[s]) for s in range(nsym)]
-    common = max(max(e) for e in exps)
-    shifts = [[min(common - e, 17) for e in exps[s]] for s in range(nsym)]
+    top = max(max(e) for e in exps)
+    shifts = [[min(top - e, 17) for e in exps[s]] for s in range(nsym)]
+    gain = estimate_gain(field(headers[0], 21, 4))
+    common = sat(top - gain, 6)
     row_exp = sat(common + 2, 6)
     scale = k_table(pscale)
 
@@ -470,7 +476,7 @@ def ls_symbol(item, pages, headers, state):
                 si = 1 - 2 * bits[s][1]
                 zr = ur * sr + ui * si
                 zi = ui * sr - ur * si
-                vals.append((sat(rnd(zr * scale, 16), 16), sat(rnd(zi * scale, 16), 16)))
+                vals.append((sat(rnd(zr * scale, 16 - gain), 16), sat(rnd(zi * scale, 16 - gain), 16)))
             dero = [(sat(rnd(vr * cos_v - vi * sin_v, 14), 16),
                      sat(rnd(vr * sin_v + vi * cos_v, 14), 16)) for vr, vi in vals]
             first_re = (kprime == 0) and s == 0
