@@ -3,6 +3,7 @@
 
 #include <complex>
 #include <cstdint>
+#include <string>
 #include <vector>
 
 namespace fiw {
@@ -137,6 +138,7 @@ class Wave {
   int nclip = 0;
 
   void build();
+  bool load(const std::string& folder, std::string& error);
   int length() const { return (int)samples[0].size(); }
   uint32_t sample(int ant, int n) const {
     return (n >= 0 && n < length()) ? (uint32_t)samples[ant][n] : 0u;

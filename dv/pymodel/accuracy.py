@@ -6,6 +6,8 @@ import argparse
 import json
 import multiprocessing
 import os
+import shutil
+import subprocess
 import sys
 import time
 
@@ -157,8 +159,14 @@ def export_case(folder, point):
         snr, doppler, fields, warmup = None, 0.0, {}, 0
     wave = synth.Waveform(scen).build()
     wave.save(folder)
+    write_jobs(folder, point, wave, snr, doppler, fields, warmup)
+
+
+def write_jobs(folder, point, wave, snr, doppler, fields, warmup):
+    """Descriptors, coefficient writes and the double model's figures of one receiver variant."""
+    scen = wave.scen
     settings = points.rx_settings(scen, snr, doppler, scen.jobs[0].job)
-    rx = receiver.Receiver(num, wave.rx, settings)
+    rx = receiver.Receiver(scen.num, wave.rx, settings)
     figures = []
     with open(os.path.join(folder, "descriptors.txt"), "w") as f:
         for slot, tx in enumerate(scen.jobs):
@@ -201,26 +209,124 @@ def ratio_db(sig, err):
     return 10 * np.log10(sig / err) if err > 0 else float("inf")
 
 
-def compare_eq(folder, beats_path):
-    """Slot-average SINR of the bit-true beats against the double model's."""
-    scen, _, data = synth.load(folder)
+def slot_losses(folder, beats_path, scen=None, data=None):
+    """Double and bit-true SINR of every slot of a case, from an m_eq beat dump."""
+    if scen is None:
+        scen, _, data = synth.load(folder)
     with open(os.path.join(folder, "double.json")) as f:
         double = json.load(f)
     with open(beats_path) as f:
         beats, tag_map = metrics.parse_beats(f.readlines())
     by_job = metrics.beats_by_job(beats, tag_map)
-    failures = 0
+    rows = []
     for slot, fig in enumerate(double["slots"]):
         job = scen.jobs[slot].job
         sig, err, missing = metrics.beats_measured(by_job.get(slot, {}), data[slot], job.prb_start)
         bit = ratio_db(sig, err)
         loss = fig["sinr"] - bit
         counted = slot >= double["warmup_slots"]
-        ok = (not counted) or (loss <= LOSS_LIMIT_DB and missing == 0)
-        failures += not ok
+        # a bit-true figure above the double one by more than the limit fails as well
+        ok = (not counted) or (abs(loss) <= LOSS_LIMIT_DB and missing == 0)
+        rows.append({"slot": slot, "double": fig["sinr"], "bit": bit, "loss": loss, "missing": missing,
+                     "counted": counted, "ok": ok})
+    return rows
+
+
+def compare_eq(folder, beats_path):
+    """Slot-average SINR of the bit-true beats against the double model's."""
+    failures = 0
+    for r in slot_losses(folder, beats_path):
+        failures += not r["ok"]
         print("slot %d  double %.2f dB  bit-true %.2f dB  loss %.2f dB  missing %d%s  %s" % (
-            slot, fig["sinr"], bit, loss, missing, "" if counted else " (warm-up)", "ok" if ok else "FAIL"))
+            r["slot"], r["double"], r["bit"], r["loss"], r["missing"], "" if r["counted"] else " (warm-up)",
+            "ok" if r["ok"] else "FAIL"))
     return failures
+
+
+def run_loss(args):
+    """Every receiver variant of one waveform on the bit-true model: counted slot rows,
+    or one row with the error that stopped a variant."""
+    rank, snr, doppler, seed, out, replay = args
+    scen = points.scenario(points.sweep_numerology(), rank, snr, doppler, seed)
+    wave = synth.Waveform(scen).build()
+    rows = []
+    for name, fields in variants(rank).items():
+        point = "sinr:%d,%g,%g,%d,%s" % (rank, snr, doppler, seed, name)
+        folder = os.path.join(out, "cases", point[5:].replace(",", "_"))
+        base = {"rank": rank, "snr": snr, "doppler": doppler, "seed": seed, "variant": name}
+        keep = False
+        try:
+            wave.save(folder)
+            write_jobs(folder, point, wave, snr, doppler, fields, points.WARMUP_SLOTS)
+            beats = os.path.join(folder, "beats.txt")
+            proc = subprocess.run([replay, folder, beats], capture_output=True, text=True, timeout=600)
+            if proc.returncode != 0:
+                raise RuntimeError((proc.stderr or proc.stdout).strip() or "replay exit %d" % proc.returncode)
+            for r in slot_losses(folder, beats, scen, wave.data):
+                if r["counted"]:
+                    rows.append(dict(base, **r))
+                    keep = keep or not r["ok"]
+        except Exception as err:
+            rows.append(dict(base, error="%s: %s" % (type(err).__name__, err)))
+            keep = True
+        # folders of failing variants stay for compare-eq by hand
+        if not keep:
+            shutil.rmtree(folder, ignore_errors=True)
+    return rows
+
+
+def sweep_loss(out, jobs, replay, seeds=SEEDS):
+    if not os.access(replay, os.X_OK):
+        raise SystemExit("loss: no bit-true replay program at %s" % replay)
+    shutil.rmtree(os.path.join(out, "cases"), ignore_errors=True)
+    work = [(r, s, d, seed, out, replay) for r in sorted(RANKS, reverse=True) for s in SNRS for d in DOPPLERS
+            for seed in seeds]
+    with multiprocessing.Pool(jobs) as pool:
+        rows = [row for part in pool.imap_unordered(run_loss, work) for row in part]
+    with open(os.path.join(out, "loss.json"), "w") as f:
+        json.dump(rows, f, indent=0)
+
+    expected = len(seeds) * (points.SLOTS - points.WARMUP_SLOTS)
+    lines = []
+    passed = failed = 0
+    for name in ("linear", "wiener", "perre"):
+        lines.append("implementation loss (dB), time %s" % ("Wiener" if name == "wiener" else "linear") +
+                     (", per element" if name == "perre" else ""))
+        lines.append("doppler  rank  snr   double  bit-true   loss   worst  result")
+        for d in DOPPLERS:
+            for r in RANKS:
+                if name not in variants(r):
+                    continue
+                for s in SNRS:
+                    sel = [x for x in rows if (x["variant"], x["doppler"], x["rank"], x["snr"]) == (name, d, r, s)]
+                    good = [x for x in sel if "error" not in x]
+                    errors = [x["error"] for x in sel if "error" in x]
+                    ok = not errors and len(good) == expected and all(x["ok"] for x in good)
+                    if good:
+                        dbl = float(np.mean([x["double"] for x in good]))
+                        bit = float(np.mean([x["bit"] for x in good]))
+                        worst = max((x["loss"] for x in good), key=abs)
+                        missing = sum(x["missing"] for x in good)
+                        figures = "%7.2f  %7.2f  %6.2f  %6.2f" % (dbl, bit, dbl - bit, worst)
+                    else:
+                        missing = 0
+                        figures = "%7s  %7s  %6s  %6s" % ("-", "-", "-", "-")
+                    if ok:
+                        result = "ok"
+                    elif errors:
+                        result = "FAIL " + errors[0][:120]
+                    elif len(good) != expected:
+                        result = "FAIL %d of %d slots" % (len(good), expected)
+                    else:
+                        result = "FAIL" + (" (%d elements missing)" % missing if missing else "")
+                    passed += ok
+                    failed += not ok
+                    lines.append("%6g  %4d  %4d  %s  %s" % (d, r, s, figures, result))
+        lines.append("")
+    lines.append("limit %.2f dB on every counted slot, %d seeds, %d counted slots each" % (
+        LOSS_LIMIT_DB, len(seeds), points.SLOTS - points.WARMUP_SLOTS))
+    lines.append("loss: %d passed, %d failed" % (passed, failed))
+    return lines, failed
 
 
 def compare_evm(folder, beats_path):
@@ -262,12 +368,15 @@ def compare_crb(path):
 
 def main():
     p = argparse.ArgumentParser()
-    p.add_argument("what", choices=["all", "sinr", "evm", "crb", "export", "compare-eq", "compare-evm", "compare-crb"])
+    p.add_argument("what", choices=["all", "sinr", "evm", "crb", "loss", "export", "compare-eq", "compare-evm",
+                                     "compare-crb"])
     p.add_argument("--out", default="build/pymodel/accuracy")
     p.add_argument("--jobs", type=int, default=os.cpu_count())
     p.add_argument("--case", help="case folder (export, compare-eq, compare-evm)")
     p.add_argument("--beats", help="m_eq beat dump of the bit-true model")
     p.add_argument("--estimates", help="CFO errors of the bit-true estimator")
+    p.add_argument("--replay", default="build/top/replay", help="bit-true replay program (loss)")
+    p.add_argument("--seeds", type=int, nargs="+", default=list(SEEDS), help="waveform seeds (loss)")
     p.add_argument("--point", default="sinr:2,10,975,1,linear", help="sinr:rank,snr,doppler,seed,variant or evm:rank,fft_log2")
     a = p.parse_args()
     if a.what == "export":
@@ -282,6 +391,14 @@ def main():
     os.makedirs(a.out, exist_ok=True)
     lines = []
     start = time.time()
+    if a.what == "loss":
+        lines, failed = sweep_loss(a.out, a.jobs, a.replay, tuple(a.seeds))
+        lines.append("elapsed %.0f s" % (time.time() - start))
+        text = "\n".join(lines) + "\n"
+        with open(os.path.join(a.out, "summary_loss.txt"), "w") as f:
+            f.write(text)
+        print(text)
+        return 1 if failed else 0
     if a.what in ("all", "evm"):
         lines += sweep_evm(a.out, a.jobs)
     if a.what in ("all", "crb"):

@@ -260,6 +260,10 @@ class Waveform:
         with open(os.path.join(folder, "scenario.json"), "w") as f:
             f.write(self.scen.to_json())
         np.save(os.path.join(folder, "samples.npy"), self.samples)
+        num = self.num
+        with open(os.path.join(folder, "case.txt"), "w") as f:
+            f.write("fft_log2 %d\nscs %d\nn_prb %d\nslots %d\nplacement %d\nsamples %d\n" % (
+                num.fft_log2, num.scs, num.n_prb, self.scen.nslots, self.scen.lead, self.samples.shape[1]))
         for a in range(4):
             words = (self.samples[a, :, 1].astype(np.int64) & 0xFFFF) << 16 | (self.samples[a, :, 0].astype(np.int64) & 0xFFFF)
             np.savetxt(os.path.join(folder, "rx%d.hex" % a), words, fmt="%08x")

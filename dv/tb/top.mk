@@ -3,14 +3,14 @@ TOP_SIM := $(TOP_BUILD)/obj/Vtb_top
 TOP_TB_SRC := dv/tb/fi_tb_if.sv dv/tb/fi_tb_pkg.sv dv/tb/tb_top.sv
 TOP_TB_INC := $(wildcard dv/tb/*.svh)
 TOP_MODEL_HDR := $(wildcard dv/model/*.h)
-TOP_MODEL_SRC := $(filter-out dv/model/seqdump.cpp dv/model/model_check.cpp,$(wildcard dv/model/*.cpp))
+TOP_MODEL_SRC := $(filter-out dv/model/seqdump.cpp dv/model/model_check.cpp dv/model/replay.cpp,$(wildcard dv/model/*.cpp))
 TOP_SVA := $(sort $(wildcard dv/sva/*.sv))
 TOP_RTL_DEPS := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.vh rtl/lib/macros/*.v)
 TOP_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module tb_top \
   +incdir+rtl/include +incdir+dv/tb -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model"
 
-.PHONY: test_top build_top evm_floor cover_top
+.PHONY: test_top build_top evm_floor cover_top impl_loss
 
 $(TOP_SIM): $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_MODEL_SRC) $(TOP_MODEL_HDR) $(TOP_SVA) $(TOP_RTL_DEPS)
 	mkdir -p $(TOP_BUILD)
@@ -26,7 +26,11 @@ $(TOP_BUILD)/model_check: dv/model/model_check.cpp $(TOP_MODEL_SRC) $(TOP_MODEL_
 	mkdir -p $(TOP_BUILD)
 	g++ -O2 -std=c++17 -Wall -Idv/model -o $@ dv/model/model_check.cpp $(TOP_MODEL_SRC)
 
-build_top: $(TOP_SIM) $(TOP_BUILD)/seqdump $(TOP_BUILD)/model_check
+$(TOP_BUILD)/replay: dv/model/replay.cpp $(TOP_MODEL_SRC) $(TOP_MODEL_HDR)
+	mkdir -p $(TOP_BUILD)
+	g++ -O2 -std=c++17 -Wall -Idv/model -o $@ dv/model/replay.cpp $(TOP_MODEL_SRC)
+
+build_top: $(TOP_SIM) $(TOP_BUILD)/seqdump $(TOP_BUILD)/model_check $(TOP_BUILD)/replay
 
 test_top:
 	$(PYTHON) dv/tb/run_tests.py --jobs $(JOBS)
@@ -34,6 +38,12 @@ test_top:
 # the EVM floor target on the bit-true model, outside CI
 evm_floor: $(TOP_BUILD)/model_check
 	$(TOP_BUILD)/model_check floor
+
+# implementation loss of the bit-true model against the double model, outside CI
+impl_loss: $(TOP_BUILD)/replay
+	mkdir -p build/pymodel/impl_loss
+	OMP_NUM_THREADS=1 $(PYTHON) dv/pymodel/accuracy.py loss --jobs $(JOBS) --replay $(TOP_BUILD)/replay \
+	  --out build/pymodel/impl_loss
 
 # cover points of the test plan: the random seeds and the directed tests that reach the rest
 COVER_BUILD := build/top_cover
