@@ -19,7 +19,7 @@ int fail(const std::string& what) {
 // a case folder of the double model on the bit-true model, with the receiver settings of the
 // double model: fixed placement, loops off, no backoff, carrier step and NCO word zero
 int main(int argc, char** argv) {
-  if (argc != 3) return fail("usage: replay CASE BEATS");
+  if (argc != 3 && argc != 4) return fail("usage: replay CASE BEATS [STAGES]");
   std::string folder = argv[1];
   fiw::Wave& wave = fi_wave_get();
   std::string error;
@@ -80,6 +80,28 @@ int main(int argc, char** argv) {
     }
   bool written = std::fclose(out) == 0;
   if (!written) return fail(std::string("cannot write ") + argv[2]);
+  // pages and rs estimates, for comparing stage by stage with the double model
+  if (argc == 4) {
+    out = std::fopen(argv[3], "w");
+    if (!out) return fail(std::string("cannot write ") + argv[3]);
+    for (const fim::Page& p : top.pages)
+      for (int a = 0; a < 4 && !p.dropped; a++) {
+        std::fprintf(out, "page %d %d %d %d", p.slot, p.sym, a, p.exp[a]);
+        for (const fim::Cplx16& v : p.word[a]) std::fprintf(out, " %d %d", v.re, v.im);
+        std::fprintf(out, "\n");
+      }
+    for (size_t j = 0; j < top.entries.size(); j++)
+      for (size_t i = 0; i < top.entries[j].size(); i++) {
+        const fim::Entry& e = top.entries[j][i];
+        for (int link = 0; link < 16 && !e.failed; link++) {
+          if (e.row[link].empty()) continue;
+          std::fprintf(out, "entry %zu %zu %d %d %d %d", j, i, e.sym, link / 4, link % 4, e.exp[link / 4]);
+          for (const fim::Cplx16& v : e.row[link]) std::fprintf(out, " %d %d", v.re, v.im);
+          std::fprintf(out, "\n");
+        }
+      }
+    if (std::fclose(out) != 0) return fail(std::string("cannot write ") + argv[3]);
+  }
   std::printf("replay: %zu jobs, %zu pages, %zu m_eq beats\n", tags.size(), top.pages.size(), beats);
   return beats ? 0 : fail("no m_eq beat");
 }

@@ -1,4 +1,6 @@
+#include <cstdio>
 #include <memory>
+#include <string>
 
 #include "fi_wave.h"
 
@@ -113,6 +115,25 @@ void fi_wave_cinit(int occ, int sym, int group, int c_init) {
 int fi_wave_build() {
   wave->build();
   return wave->length();
+}
+
+// a case folder of the double model; its length in samples, -1 when it cannot be read
+int fi_wave_load(const char* folder) {
+  std::string error;
+  if (wave->load(folder, error)) return wave->length();
+  std::printf("ERROR fi_wave_load: %s\n", error.c_str());
+  return -1;
+}
+
+// 0 fft_log2, 1 scs, 2 n_prb, 3 slots, 4 lead (placement index)
+int fi_wave_info(int what) {
+  switch (what) {
+    case 0: return wave->num.fft_log2;
+    case 1: return wave->num.scs;
+    case 2: return wave->num.n_prb;
+    case 3: return wave->nslots;
+    default: return wave->chan.lead;
+  }
 }
 
 int fi_wave_sample(int ant, int n) { return (int)wave->sample(ant & 3, n); }

@@ -13,6 +13,7 @@ import time
 
 import numpy as np
 
+import chest
 import desc
 import metrics
 import points
@@ -150,7 +151,10 @@ def export_case(folder, point):
         rank, snr, doppler, seed, name = int(values[0]), float(values[1]), float(values[2]), int(values[3]), values[4]
         num = points.sweep_numerology()
         scen = points.scenario(num, rank, snr, doppler, seed)
-        fields = variants(rank)[name]
+        # variants combine with '+', perre+wiener for example
+        fields = {}
+        for part in name.split("+"):
+            fields.update(variants(rank)[part])
         warmup = points.WARMUP_SLOTS
     else:
         rank, log2 = int(values[0]), int(values[1])
@@ -247,9 +251,13 @@ def run_loss(args):
     """Every receiver variant of one waveform on the bit-true model: counted slot rows,
     or one row with the error that stopped a variant."""
     rank, snr, doppler, seed, out, replay = args
-    scen = points.scenario(points.sweep_numerology(), rank, snr, doppler, seed)
-    wave = synth.Waveform(scen).build()
     rows = []
+    try:
+        scen = points.scenario(points.sweep_numerology(), rank, snr, doppler, seed)
+        wave = synth.Waveform(scen).build()
+    except Exception as err:
+        return [{"rank": rank, "snr": snr, "doppler": doppler, "seed": seed, "variant": name,
+                 "error": "%s: %s" % (type(err).__name__, err)} for name in variants(rank)]
     for name, fields in variants(rank).items():
         point = "sinr:%d,%g,%g,%d,%s" % (rank, snr, doppler, seed, name)
         folder = os.path.join(out, "cases", point[5:].replace(",", "_"))
@@ -329,6 +337,75 @@ def sweep_loss(out, jobs, replay, seeds=SEEDS):
     return lines, failed
 
 
+def read_stages(path):
+    """Pages {(slot, symbol): [antenna, subcarrier]} and RS estimate rows
+    {(job, index): [subcarrier, antenna, layer]} of a replay stage dump."""
+    pages = {}
+    rows = {}
+    with open(path) as f:
+        for line in f:
+            p = line.split()
+            if p[0] == "page":
+                slot, sym, ant, ex = (int(v) for v in p[1:5])
+                v = np.array(p[5:], float).reshape(-1, 2) @ [1, 1j] * 2.0 ** ex
+                pages.setdefault((slot, sym), np.zeros((4, len(v)), complex))[ant] = v
+            else:
+                job, index, _, layer, ant, ex = (int(v) for v in p[1:7])
+                v = np.array(p[7:], float).reshape(-1, 2) @ [1, 1j] * 2.0 ** ex
+                rows.setdefault((job, index), np.zeros((len(v), 4, 4), complex))[:, ant, layer] = v
+    return pages, rows
+
+
+def fitted(ref, got):
+    """got scaled onto ref by one least-squares factor, and the relative error in dB."""
+    c = np.vdot(got, ref) / np.vdot(got, got)
+    err = np.sum(np.abs(c * got - ref) ** 2) / np.sum(np.abs(ref) ** 2)
+    return c * got, 10 * np.log10(err)
+
+
+def compare_stages(folder, stages_path):
+    """Slot SINR of the double receiver with the bit-true pages, then also with the bit-true
+    RS estimates, against the double and bit-true figures of the case."""
+    scen, samples, data = synth.load(folder)
+    with open(os.path.join(folder, "double.json")) as f:
+        double = json.load(f)
+    rank, snr, doppler, _, name = double["point"].split(":")[1].split(",")
+    fields = {}
+    for part in name.split("+"):
+        fields.update(variants(int(rank))[part])
+    settings = points.rx_settings(scen, float(snr), float(doppler), scen.jobs[0].job)
+    pages, rows = read_stages(stages_path)
+    page_err = []
+    for key, bit in pages.items():
+        ref = receiver.Receiver(scen.num, samples, settings).page(*key)
+        pages[key], e = fitted(ref, bit)
+        page_err.append(e)
+
+    class Substituted(chest.Estimator):
+        def estimate(self, job, index, job_pages):
+            ent = super().estimate(job, index, job_pages)
+            bit, e = fitted(ent.rows, rows[(job.slot, index)])
+            row_err.append(e)
+            if use_rows:
+                ent.rows = bit
+            return ent
+
+    row_err = []
+    figures = []
+    for use_rows in (False, True):
+        rx = receiver.Receiver(scen.num, samples, settings)
+        rx._pages.update(pages)
+        rx.est = Substituted(settings.loaded_sets)
+        figures.append([metrics.slot_sinr_db(rx.run_job(points.variant(tx.job, **fields))[1], data[slot])
+                        for slot, tx in enumerate(scen.jobs)])
+    print("pages: relative error %.1f dB (worst page %.1f dB)" % (np.mean(page_err), max(page_err)))
+    print("rs estimates: relative error %.1f dB (worst %.1f dB)" % (np.mean(row_err), max(row_err)))
+    for slot, fig in enumerate(double["slots"]):
+        print("slot %d  double %.3f  bit-true pages %.3f  and estimates %.3f dB" % (
+            slot, fig["sinr"], figures[0][slot], figures[1][slot]))
+    return 0
+
+
 def compare_evm(folder, beats_path):
     scen, _, data = synth.load(folder)
     with open(beats_path) as f:
@@ -369,12 +446,13 @@ def compare_crb(path):
 def main():
     p = argparse.ArgumentParser()
     p.add_argument("what", choices=["all", "sinr", "evm", "crb", "loss", "export", "compare-eq", "compare-evm",
-                                     "compare-crb"])
+                                     "compare-crb", "stages"])
     p.add_argument("--out", default="build/pymodel/accuracy")
     p.add_argument("--jobs", type=int, default=os.cpu_count())
     p.add_argument("--case", help="case folder (export, compare-eq, compare-evm)")
     p.add_argument("--beats", help="m_eq beat dump of the bit-true model")
     p.add_argument("--estimates", help="CFO errors of the bit-true estimator")
+    p.add_argument("--stages", help="page and estimate dump of the bit-true replay (stages)")
     p.add_argument("--replay", default="build/top/replay", help="bit-true replay program (loss)")
     p.add_argument("--seeds", type=int, nargs="+", default=list(SEEDS), help="waveform seeds (loss)")
     p.add_argument("--point", default="sinr:2,10,975,1,linear", help="sinr:rank,snr,doppler,seed,variant or evm:rank,fft_log2")
@@ -388,6 +466,8 @@ def main():
         return 1 if compare_evm(a.case, a.beats) else 0
     if a.what == "compare-crb":
         return 1 if compare_crb(a.estimates) else 0
+    if a.what == "stages":
+        return compare_stages(a.case, a.stages)
     os.makedirs(a.out, exist_ok=True)
     lines = []
     start = time.time()

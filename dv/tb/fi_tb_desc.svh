@@ -181,6 +181,27 @@ class fi_desc;
     endcase
   endfunction
 
+  // fields of a PDSCH, PDCCH or TRS job from its 24 words
+  function void from_words(bit [31:0] w[24]);
+    jtype = w[0][2:0];
+    slot = w[0][31:16];
+    rs_mask = {2'b00, w[1][13:0]};
+    data_mask = {2'b00, w[1][29:16]};
+    {nodata, fcc, dbl, ngroup, gstep, offset, spacing, pat} = w[2][15:0];
+    rank = w[3][2:0];
+    for (int y = 0; y < 4; y++) lmap[y] = w[3][8+4*y+:4];
+    {bundle, prb_count, prb_start} = w[4][20:0];
+    pscale = w[5][7:0];
+    refoff = w[5][28:16];
+    eqmode = w[6][1:0];
+    perre = w[6][2];
+    kernel = w[6][6:4];
+    tmode = w[6][9:8];
+    tset = w[6][10];
+    extrap = w[6][11];
+    for (int n = 0; n < 12; n++) cinit[n/3][n%3] = w[8+n][30:0];
+  endfunction
+
   function int width();
     return pat ? 2 : 1;
   endfunction

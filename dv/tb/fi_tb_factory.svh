@@ -75,6 +75,10 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_pdsch, "pdsch_custom")
     `FI_TEST_CASE(fi_test_commit_random, "commit_random")
     `FI_TEST_CASE(fi_test_status_cover, "status_cover")
+    if (name.len() > 5 && name.substr(0, 4) == "loss_") begin
+      fi_test_loss t = new(vif, name);
+      return t;
+    end
     if (name.len() > 7 && name.substr(0, 6) == "random_") begin
       fi_test_random t = new(vif, name);
       return t;

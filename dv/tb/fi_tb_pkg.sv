@@ -80,6 +80,8 @@ package fi_tb_pkg;
     int n
   );
   import "DPI-C" function int fi_wave_slot_start(int slot);
+  import "DPI-C" function int fi_wave_load(string folder);
+  import "DPI-C" function int fi_wave_info(int what);
   import "DPI-C" function int fi_wave_nclip();
   import "DPI-C" function void fm_ingress_reset(int log2win);
   import "DPI-C" function void fm_ingress_nco(int word);
@@ -255,6 +257,7 @@ package fi_tb_pkg;
   `include "fi_tests_reg.svh"
   `include "fi_tests_front.svh"
   `include "fi_tests_pdsch.svh"
+  `include "fi_tests_loss.svh"
   `include "fi_tests_dr.svh"
   `include "fi_tests_random.svh"
   `include "fi_tb_factory.svh"

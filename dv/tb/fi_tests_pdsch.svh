@@ -529,7 +529,7 @@ class fi_test_pdsch extends fi_reg_test;
     end
   endfunction
 
-  function void build_wave(output int len);
+  virtual function void build_wave(output int len);
     fi_wave_clear();
     fi_wave_num(log2, scs, n_prb, nslots, 0);
     fi_wave_chan(fading, 4, 4, delay_spread, doppler, snr, cfo_hz, sco_ppm, delay, 12.0,

@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -33,7 +34,16 @@ def run_test(entry, timeout, cover=None):
         logs = os.path.join(cover, "logs")
         args = args + [f"+verilator+coverage+file+{os.path.join(cover, 'data', name + '.dat')}"]
     log = os.path.join(logs, name + ".log")
-    if kind == "sim":
+    case = os.path.join(BUILD, "cases", name)
+    accuracy = [sys.executable, os.path.join(ROOT, "dv", "pymodel", "accuracy.py")]
+    if kind == "loss":
+        # the case folder is written by the double model before the run and measured after it
+        beats = os.path.join(case, "beats.txt")
+        prepare = accuracy + ["export", "--case", case, "--point", entry["point"]]
+        measure = accuracy + ["compare-eq", "--case", case, "--beats", beats]
+        cmd = [sim, f"+test={name}", "+verilator+rand+reset+2", f"+verilator+seed+{entry['seed']}",
+               f"+seed={entry['seed']}", f"+case={case}", f"+beats={beats}"] + args
+    elif kind == "sim":
         cmd = [sim, f"+test={name}", "+verilator+rand+reset+2", f"+verilator+seed+{entry['seed']}",
                f"+seed={entry['seed']}"] + args
     elif kind == "model":
@@ -45,6 +55,16 @@ def run_test(entry, timeout, cover=None):
     start = time.time()
     try:
         with open(log, "w") as out:
+            if kind == "loss":
+                if not entry["point"]:
+                    return name, False, "no point= in TESTS", 0.0
+                shutil.rmtree(case, ignore_errors=True)
+                out.write("$ " + " ".join(prepare) + "\n")
+                out.flush()
+                proc = subprocess.run(prepare, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, timeout=timeout,
+                                      env=dict(os.environ, OMP_NUM_THREADS="1"))
+                if proc.returncode != 0:
+                    return name, False, f"case export failed, exit {proc.returncode}", time.time() - start
             proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
         code = proc.returncode
     except subprocess.TimeoutExpired:
@@ -54,7 +74,25 @@ def run_test(entry, timeout, cover=None):
     elapsed = time.time() - start
     with open(log, errors="replace") as f:
         text = f.read()
-    if kind == "sim":
+    if kind == "loss":
+        with open(log, "a") as out:
+            out.write("$ " + " ".join(measure) + "\n")
+            out.flush()
+            try:
+                loss = subprocess.run(measure, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                      timeout=300)
+                report, loss_code = loss.stdout, loss.returncode
+            except (subprocess.TimeoutExpired, OSError) as err:
+                report, loss_code = f"compare-eq did not run: {err}\n", 1
+            out.write(report)
+        elapsed = time.time() - start
+        counted = [l for l in re.findall(r"^slot \d+ .*$", report, re.M) if "warm-up" not in l]
+        failing = [l for l in counted if l.endswith("FAIL")]
+        if loss_code != 0 or not counted:
+            text += "\nERROR compare-eq: " + (failing or counted or [report.strip()[-160:] or "no output"])[0] + "\n"
+            code = code or 1
+        loss_note = " loss " + "/".join(re.search(r"loss (-?[\d.]+) dB", l).group(1) for l in counted) + " dB"
+    if kind in ("sim", "loss"):
         m = re.search(rf"^TEST {re.escape(name)} (PASS|FAIL)(.*)$", text, re.M)
         if code != 0 and not m:
             first = re.search(r"^(ERROR.*|.*%Error.*)$", text, re.M)
@@ -67,7 +105,7 @@ def run_test(entry, timeout, cover=None):
             first = re.search(r"^(ERROR.*|.*%Error.*)$", text, re.M)
             detail = first.group(1)[:160] if first else m.group(2).strip()
             return name, False, detail, elapsed
-        return name, True, m.group(2).strip(), elapsed
+        return name, True, m.group(2).strip() + (loss_note if kind == "loss" else ""), elapsed
     m = re.search(r"^\w+: (\d+) passed, (\d+) failed", text, re.M)
     if code != 0 or not m or int(m.group(2)) != 0 or int(m.group(1)) == 0:
         return name, False, (m.group(0) if m else f"exit {code}, no closing line"), elapsed
@@ -88,13 +126,16 @@ def main():
         seed = int(fields[2]) if len(fields) > 2 else 1
         rest = shlex.split(fields[3]) if len(fields) > 3 else []
         timeout = 600
+        point = ""
         args = []
         for a in rest:
             if a.startswith("timeout="):
                 timeout = int(a.split("=", 1)[1])
+            elif a.startswith("point="):
+                point = a.split("=", 1)[1]
             else:
                 args.append(a)
-        tests.append({"name": name, "kind": kind, "seed": seed, "args": args, "timeout": timeout})
+        tests.append({"name": name, "kind": kind, "seed": seed, "args": args, "timeout": timeout, "point": point})
     if opts.only:
         tests = [t for t in tests if t["name"] in opts.only]
     known = {f[0]: (f[1] if len(f) > 1 else "") for f in read_list(os.path.join(ROOT, "dv", "tb", "KNOWN_FAILING"), 2)}
