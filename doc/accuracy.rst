@@ -87,8 +87,8 @@ Measurements
      - Status
    * - Implementation loss
      - slot-average SINR of the bit-true model within 0.25 dB of the double model, input SNR -5 to 30 dB, ranks 1 to 4, 300 ns, Doppler up to 975 Hz
-     - sweep below on the double model (``make accuracy``), then ``compare-eq`` on the same case
-     - double model measured, comparison not yet run
+     - every sweep point on the bit-true model (``make impl_loss``), three points on the RTL (``make test_top``)
+     - met, largest slot difference 0.23 dB
    * - EVM floor
      - 256QAM, no noise or fading, -12 dBFS, EVM at or below -40 dB
      - static orthogonal channel, 16-bit input (``make accuracy``), then ``compare-evm``
@@ -394,9 +394,12 @@ The symbols are complex Gaussian samples, 4,000 trials a point at N = 256 and 1,
 Comparison with the bit-true model
 ----------------------------------
 
-No bit-true equalizer output and no bit-true CFO sweep existed when these figures were measured, so none of the three comparisons has been run. They are run by hand, outside CI, with the commands below.
+The bit-true C++ model and the RTL receive the same 16-bit samples as the double model through a case folder. The implementation loss is measured on the bit-true model at every sweep point by ``make impl_loss``, and on the RTL at three points by ``make test_top``. ``compare-evm`` and ``compare-crb`` are run by hand, outside CI.
 
-``python3 dv/pymodel/accuracy.py export --case DIR --point POINT`` writes one case. POINT is ``sinr:rank,snr,doppler,seed,variant`` (variant ``linear``, ``wiener`` or ``perre``) for a sweep point or ``evm:rank,fft_log2`` for the EVM case.
+Case folders
+~~~~~~~~~~~~
+
+``python3 dv/pymodel/accuracy.py export --case DIR --point POINT`` writes one case. POINT is ``sinr:rank,snr,doppler,seed,variant`` for a sweep point or ``evm:rank,fft_log2`` for the EVM case. The variant is ``linear``, ``wiener`` or ``perre``, and variants can be combined with ``+`` (``perre+wiener`` is per-element weights with Jakes-Wiener time weights).
 
 .. list-table::
    :header-rows: 1
@@ -404,6 +407,8 @@ No bit-true equalizer output and no bit-true CFO sweep existed when these figure
 
    * - File
      - Contents
+   * - case.txt
+     - one ``key value`` line each for fft_log2, scs, n_prb, slots, placement and samples, for the C++ loader
    * - scenario.json
      - numerology, slots, lead, job descriptors, channel and impairments
    * - rx0.hex .. rx3.hex
@@ -417,9 +422,295 @@ No bit-true equalizer output and no bit-true CFO sweep existed when these figure
    * - samples.npy, sent.npz
      - the samples and the transmitted symbols for the comparison
 
-The run places the timeline at the placement index with symbol 0 of slot 0, with the loops disabled, no backoff and a carrier phase step of 0, and dumps every m_eq beat as one line ``tdata tuser tlast``, with tdata in 16 and tuser in 8 hexadecimal digits. A line ``job INDEX TAG`` before a job's beats maps its tag to the line of descriptors.txt. Without such lines tags are taken in the order in which they first appear.
+``build/top/replay CASE BEATS [STAGES]`` runs a case on the bit-true model (``fim::Top``) with the receiver settings of the double model. The samples are read by ``fiw::Wave::load``.
 
-``python3 dv/pymodel/accuracy.py compare-eq --case DIR --beats FILE`` prints the double and bit-true slot SINR of every slot and fails when a counted slot loses more than 0.25 dB or an element is missing or flagged failed. ``compare-evm`` fails when the EVM of a job is above -40 dB. ``python3 dv/pymodel/accuracy.py compare-crb --estimates FILE`` reads lines ``n_fft cp snr_db error``, the error being the estimate minus the true CFO in subcarrier spacings, and fails when the variance of a group of at least 100 trials is more than 3 dB above the bound.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Setting
+     - Value
+   * - Numerology
+     - fft_log2, scs and n_prb of case.txt
+   * - Timeline
+     - placed at the placement index with symbol 0 of slot 0, both loops disabled
+   * - Window backoff, carrier step, NCO word
+     - 0
+   * - Coefficients
+     - the writes of coef.txt, before the first sample
+   * - Jobs
+     - the lines of descriptors.txt in order, with tags 0, 1, 2 and so on
+
+Every m_eq beat is dumped as one line ``tdata tuser tlast``, with tdata in 16 and tuser in 8 hexadecimal digits. A line ``job INDEX TAG`` before a job's beats maps its tag to the line of descriptors.txt. Without such lines tags are taken in the order in which they first appear. With STAGES the replay also writes every page and every RS estimate row with its exponent.
+
+``python3 dv/pymodel/accuracy.py compare-eq --case DIR --beats FILE`` prints the double and bit-true slot SINR of every slot. It fails when a counted slot differs from the double model by more than 0.25 dB in either direction or an element is missing or flagged failed. ``compare-evm`` fails when the EVM of a job is above -40 dB. ``python3 dv/pymodel/accuracy.py compare-crb --estimates FILE`` reads lines ``n_fft cp snr_db error``, the error being the estimate minus the true CFO in subcarrier spacings, and fails when the variance of a group of at least 100 trials is more than 3 dB above the bound.
+
+``python3 dv/pymodel/accuracy.py stages --case DIR --stages FILE`` locates a loss. It runs the double receiver on the bit-true pages, then also with the bit-true RS estimate rows, each page and estimate scaled onto the double one by a single least-squares factor. It prints the relative error of both stages and the slot SINR of each run, so that the loss splits into the FFT, the channel estimate and the rest of the chain (time interpolation, covariance and equalizer).
+
+Implementation-loss sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make impl_loss`` builds the replay program and runs ``accuracy.py loss`` with ``JOBS`` workers. Every waveform of the double sweep is synthesized once, and each receiver variant of it is written as a case, replayed and measured with the rule of ``compare-eq``. A point is one rank, SNR, Doppler and variant over seeds 1 to 3, which gives six counted slots. It passes when every counted slot is within 0.25 dB of the double model and no element is missing or failed. A variant that cannot be exported, replayed or measured fails its point with the error, and so does a point with fewer counted slots than expected.
+
+The target prints one line per point with the double and bit-true figures (the mean of the counted slot SINRs in dB), their difference, the largest difference of a single slot and the result. The lines are written to ``build/pymodel/impl_loss/summary_loss.txt`` and the slot rows to ``loss.json``. The case folders of failing variants are kept under ``cases/`` for ``compare-eq`` and ``stages``. The run closes with ``loss: N passed, M failed`` and exits with a non-zero status when a point fails. It takes about 670 CPU seconds, which is about a minute and a half on eight free cores. On a loaded machine with two workers it took 501 s.
+
+Loss on the RTL
+~~~~~~~~~~~~~~~
+
+Three top-level tests run a sweep point on the block. ``dv/tb/run_tests.py`` exports the case into ``build/top/cases/NAME`` before the simulation. The test loads the samples with ``fi_wave_load``, programs the numerology, placement, coefficients and jobs through the register sequences of the other PDSCH tests, keeps m_eq ready, and compares every m_eq beat and every RS, EQ and job record with the bit-true model. It then dumps the block's m_eq beats, and the runner measures them with ``compare-eq``. The test fails when either step fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Test
+     - Point
+     - Loss of the counted slots
+   * - ``loss_r4_975``
+     - ``sinr:4,20,975,1,linear``
+     - 0.03 and 0.02 dB
+   * - ``loss_r1_low``
+     - ``sinr:1,-5,10,2,linear``
+     - 0.00 and 0.00 dB
+   * - ``loss_r3_wiener``
+     - ``sinr:3,25,975,3,perre+wiener``
+     - 0.04 and 0.02 dB
+
+Each runs in about 70 s.
+
+Loss results
+~~~~~~~~~~~~
+
+Every figure below was measured by ``make impl_loss``, and all 160 points pass. The tables give the loss of each point (double minus bit-true, in dB) with the settings of the SINR tables above.
+
+Linear time interpolation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 1, 10 Hz
+     - rank 2, 10 Hz
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 1, 975 Hz
+     - rank 2, 975 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.00
+     - 0.01
+     - -0.03
+     - 0.00
+     - 0.01
+     - 0.00
+     - 0.00
+   * - 0
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.00
+   * - 5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.01
+   * - 15
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.01
+   * - 20
+     - 0.00
+     - 0.02
+     - 0.02
+     - 0.02
+     - 0.00
+     - 0.00
+     - 0.02
+     - 0.02
+   * - 25
+     - 0.01
+     - 0.03
+     - 0.05
+     - 0.04
+     - -0.01
+     - 0.01
+     - 0.02
+     - 0.02
+   * - 30
+     - 0.07
+     - 0.06
+     - 0.09
+     - 0.08
+     - -0.02
+     - 0.00
+     - 0.02
+     - 0.03
+
+Jakes-Wiener time weights:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 1, 10 Hz
+     - rank 2, 10 Hz
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 1, 975 Hz
+     - rank 2, 975 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.01
+   * - 0
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.00
+   * - 15
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+   * - 20
+     - 0.01
+     - 0.01
+     - 0.02
+     - 0.02
+     - 0.01
+     - 0.02
+     - 0.02
+     - 0.02
+   * - 25
+     - 0.01
+     - 0.01
+     - 0.04
+     - 0.04
+     - 0.04
+     - 0.04
+     - 0.05
+     - 0.03
+   * - 30
+     - 0.07
+     - 0.04
+     - 0.07
+     - 0.05
+     - 0.05
+     - 0.06
+     - 0.02
+     - 0.05
+
+Per-element weights, linear time interpolation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 0
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 15
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+   * - 20
+     - 0.02
+     - 0.02
+     - 0.02
+     - 0.01
+   * - 25
+     - 0.04
+     - 0.05
+     - 0.01
+     - 0.01
+   * - 30
+     - 0.09
+     - 0.07
+     - 0.01
+     - 0.02
+
+The loss of a point stays between -0.03 and 0.09 dB. It is largest at 30 dB SNR and 10 Hz, where the double model's SINR is highest. At rank 3, 10 Hz and 30 dB (seed 2, linear) the stage comparison gives a relative error of -63 dB for the pages, which costs nothing, and -40.6 dB for the RS estimate rows, which costs 0.07 dB of the slot's 0.18 dB. Time interpolation, covariance and equalizer account for the rest. The estimate rows keep only 7 to 8 significant bits at N = 1024 (their largest words are near 240). The page exponent is chosen so that no page word can overflow, which leaves a page about K/2 bits below full scale, and the rows are stored two exponent steps above the pages. The sweep covers N = 1024 only, and this term grows with the FFT size.
+
+The largest difference of a single slot is 0.23 dB, with the bit-true model above the double model (rank 3, 975 Hz, 30 dB, Wiener, seed 1, slot 1). The next is 0.18 dB in the same direction at rank 4, 10 Hz, -5 dB (seed 2, slot 1). In both slots a few nearly singular elements, whose unbiased outputs are far off, carry most of the slot's error energy (at -5 dB one subcarrier of layer 0 accounts for nearly all of the difference), and the quantized estimates move them. The double receiver fed with the bit-true estimates reproduces the bit-true figure of both slots, so the spread comes from the estimate quantization and not from a difference of settings.
 
 Sequence and table checks
 -------------------------

@@ -69,6 +69,8 @@ Running
 
 ``make test_top`` builds ``build/top`` (about four minutes for the whole design) and runs every test of ``dv/tb/TESTS`` in parallel, each from random initial state (``+verilator+rand+reset+2``) on its own fixed seed. A test passes when its log ends with ``TEST name PASS`` and the simulation exits cleanly. A crash, a timeout, a missing result line or an assertion counts as a failure. Logs are written to ``build/top/logs``. The closing line is ``top: N passed, M failed``. Tests listed in ``dv/tb/KNOWN_FAILING`` are run and printed separately as known failures, and they do not count in the closing line or the exit status. ``python3 dv/tb/run_tests.py --only NAME`` runs single tests. A test can also be run directly as ``build/top/obj/Vtb_top +test=NAME +seed=N``. ``pdsch_custom`` takes one job from plusargs (``+log2``, ``+nprb``, ``+type``, ``+rank``, ``+start``, ``+count``, ``+rs``, ``+eqmode``, ``+kernel``, ``+bundle``, ``+tmode``, ``+perre``, ``+snr``, ``+fading``) to narrow a disagreement down, ``+debug_front`` and ``+debug_rs`` log the CP estimates and RS records next to the model's, and ``+dry`` answers every register access without the bus, so that a test's model and waveform run alone.
 
+Tests of kind ``loss`` in ``dv/tb/TESTS`` name a sweep point (``point=sinr:...``). The runner writes its case folder into ``build/top/cases/NAME`` with the double model's export before the simulation and passes it as ``+case``. After the simulation it runs ``compare-eq`` on the m_eq beats that the test dumped (``+beats``), and the test fails when either the simulation or the comparison fails. The log closes with the comparison, and the result line gives the loss of every counted slot.
+
 Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS, the QAM mapper and the OFDM modulator with the carrier phase against py3gpp. ``model_self`` runs the model on synthesized waveforms and requires the EVM floor without noise, the detection of the cell and SSB index with error-free PBCH decisions, correct search peaks at 0 and plus or minus 30 kHz, and the loops settling on a frequency offset.
 
 Random stimulus
@@ -252,6 +254,9 @@ Tests
    * - ``random_numerology``, ``random_flush``, ``random_reset``
      - The same with a narrower carrier armed under traffic, a flush under traffic, a reset under traffic
      - DR5, DR6
+   * - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``
+     - A point of the implementation-loss sweep exported by the double model (rank 4 at 975 Hz and 20 dB, rank 1 at -5 dB, rank 3 per element with Jakes-Wiener time weights at 975 Hz and 25 dB): every output against the model, then the slot SINR of the block's m_eq beats within 0.25 dB of the double model
+     -
 
 Invariants
 ----------
@@ -369,8 +374,14 @@ Targets
    * - Residual CFO of the loops at most 2% of the spacing after convergence, 0 dB in fading
      - ``loops_fading``, figure in its log
      - ``make test_top``
+   * - Implementation loss 0.25 dB against the double model
+     - ``accuracy.py loss`` on the bit-true model at every sweep point
+     - ``make impl_loss``
+   * - Implementation loss on the RTL
+     - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``, figures in their logs
+     - ``make test_top``
 
-The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss of the bit-true chain against the double-precision model has not been measured (README, known issues).
+The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss, its settings and its results are described in the accuracy document.
 
 Line coverage
 -------------

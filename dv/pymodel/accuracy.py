@@ -25,6 +25,7 @@ SNRS = (-5, 0, 5, 10, 15, 20, 25, 30)
 RANKS = (1, 2, 3, 4)
 DOPPLERS = (10.0, 975.0)
 SEEDS = (1, 2, 3)
+FULL_SEEDS = (1,)
 CRB_SNRS = tuple(range(0, 21, 2))
 CRB_CASES = ((256, 18, 4000), (4096, 288, 1000))
 LOSS_LIMIT_DB = 0.25
@@ -149,7 +150,7 @@ def export_case(folder, point):
     values = values.split(",")
     if kind == "sinr":
         rank, snr, doppler, seed, name = int(values[0]), float(values[1]), float(values[2]), int(values[3]), values[4]
-        num = points.sweep_numerology()
+        num = carrier(int(values[5]) if len(values) > 5 else 10)
         scen = points.scenario(num, rank, snr, doppler, seed)
         # variants combine with '+', perre+wiener for example
         fields = {}
@@ -226,13 +227,13 @@ def slot_losses(folder, beats_path, scen=None, data=None):
     for slot, fig in enumerate(double["slots"]):
         job = scen.jobs[slot].job
         sig, err, missing = metrics.beats_measured(by_job.get(slot, {}), data[slot], job.prb_start)
-        bit = ratio_db(sig, err)
+        bit = float(ratio_db(sig, err))
         loss = fig["sinr"] - bit
         counted = slot >= double["warmup_slots"]
         # a bit-true figure above the double one by more than the limit fails as well
         ok = (not counted) or (abs(loss) <= LOSS_LIMIT_DB and missing == 0)
-        rows.append({"slot": slot, "double": fig["sinr"], "bit": bit, "loss": loss, "missing": missing,
-                     "counted": counted, "ok": ok})
+        rows.append({"slot": slot, "double": fig["sinr"], "bit": bit, "loss": loss, "missing": int(missing),
+                     "counted": counted, "ok": bool(ok)})
     return rows
 
 
@@ -247,21 +248,24 @@ def compare_eq(folder, beats_path):
     return failures
 
 
+def carrier(fft_log2):
+    return points.full_numerology() if fft_log2 == 12 else points.sweep_numerology()
+
+
 def run_loss(args):
     """Every receiver variant of one waveform on the bit-true model: counted slot rows,
-    or one row with the error that stopped a variant."""
-    rank, snr, doppler, seed, out, replay = args
+    or a row with the error that stopped a variant."""
+    log2, rank, snr, doppler, seed, out, replay = args
+    base = {"fft_log2": log2, "rank": rank, "snr": snr, "doppler": doppler, "seed": seed}
     rows = []
     try:
-        scen = points.scenario(points.sweep_numerology(), rank, snr, doppler, seed)
+        scen = points.scenario(carrier(log2), rank, snr, doppler, seed)
         wave = synth.Waveform(scen).build()
     except Exception as err:
-        return [{"rank": rank, "snr": snr, "doppler": doppler, "seed": seed, "variant": name,
-                 "error": "%s: %s" % (type(err).__name__, err)} for name in variants(rank)]
+        return [dict(base, variant=name, error="%s: %s" % (type(err).__name__, err)) for name in variants(rank)]
     for name, fields in variants(rank).items():
-        point = "sinr:%d,%g,%g,%d,%s" % (rank, snr, doppler, seed, name)
+        point = "sinr:%d,%g,%g,%d,%s,%d" % (rank, snr, doppler, seed, name, log2)
         folder = os.path.join(out, "cases", point[5:].replace(",", "_"))
-        base = {"rank": rank, "snr": snr, "doppler": doppler, "seed": seed, "variant": name}
         keep = False
         try:
             wave.save(folder)
@@ -272,10 +276,10 @@ def run_loss(args):
                 raise RuntimeError((proc.stderr or proc.stdout).strip() or "replay exit %d" % proc.returncode)
             for r in slot_losses(folder, beats, scen, wave.data):
                 if r["counted"]:
-                    rows.append(dict(base, **r))
+                    rows.append(dict(base, variant=name, **r))
                     keep = keep or not r["ok"]
         except Exception as err:
-            rows.append(dict(base, error="%s: %s" % (type(err).__name__, err)))
+            rows.append(dict(base, variant=name, error="%s: %s" % (type(err).__name__, err)))
             keep = True
         # folders of failing variants stay for compare-eq by hand
         if not keep:
@@ -283,56 +287,67 @@ def run_loss(args):
     return rows
 
 
-def sweep_loss(out, jobs, replay, seeds=SEEDS):
+def loss_line(sel, expected):
+    """One point of the loss table and whether it passes."""
+    good = [x for x in sel if "error" not in x]
+    errors = [x["error"] for x in sel if "error" in x]
+    ok = not errors and len(good) == expected and all(x["ok"] for x in good)
+    missing = sum(x["missing"] for x in good)
+    if good:
+        dbl = float(np.mean([x["double"] for x in good]))
+        bit = float(np.mean([x["bit"] for x in good]))
+        worst = max((x["loss"] for x in good), key=abs)
+        figures = "%7.2f  %7.2f  %6.2f  %6.2f" % (dbl, bit, dbl - bit, worst)
+    else:
+        figures = "%7s  %7s  %6s  %6s" % ("-", "-", "-", "-")
+    if ok:
+        result = "ok"
+    elif errors:
+        result = "FAIL " + errors[0][:120]
+    elif len(good) != expected:
+        result = "FAIL %d of %d slots" % (len(good), expected)
+    else:
+        result = "FAIL" + (" (%d elements missing)" % missing if missing else "")
+    return figures + "  " + result, ok
+
+
+def sweep_loss(out, jobs, replay, seeds, full_seeds):
     if not os.access(replay, os.X_OK):
         raise SystemExit("loss: no bit-true replay program at %s" % replay)
     shutil.rmtree(os.path.join(out, "cases"), ignore_errors=True)
-    work = [(r, s, d, seed, out, replay) for r in sorted(RANKS, reverse=True) for s in SNRS for d in DOPPLERS
-            for seed in seeds]
+    carriers = [(12, full_seeds), (10, seeds)]
+    work = [(log2, r, s, d, seed, out, replay) for log2, chosen in carriers for r in sorted(RANKS, reverse=True)
+            for s in SNRS for d in DOPPLERS for seed in chosen]
     with multiprocessing.Pool(jobs) as pool:
         rows = [row for part in pool.imap_unordered(run_loss, work) for row in part]
     with open(os.path.join(out, "loss.json"), "w") as f:
         json.dump(rows, f, indent=0)
 
-    expected = len(seeds) * (points.SLOTS - points.WARMUP_SLOTS)
+    counted = points.SLOTS - points.WARMUP_SLOTS
     lines = []
     passed = failed = 0
-    for name in ("linear", "wiener", "perre"):
-        lines.append("implementation loss (dB), time %s" % ("Wiener" if name == "wiener" else "linear") +
-                     (", per element" if name == "perre" else ""))
-        lines.append("doppler  rank  snr   double  bit-true   loss   worst  result")
-        for d in DOPPLERS:
-            for r in RANKS:
-                if name not in variants(r):
-                    continue
-                for s in SNRS:
-                    sel = [x for x in rows if (x["variant"], x["doppler"], x["rank"], x["snr"]) == (name, d, r, s)]
-                    good = [x for x in sel if "error" not in x]
-                    errors = [x["error"] for x in sel if "error" in x]
-                    ok = not errors and len(good) == expected and all(x["ok"] for x in good)
-                    if good:
-                        dbl = float(np.mean([x["double"] for x in good]))
-                        bit = float(np.mean([x["bit"] for x in good]))
-                        worst = max((x["loss"] for x in good), key=abs)
-                        missing = sum(x["missing"] for x in good)
-                        figures = "%7.2f  %7.2f  %6.2f  %6.2f" % (dbl, bit, dbl - bit, worst)
-                    else:
-                        missing = 0
-                        figures = "%7s  %7s  %6s  %6s" % ("-", "-", "-", "-")
-                    if ok:
-                        result = "ok"
-                    elif errors:
-                        result = "FAIL " + errors[0][:120]
-                    elif len(good) != expected:
-                        result = "FAIL %d of %d slots" % (len(good), expected)
-                    else:
-                        result = "FAIL" + (" (%d elements missing)" % missing if missing else "")
-                    passed += ok
-                    failed += not ok
-                    lines.append("%6g  %4d  %4d  %s  %s" % (d, r, s, figures, result))
-        lines.append("")
-    lines.append("limit %.2f dB on every counted slot, %d seeds, %d counted slots each" % (
-        LOSS_LIMIT_DB, len(seeds), points.SLOTS - points.WARMUP_SLOTS))
+    for log2, chosen in sorted(carriers, key=lambda c: c[0]):
+        if not chosen:
+            continue
+        num = carrier(log2)
+        for name in ("linear", "wiener", "perre"):
+            lines.append("implementation loss (dB), N = %d, %d PRBs, time %s%s, seeds %s" % (
+                num.n_fft, num.n_prb, "Wiener" if name == "wiener" else "linear",
+                ", per element" if name == "perre" else "", " ".join(str(x) for x in chosen)))
+            lines.append("doppler  rank  snr   double  bit-true   loss   worst  result")
+            for d in DOPPLERS:
+                for r in RANKS:
+                    if name not in variants(r):
+                        continue
+                    for s in SNRS:
+                        key = (log2, name, d, r, s)
+                        sel = [x for x in rows if (x["fft_log2"], x["variant"], x["doppler"], x["rank"], x["snr"]) == key]
+                        text, ok = loss_line(sel, len(chosen) * counted)
+                        passed += ok
+                        failed += not ok
+                        lines.append("%6g  %4d  %4d  %s" % (d, r, s, text))
+            lines.append("")
+    lines.append("limit %.2f dB on every counted slot, %d counted slots a seed" % (LOSS_LIMIT_DB, counted))
     lines.append("loss: %d passed, %d failed" % (passed, failed))
     return lines, failed
 
@@ -369,7 +384,7 @@ def compare_stages(folder, stages_path):
     scen, samples, data = synth.load(folder)
     with open(os.path.join(folder, "double.json")) as f:
         double = json.load(f)
-    rank, snr, doppler, _, name = double["point"].split(":")[1].split(",")
+    rank, snr, doppler, _, name = double["point"].split(":")[1].split(",")[:5]
     fields = {}
     for part in name.split("+"):
         fields.update(variants(int(rank))[part])
@@ -454,8 +469,11 @@ def main():
     p.add_argument("--estimates", help="CFO errors of the bit-true estimator")
     p.add_argument("--stages", help="page and estimate dump of the bit-true replay (stages)")
     p.add_argument("--replay", default="build/top/replay", help="bit-true replay program (loss)")
-    p.add_argument("--seeds", type=int, nargs="+", default=list(SEEDS), help="waveform seeds (loss)")
-    p.add_argument("--point", default="sinr:2,10,975,1,linear", help="sinr:rank,snr,doppler,seed,variant or evm:rank,fft_log2")
+    p.add_argument("--seeds", type=int, nargs="*", default=list(SEEDS), help="waveform seeds at N = 1024 (loss)")
+    p.add_argument("--full-seeds", type=int, nargs="*", default=list(FULL_SEEDS),
+                   help="waveform seeds at N = 4096 (loss)")
+    p.add_argument("--point", default="sinr:2,10,975,1,linear",
+                   help="sinr:rank,snr,doppler,seed,variant[,fft_log2] or evm:rank,fft_log2")
     a = p.parse_args()
     if a.what == "export":
         export_case(a.case, a.point)
@@ -472,7 +490,7 @@ def main():
     lines = []
     start = time.time()
     if a.what == "loss":
-        lines, failed = sweep_loss(a.out, a.jobs, a.replay, tuple(a.seeds))
+        lines, failed = sweep_loss(a.out, a.jobs, a.replay, tuple(a.seeds), tuple(a.full_seeds))
         lines.append("elapsed %.0f s" % (time.time() - start))
         text = "\n".join(lines) + "\n"
         with open(os.path.join(a.out, "summary_loss.txt"), "w") as f:
