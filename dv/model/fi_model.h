@@ -1,6 +1,7 @@
 #ifndef FI_MODEL_H
 #define FI_MODEL_H
 
+#include <cstddef>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -32,6 +33,8 @@ struct Vector {
   uint32_t index = 0;
   Cplx16 s[4];
   uint8_t clip = 0;
+  bool quiet = false;    // left while flush was high
+  bool restart = false;  // first vector measured after a flush
 };
 
 // one symbol page of the ring
@@ -44,6 +47,7 @@ struct Page {
   int exp[4] = {0, 0, 0, 0};
   uint8_t clip = 0;
   int tref = 0;
+  int epoch = 0;
   bool dropped = false;
   std::vector<Cplx16> word[4];
 };
@@ -92,6 +96,7 @@ struct Entry {
   std::vector<int> bundle;    // bundle of each relative subcarrier
   uint32_t rs_record[6] = {};
   bool cfo_valid = false;
+  int cfo_first = 0;  // earlier rs symbol of the cfo
 };
 
 // interpolated channel of one data symbol
@@ -118,7 +123,7 @@ class Chest {
   };
   std::vector<Kept> kept;  // layer-0 units of the last rs symbol in the page's phase
   bool kept_valid = false;
-  int kept_tag = 0, kept_slot = 0, kept_sym = 0;
+  int kept_tag = 0, kept_slot = 0, kept_sym = 0, kept_epoch = 0;
 
   void reset();
   void coef(int addr, uint32_t data);  // finterp part of the coefficient window
@@ -162,6 +167,15 @@ class Ingress {
   bool slip_insert = false;
   uint32_t slip_index = 0;
 
+  // output indices that leave while flush is high, from first up to restart, as the test saw them
+  struct Quiet {
+    uint32_t first;
+    uint32_t restart;
+  };
+  std::vector<Quiet> quiet;
+  std::size_t quiet_flushes = 0;  // flushes of the list that have happened
+  bool restart_next = false;
+
   Vector last;
   std::vector<Vector> out;
 
@@ -169,15 +183,18 @@ class Ingress {
   static Cplx16 rotate(Cplx16 x, int32_t cs, int32_t sn);
 
   void reset(int window);
-  void flush();
+  void flush(bool restart_now);
   void nco_now(uint32_t w) { word = w; }
   void nco_at(uint32_t index, uint32_t w);
   void slip_at(uint32_t index, bool insert);
   // one input vector of raw lane words
   void input(const uint32_t raw[4]);
+  // end of a run: a flush whose first vector after it has not come still clears the counts
+  void finish();
 
  private:
-  void emit(const Vector& v);
+  void emit(Vector v);
+  void restart_measurement();
 };
 
 
@@ -193,6 +210,7 @@ struct TlEvent {
   int backoff = 0;
   int n_prb = 0;
   int slip = 0;
+  int epoch = 0;
 };
 
 struct TopConfig {
@@ -222,6 +240,7 @@ struct Estimate {
   int64_t gamma_re = 0;
   int64_t gamma_im = 0;
   int event = 0;
+  int epoch = 0;
 };
 
 // fi_cpml drift tracker and the fi_loops state
@@ -230,10 +249,13 @@ class Front {
   struct EventRec {
     int sym, slot, s;
     uint32_t fp;
+    int64_t h;  // length-weighted sum of Fp - Fr over the earlier symbols of the slot
+    int c;
   };
   struct SlotRec {
     int slot;
-    uint32_t fs, ts;
+    uint32_t fs, ts, fr;
+    int scs;
   };
   TopConfig cfg;
   uint32_t base = 0;
@@ -254,14 +276,25 @@ class Front {
   int pos = 0;
   int32_t sco = 0;
   int slips_total = 0, inserts_total = 0;
+  int epoch = 0;  // placement epoch, 2 bits
+
+  // pilot cfo errors against the span mean and against the later symbol alone, and estimates of an
+  // earlier placement that found a record of their symbol, for the tests to see their case happen
+  struct PilotError {
+    int slot, first, sym;
+    int64_t error, error_later;
+  };
+  std::vector<PilotError> pilot_errors;
+  int stale = 0, stale_gated = 0;
 
   void reset(const TopConfig& c);
   void flush();
   void place();
   TlEvent next_event(bool first_event, uint32_t start, int sym, int slot);
   void apply(const Estimate& est);
-  void apply_pilot(int32_t cfo, int sym, int slot);
-  void apply_fpt(int32_t timing, int sym, int slot);
+  void apply_pilot(int32_t cfo, int first, int sym, int slot, int in_epoch);
+  void apply_fpt(int32_t timing, int sym, int slot, int in_epoch);
+  uint32_t span_mean(const EventRec& r1, const EventRec& r2) const;
   const EventRec* find(int sym, int slot) const;
   const SlotRec* find_slot(int slot) const;
   void dropped(int kind);
@@ -328,7 +361,9 @@ std::vector<TlEvent> timeline_open_loop(const TopConfig& cfg, uint32_t place_ind
 // what one fi_ls work item hands fi_loops: pilot cfo, first-path timing or both in one cycle
 struct PilotInput {
   int sym = 0;
+  int first = 0;
   int slot = 0;
+  int epoch = 0;
   bool cfo_valid = false;
   int32_t cfo = 0;
   bool fpt_valid = false;
@@ -344,6 +379,9 @@ struct FwAction {
   uint32_t index = 0;
   int sym = 0;
   int slot = 0;
+  bool quiet = false;
+  uint32_t quiet_first = 0;
+  uint32_t restart = 0;
 };
 
 struct Packet {
@@ -391,6 +429,7 @@ class Top {
   std::vector<std::pair<int, int>> seen;
   int order_error = 0;
   int ambiguous = 0;
+  int unordered = 0;  // pilot inputs with a loop enabled and no order given
 
   void reset();
   void add_job(const uint32_t w[24], int tag);
