@@ -35,7 +35,7 @@ The testbench is SystemVerilog for Verilator 5.052 (``--binary --timing --assert
    * - ``compare_pbch``
      - Scoreboard of m_pbch and of the SSB records.
    * - ``tb_top``
-     - DUT instance, AXI4-Stream stability assertions on the three masters and on the AXI4-Lite responses, reset assertions, reserved sideband bits, a cycle watchdog (``+max_cycles``).
+     - DUT instance, AXI4-Stream stability assertions on the three masters and on the AXI4-Lite responses, reset assertions, reserved sideband bits, a cycle watchdog (``+max_cycles``). It also brings out a few internal unit ports for observation only: the page and work-item events of the latency breakdown, and sv_valid and sv_index of fi_ingress.
 
 The C++ side is in ``dv/model``.
 
@@ -62,12 +62,14 @@ The C++ side is in ``dv/model``.
    * - ``model_top.cpp``, ``model_dpi.cpp``
      - The block as one transaction-level model and its DPI-C entry points
 
-The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set, and the model then computes pages and channel estimates as the samples arrive.
+The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Vectors accepted before a flush can leave fi_ingress while it runs, and those are in no clip count, power window or search step. Which ones they were is not visible at the ports, so ``flush_clip`` reads the sample index of every vector on sv while s_rx tready is low and gives the model the first of them and the first index after the flush. Without these indices the model restarts the clip counts, the power window and the search with the first vector after the flush point. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set, and the model then computes pages and channel estimates as the samples arrive. A model run in which a loop is enabled and pilot inputs reach it with no recorded order fails, because the model would otherwise leave them out.
 
 Running
 -------
 
 ``make test_top`` builds ``build/top`` (about four minutes for the whole design) and runs every test of ``dv/tb/TESTS`` in parallel, each from random initial state (``+verilator+rand+reset+2``) on its own fixed seed. A test passes when its log ends with ``TEST name PASS`` and the simulation exits cleanly. A crash, a timeout, a missing result line or an assertion counts as a failure. Logs are written to ``build/top/logs``. The closing line is ``top: N passed, M failed``. Tests listed in ``dv/tb/KNOWN_FAILING`` are run and printed separately as known failures, and they do not count in the closing line or the exit status. ``python3 dv/tb/run_tests.py --only NAME`` runs single tests. A test can also be run directly as ``build/top/obj/Vtb_top +test=NAME +seed=N``. ``pdsch_custom`` takes one job from plusargs (``+log2``, ``+nprb``, ``+type``, ``+rank``, ``+start``, ``+count``, ``+rs``, ``+eqmode``, ``+kernel``, ``+bundle``, ``+tmode``, ``+perre``, ``+snr``, ``+fading``) to narrow a disagreement down, ``+debug_front`` and ``+debug_rs`` log the CP estimates and RS records next to the model's, and ``+dry`` answers every register access without the bus, so that a test's model and waveform run alone.
+
+Tests of kind ``loss`` in ``dv/tb/TESTS`` name a sweep point (``point=sinr:...``). The runner writes its case folder into ``build/top/cases/NAME`` with the double model's export before the simulation and passes it as ``+case``. After the simulation it runs ``compare-eq`` on the m_eq beats that the test dumped (``+beats``), and the test fails when either the simulation or the comparison fails. The log closes with the comparison, and the result line gives the loss of every counted slot.
 
 Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS, the QAM mapper and the OFDM modulator with the carrier phase against py3gpp. ``model_self`` runs the model on synthesized waveforms and requires the EVM floor without noise, the detection of the cell and SSB index with error-free PBCH decisions, correct search peaks at 0 and plus or minus 30 kHz, and the loops settling on a frequency offset.
 
@@ -76,7 +78,7 @@ Random stimulus
 
 Every descriptor rule is a constraint of ``fi_rand_desc``, guarded so that ``fi_rand_bad`` can negate one of them. Each job and each channel scenario is randomized once. The tests pass the dimensions that the cover points count (kind, rank, equalizer mode, kernel, time mode, extrapolation, double symbol, bundle and the position of the PRB range) as inline constraints drawn from the test's own seeded generator (kernel, PRB count and equalizer mode are taken in turn, so that their crosses fill evenly), and the solver completes the pattern, the layer map and the rest. This is done because the solver of Verilator 5.052 draws unevenly and treats ``dist`` as a hard choice of one range, which would fight the inline constraints. The c_init words are filled in ``post_randomize`` from TS 38.211 clause 7.4.1.1.1.
 
-A random test plans every slot before the first sample. A slot holds one to five jobs of random kinds (PDSCH, PDCCH, TRS, SSB where the carrier is wide enough, HOLD). Jobs of slots 0 and 1 are committed before the samples start, later ones one or two slots ahead while samples flow. A slot under a HOLD gets its RS jobs committed late, inside the slot and in the order of their first RS symbol, so that the block triggers them in page order as the model does. HOLD jobs are released inside their slot. The RS estimates of two neighbouring slots are kept within the six entries. A job that waits for entries is reserved when fi_eq has finished older data symbols, which depends on m_eq backpressure, and the model cannot predict the fi_ls order that follows, so waits are left to ``deadlock_two``. A commit refused for a full queue is repeated, and a LATE refusal is accepted only when the slot has started. The samples run at 2.9 cycles per beat at N = 256 or 512, which compresses a slot to 11,000 or 22,000 cycles. The ready level of m_eq and m_pbch changes between 30 and 100 percent every few thousand cycles with hold-off windows of up to 3,000 cycles. m_meas stays between 60 and 100 percent with windows of at most 120 cycles, so that its record FIFO cannot overflow, and ``CNT_MEAS_DROP`` must equal the PAGE_DROP error records that were lost. Every m_eq beat, every RS, EQ, SSB and job record and the m_pbch stream are compared with the model.
+A random test plans every slot before the first sample. A slot holds one to five jobs of random kinds (PDSCH, PDCCH, TRS, SSB where the carrier is wide enough, HOLD). Jobs of slots 0 and 1 are committed before the samples start, later ones one or two slots ahead while samples flow. A slot under a HOLD gets its RS jobs committed late, inside the slot and in the order of their first RS symbol, so that the block triggers them in page order as the model does. HOLD jobs are released inside their slot. The RS estimates of two neighbouring slots are kept within the six entries. A job that waits for entries is reserved when fi_eq has finished older data symbols, which depends on m_eq backpressure, and the model cannot predict the fi_ls order that follows, so waits are left to ``deadlock_two``. A commit refused for a full queue is repeated, and a LATE refusal is accepted only when the slot has started. The samples run at 2.9 cycles per beat at N = 256 or 512, which compresses a slot to 11,000 or 22,000 cycles. The ready level of m_eq and m_pbch changes between 30 and 100 percent every few thousand cycles with hold-off windows of up to 3,000 cycles. m_meas stays between 60 and 100 percent with windows of at most 120 cycles, so that its record FIFO cannot overflow, and ``CNT_MEAS_DROP`` must equal the PAGE_DROP error records that were lost. Every m_eq beat, every RS, EQ, SSB, LOOPS and job record, the m_pbch stream and the front-end registers (AFC word, NCO phase, slip count, timing error, the latest CP estimate and the SCO estimate) are compared with the model. The directed loop tests also require the model's AFC word to settle within 2% of the spacing of the waveform's offset. A random channel does not promise that, so the random tests compare the front end exactly without the settling check.
 
 The seed's variant is named by the test: ``random_numerology`` arms a narrower carrier and a new backoff for a later slot, ``random_flush`` flushes in slot 1 or 2 and places the timeline again two slots on, and ``random_reset`` resets the block at a random point of slot 1 or 2 and then runs the whole plan again. Packets before a flush are compared with a second model run of the jobs committed before it. A failing seed can be narrowed down with ``+max_jobs=N``, ``+hold_pct=P``, ``+plain`` (NR DMRS types only), ``+single`` (no double symbol), ``+clip=0``, ``+loop_en=N``, ``+fading=N``, ``+sco=0`` and ``+cfo=0``.
 
@@ -150,6 +152,9 @@ Tests
    * - ``flush_page``, ``flush_boundary``, ``flush_slip``
      - Eight flushes swept across the cycle of a page start, of the slot-boundary event or of a slip (its command and the slipped sample), each followed by a placement on the waveform's own symbol 0: the sample index, slips and NCO phase across every flush, the front-end registers and LOOPS records against the model
      - DR6
+   * - ``flush_clip``
+     - A clipping burst from slot 0 into slot 1 and a flush under traffic inside it. CLIP0 to CLIP3, PWR0 to PWR3 (a 256-vector window), SV_INDEX and NCO_PHASE are compared with the model before the flush, after it and after a search over the SSB of slot 1, and the peak list, the SEARCH record, m_eq of the slot 0 job and its records as well. At least one vector must leave fi_ingress while the flush is high
+     - CR6
    * - ``pdsch_r1`` .. ``pdsch_r4_perre``
      - Ranks 1 to 4 in MMSE-IRC, MMSE and ZF, DMRS types 1 and 2, per-pair and per-element weights, all built-in kernels, bundles
      -
@@ -186,6 +191,12 @@ Tests
    * - ``loops_fading``
      - The same inputs at 0 dB SNR in a 300 ns exponential profile with 100 Hz Doppler and a 2 kHz offset: the residual CFO of the second half of the run, printed in its log, at most 2% of the spacing
      -
+   * - ``loops_step_trs``
+     - TRS in symbols 4 and 8 and an offset of 0.2 subcarrier, with the other symbols filled by a PDSCH that is never committed and the timeline placed on symbol 3, so that the acquisition from the estimate of symbol 3 falls between the events of symbols 5 and 6. The model's error of the first pilot CFO must be within 0.02 subcarrier against the span mean and over 0.05 against the frequency of symbol 8 alone, and the front-end registers, LOOPS, RS and JOB records equal the model
+     - CR4
+   * - ``loops_replace``
+     - Both loops on CP estimates and TRS, on a grid filled by a PDSCH that is never committed, with the timeline placed again in the middle of slot 3, symbol 6, so that this symbol starts one slot later. The estimates of the old (3, 6) and (3, 7) arrive after the new record of (3, 6) and must be dropped and counted in word 7 of the next LOOPS record. The model must see at least one gated estimate of this kind, which would have moved the loops without the epoch, and the front-end registers and LOOPS records equal the model
+     - CR5
    * - ``slip_dmrs``
      - A drift chosen on the model so that a slip or insert falls at a DMRS symbol's CP
      -
@@ -252,6 +263,9 @@ Tests
    * - ``random_numerology``, ``random_flush``, ``random_reset``
      - The same with a narrower carrier armed under traffic, a flush under traffic, a reset under traffic
      - DR5, DR6
+   * - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``
+     - A point of the implementation-loss sweep exported by the double model (rank 4 at 975 Hz and 20 dB, rank 1 at -5 dB, rank 3 per element with Jakes-Wiener time weights at 975 Hz and 25 dB): every output against the model, then the slot SINR of the block's m_eq beats within 0.25 dB of the double model
+     -
 
 Invariants
 ----------
@@ -369,8 +383,14 @@ Targets
    * - Residual CFO of the loops at most 2% of the spacing after convergence, 0 dB in fading
      - ``loops_fading``, figure in its log
      - ``make test_top``
+   * - Implementation loss 0.25 dB against the double model
+     - ``accuracy.py loss`` on the bit-true model at every sweep point
+     - ``make impl_loss``
+   * - Implementation loss on the RTL
+     - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``, figures in their logs
+     - ``make test_top``
 
-The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss of the bit-true chain against the double-precision model has not been measured (README, known issues).
+The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss, its settings and its results are described in the accuracy document.
 
 Line coverage
 -------------
@@ -381,10 +401,58 @@ Exclusions are listed in dv/coverage/exclusions.txt, each with its reason. A tar
 
 The last run, on an earlier revision of the RTL, reached 83.6% of the lines and 98.1% of the branches. The missed lines were mostly entries of the constant tables of fi_ls, fi_finterp and fi_tinterp, which the unit tests look up only in part. The target has not been run on this revision and is not part of CI.
 
+Mutants
+-------
+
+``make mutants`` checks that the unit tests catch faults in the RTL. The table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic and 15 in the datapath, each with its file, line, original text, faulty text and the test that must catch it. ``scripts/mutants_draw.py`` draws the lines with shuf from the units' RTL and gives each the first operator of a fixed list that applies to it (for example ``==`` to ``!=``, ``&&`` to ``||``, ``+`` to ``-`` or a flipped one-bit constant). A line is classed as control when it names a valid, ready, state, count, pointer, page, tag or similar signal. Draws only add rows, and a row number is never given twice.
+
+Each row is applied to its own copy of the tree in ``build/mutants`` and its test is run there, ``JOBS`` copies at a time. Only the units in ``MUTANT_UNITS`` of the Makefile take part, and ``MUTANT_IDS`` restricts a run to the rows it names. The outcome of a row is one of the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Outcome
+     - Condition
+   * - killed
+     - The test reports a failure, an assertion fires, the simulation crashes or the testbench's cycle watchdog ends it.
+   * - survived
+     - The test passes. The run fails unless the row is listed in ``dv/mutants/KNOWN_SURVIVING``.
+   * - waived
+     - The row is listed in ``dv/mutants/waivers.txt`` with its reason, and its equivalence proof passes in this run.
+   * - proof-failed
+     - The proof of a waived row fails, has no script, or does not finish within ``MUTANT_PROOF_TIMEOUT`` (3,600 s). The run fails.
+   * - not building
+     - The copy does not compile. The row leaves the table.
+   * - gone
+     - The table's line is no longer found at its place. The run fails until the table is relocated.
+
+A wall-clock time-out of the test (1,200 s) is reported as a survivor, never as a kill. The equivalence proofs of waived rows run beside the pool of copies from the start of the run, and their results are collected when the pool has finished. The run closes with its time and ``mutants: K killed, S survived, N known survivors, W waived, X not run, not building or unproved``.
+
+When a fault survives because its line carries logic that never decides, the logic is removed from the RTL and the row leaves the table with its line. New rows are then drawn in the same class. After RTL edits, ``python3 scripts/mutants_draw.py --relocate`` moves every row whose text has moved to its new file and line. A text that occurs more than once in the unit is placed where the lines around it match those of the revision in which the table was last committed (or of a revision given after ``--relocate``). A row whose text is gone leaves the table.
+
+At most two rows may be waived, each proved equivalent with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Row
+     - Fault
+     - Proof
+   * - M06
+     - busy of the fi_loops multiplier reset to one
+     - ``dv/mutants/sby/m06_sby.sh``, unbounded (ABC PDR) on a miter of the two multipliers. Busy is read only after a start, which loads it.
+   * - M19
+     - write address of the fi_eq RAM delay line reset to all ones
+     - ``dv/mutants/eqy/m19_eqy.sh`` at 257 x 16, the smallest line kept in RAM. The proof at 542 x 50 did not finish within an hour.
+
+M26 (one more turn of the antenna loop of fi_ls_front) survives ``test_chest`` and is listed in ``dv/mutants/KNOWN_SURVIVING``. The extra turn reads past the antenna vector and writes past the end of ``z_next``, and both accesses are dropped. ``dv/mutants/eqy/m26_eqy.sh`` proves the fault equivalent with eqy, but the row cannot be waived while M06 and M19 hold the two waivers, and ``make mutants`` does not run that proof.
+
 Results
 -------
 
-On the last run of ``make test_top``, all 78 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, flushes in the cycle of a page start, a slot boundary and a slip, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 133 Hz (0.44% of the spacing) over the second half of its run, and ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -43.3 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
+On the last run on this revision, all 81 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -43.3 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
 
 Disagreements
 -------------

@@ -37,6 +37,8 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_pdsch, "loops_carrier")
     `FI_TEST_CASE(fi_test_fusion, "loops_fusion")
     `FI_TEST_CASE(fi_test_fusion, "loops_fading")
+    `FI_TEST_CASE(fi_test_fusion, "loops_step_trs")
+    `FI_TEST_CASE(fi_test_fusion, "loops_replace")
     `FI_TEST_CASE(fi_test_acq, "acq_ssb")
     `FI_TEST_CASE(fi_test_acq_pdsch, "acq_pdsch")
     `FI_TEST_CASE(fi_test_hold_late, "hold_late")
@@ -66,6 +68,7 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_flush_at, "flush_page")
     `FI_TEST_CASE(fi_test_flush_at, "flush_boundary")
     `FI_TEST_CASE(fi_test_flush_at, "flush_slip")
+    `FI_TEST_CASE(fi_test_flush_clip, "flush_clip")
     `FI_TEST_CASE(fi_test_lane_skew, "lane_skew")
     `FI_TEST_CASE(fi_test_lane_error, "lane_error")
     `FI_TEST_CASE(fi_test_meas_drop, "meas_drop")
@@ -75,6 +78,10 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_pdsch, "pdsch_custom")
     `FI_TEST_CASE(fi_test_commit_random, "commit_random")
     `FI_TEST_CASE(fi_test_status_cover, "status_cover")
+    if (name.len() > 5 && name.substr(0, 4) == "loss_") begin
+      fi_test_loss t = new(vif, name);
+      return t;
+    end
     if (name.len() > 7 && name.substr(0, 6) == "random_") begin
       fi_test_random t = new(vif, name);
       return t;

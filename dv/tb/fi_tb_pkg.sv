@@ -80,6 +80,8 @@ package fi_tb_pkg;
     int n
   );
   import "DPI-C" function int fi_wave_slot_start(int slot);
+  import "DPI-C" function int fi_wave_load(string folder);
+  import "DPI-C" function int fi_wave_info(int what);
   import "DPI-C" function int fi_wave_nclip();
   import "DPI-C" function void fm_ingress_reset(int log2win);
   import "DPI-C" function void fm_ingress_nco(int word);
@@ -154,6 +156,10 @@ package fi_tb_pkg;
     int load_nco
   );
   import "DPI-C" function void fm_top_flush_at(int vectors);
+  import "DPI-C" function void fm_top_flush_quiet(
+    int first,
+    int restart
+  );
   import "DPI-C" function void fm_top_base_word_at(int vectors);
   import "DPI-C" function void fm_top_place_at(
     int vectors,
@@ -168,6 +174,14 @@ package fi_tb_pkg;
   import "DPI-C" function int fm_top_npilots();
   import "DPI-C" function int fm_top_order_error();
   import "DPI-C" function int fm_top_ambiguous();
+  import "DPI-C" function int fm_top_unordered();
+  import "DPI-C" function int fm_top_search_done();
+  import "DPI-C" function int fm_top_stale(int gated);
+  import "DPI-C" function int fm_top_npilot_errors();
+  import "DPI-C" function int fm_top_pilot_error(
+    int k,
+    int what
+  );
   import "DPI-C" function int fm_top_nevents();
   import "DPI-C" function int fm_top_event(
     int k,
@@ -255,6 +269,7 @@ package fi_tb_pkg;
   `include "fi_tests_reg.svh"
   `include "fi_tests_front.svh"
   `include "fi_tests_pdsch.svh"
+  `include "fi_tests_loss.svh"
   `include "fi_tests_dr.svh"
   `include "fi_tests_random.svh"
   `include "fi_tb_factory.svh"
