@@ -90,14 +90,14 @@ Exponent alignment
 
 The page header gives a signed exponent ``e_s,a`` per antenna a and symbol s of the unit (s = 1 only for a double-symbol pair). The common exponent is ``E = max e_s,a`` over the antennas of every page read, and each page value is aligned by ``d_s,a = min(E - e_s,a, 17)``: ``u = rnd(y, d)`` for I and Q.
 
-The estimates are then raised by a gain of ``2^G`` that depends on the FFT size of the first page read (header field fft_log2):
+The estimates are then raised by a gain of ``2^G`` with ``G = max(0, floor(fft_log2 / 2) - 3)``, where fft_log2 is the header field of the first page read:
 
 ==========  ===  ===  ====  ====  ====
 fft_log2    8    9    10    11    12
 G           1    1    2     2     3
 ==========  ===  ===  ====  ====  ====
 
-G is ``max(0, floor(fft_log2 / 2) - 3)`` for any other value of the field. The estimate exponent is ``Eh = sat6(E - G)``, and rows of the estimate carry the exponent ``sat6(Eh + 2)`` for every layer.
+The estimate exponent is ``Eh = sat6(E - G)``, and rows of the estimate carry the exponent ``sat6(Eh + 2)`` for every layer.
 
 The gain is needed because the page words of an occupied carrier sit about fft_log2 / 2 bits below full scale (see the block exponent of the FFT numerics), which would leave the estimates of a 4096-point carrier with about 5 bits rms. With G the rms estimate of a carrier with most of its subcarriers occupied is near 2^8 at every FFT size, and Rayleigh peaks and the noise at -5 dB SNR stay more than 20 dB below full scale. Estimates saturate only when nearly all of a symbol's energy lies in about one PRB.
 
