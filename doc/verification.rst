@@ -35,7 +35,7 @@ The testbench is SystemVerilog for Verilator 5.052 (``--binary --timing --assert
    * - ``compare_pbch``
      - Scoreboard of m_pbch and of the SSB records.
    * - ``tb_top``
-     - DUT instance, AXI4-Stream stability assertions on the three masters and on the AXI4-Lite responses, reset assertions, reserved sideband bits, a cycle watchdog (``+max_cycles``). It also brings out a few internal unit ports for observation only: the page and work-item events of the latency breakdown, and sv_valid and sv_index of fi_ingress.
+     - DUT instance, AXI4-Stream stability assertions on the three masters and on the AXI4-Lite responses, reset assertions, reserved sideband bits, a cycle watchdog (``+max_cycles``). It also brings out a few internal unit ports for observation only: the page and work-item events of the latency breakdown, and sv_valid and sv_index of fi_ingress, which order the loop inputs and show the vectors that a flush covered.
 
 The C++ side is in ``dv/model``.
 
@@ -62,7 +62,7 @@ The C++ side is in ``dv/model``.
    * - ``model_top.cpp``, ``model_dpi.cpp``
      - The block as one transaction-level model and its DPI-C entry points
 
-The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Vectors accepted before a flush can leave fi_ingress while it runs, and those are in no clip count, power window or search step. Which ones they were is not visible at the ports, so ``flush_clip`` reads the sample index of every vector on sv while s_rx tready is low and gives the model the first of them and the first index after the flush. Without these indices the model restarts the clip counts, the power window and the search with the first vector after the flush point. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set, and the model then computes pages and channel estimates as the samples arrive. A model run in which a loop is enabled and pilot inputs reach it with no recorded order fails, because the model would otherwise leave them out.
+The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Vectors accepted before a flush can leave fi_ingress while it runs, and those are in no clip count, power window or search step. Which ones they were is not visible at the ports, so ``flush_clip`` reads the sample index of every vector on sv while s_rx tready is low and gives the model the first of them and the first index after the flush. Without these indices the model restarts the clip counts, the power window and the search with the first vector after the flush point. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set. Each input is placed after the vectors that had left fi_ingress by the cycle of its pulse (sv_valid), because fi_loops serves an event ahead of an input whose pulse comes in the cycle of the trigger vector or later, and a vector leaves fi_ingress about ten cycles after s_rx took it. The model then computes pages and channel estimates as the samples arrive. A model run in which a loop is enabled and pilot inputs reach it with no recorded order fails, because the model would otherwise leave them out.
 
 Running
 -------

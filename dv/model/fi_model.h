@@ -424,8 +424,8 @@ class Top {
   std::vector<FwAction> actions;  // in vector order
   std::vector<uint32_t> in_index;  // target index of every input vector
   std::vector<PilotInput> pilots;  // in fi_ls order
-  // (vector, kind) as the block took them: 0 estimate, 1 pilot work item, 3 an estimate that came
-  // with a pilot work item
+  // (output vectors, kind) as the block took them: 0 estimate, 1 pilot work item, 3 an estimate
+  // that came with a pilot work item
   std::vector<std::pair<int, int>> seen;
   int order_error = 0;
   int ambiguous = 0;

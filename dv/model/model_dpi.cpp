@@ -231,7 +231,8 @@ void fm_top_place_at(int vectors, int index, int sym, int slot) {
   top.actions.push_back(a);
 }
 
-// an estimate (kind 0) or a pilot input (kind 1) that the block took before this input vector
+// an estimate (kind 0) or a pilot input (kind 1) that the block took when this many vectors had
+// left fi_ingress
 void fm_top_seen(int vectors, int kind) { top.seen.push_back({vectors, kind}); }
 
 int fm_top_npilots() { return (int)top.pilots.size(); }

@@ -338,7 +338,7 @@ void Top::run(int vectors) {
         placed = true;
       }
     }
-    serve_seen(n);
+    serve_seen((int)vec.size());
     uint32_t raw[4];
     for (int a = 0; a < 4; a++) raw[a] = wave.sample(a, n);
     in_index.push_back(ingress.out_index);
@@ -400,7 +400,7 @@ void Top::run(int vectors) {
   }
   uint32_t end = vec.empty() ? 0 : vec.back().index + 1;
   ingress.finish();
-  serve_seen(vectors);
+  serve_seen(INT32_MAX);
 
   // estimates that arrive after the last event still update the loops
   if (seen.empty())

@@ -46,7 +46,7 @@ class fi_test_random extends fi_test_pdsch;
   int refused_unfit;
 
   // order in which fi_loops took estimates and pilot inputs
-  longint accept[$];
+  longint left[$];
   int seen_vector[$];
   int seen_kind[$];
 
@@ -510,7 +510,7 @@ class fi_test_random extends fi_test_pdsch;
     polling  = 1;
     pressing = 1;
     fork
-      record_beats();
+      record_vectors();
       observe();
       poll();
       press();
@@ -548,20 +548,22 @@ class fi_test_random extends fi_test_pdsch;
     return n;
   endfunction
 
-  task automatic record_beats();
+  task automatic record_vectors();
     forever begin
       @(posedge vif.aclk);
-      if (vif.aresetn && vif.rx_tvalid[0] && vif.rx_tready[0]) accept.push_back(longint'(vif.cycle));
+      if (vif.aresetn && vif.sv_valid) left.push_back(longint'(vif.cycle));
     end
   endtask
 
-  // input vectors taken by fi_ingress when a pulse came, two cycles before irq_event
-  function int vectors_before(longint pulse);
+  // vectors that had left fi_ingress by the cycle of a pulse. An input of fi_loops waits for an
+  // event whose trigger vector left in that cycle or earlier, and a vector is on sv about ten
+  // cycles after s_rx took it, so the count of taken beats would misorder them.
+  function int vectors_left(longint pulse);
     int lo = 0;
-    int hi = accept.size();
+    int hi = left.size();
     while (lo < hi) begin
       int mid = (lo + hi) / 2;
-      if (accept[mid] < pulse) lo = mid + 1;
+      if (left[mid] <= pulse) lo = mid + 1;
       else hi = mid;
     end
     return lo;
@@ -582,7 +584,7 @@ class fi_test_random extends fi_test_pdsch;
       fw.rd(R_EVT_STATUS, v);
       v &= mask;
       fw.wr(R_EVT_STATUS, v);
-      vector = vectors_before(pulse);
+      vector = vectors_left(pulse);
       if (v[EVT_EST]) begin
         seen_vector.push_back(vector);
         seen_kind.push_back(v[EVT_PILOT] ? 3 : 0);
