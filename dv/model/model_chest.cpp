@@ -307,11 +307,13 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
   ent.prb_start = job.prb_start;
   ent.nsc = nsc;
 
-  // common exponent
+  // common exponent, and the estimate gain of the fft size
   int e = -1000;
   for (int s = 0; s < nsym; s++)
     for (int a = 0; a < 4; a++) e = std::max(e, pg[s]->exp[a]);
-  for (int l = 0; l < 4; l++) ent.exp[l] = sat6(e + 2);
+  int gain = std::max(0, p0.log2 / 2 - 3);
+  int eh = sat6(e - gain);
+  for (int l = 0; l < 4; l++) ent.exp[l] = sat6(eh + 2);
 
   // groups and their units
   Group grp[3];
@@ -405,8 +407,8 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
         int64_t ur = rnd(y.re, d), ui = rnd(y.im, d);
         int64_t zr = ur * sr + ui * si;
         int64_t zi = ui * sr - ur * si;
-        int32_t r = sat16(rnd(zr * kscale, 16));
-        int32_t m = sat16(rnd(zi * kscale, 16));
+        int32_t r = sat16(rnd(zr * kscale, 16 - gain));
+        int32_t m = sat16(rnd(zi * kscale, 16 - gain));
         vr[s][a][i] = r;
         vi[s][a][i] = m;
         dr[s][a][i] = sat16(rnd((int64_t)r * cs - (int64_t)m * sn, 14));
@@ -600,7 +602,7 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
   ent.cov.resize(nseg);
   for (int b = 0; b < nseg; b++) {
     symbol.add(sums[b]);
-    ent.cov[b] = cov_record(sums[b].n ? sums[b] : symbol, e, job.pscale);
+    ent.cov[b] = cov_record(sums[b].n ? sums[b] : symbol, eh, job.pscale);
   }
 
   // measurements on layer 0's group, and the mean delay for the next rs symbol
@@ -698,7 +700,7 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
     int64_t mean = clamp(((int64_t)sig + r) >> (12 - log2n), -32768, 32767);
     int64_t q = nu ? div(p, 4 * (int64_t)nu) : 0;
     int eq = std::max(0, bitlen((uint64_t)q) - 16);
-    uint32_t rsrp = nu ? (uint32_t)((q >> eq) & 0xffff) | ((uint32_t)(sat6(2 * e + 4 + eq) & 63) << 16) : 0;
+    uint32_t rsrp = nu ? (uint32_t)((q >> eq) & 0xffff) | ((uint32_t)(sat6(2 * eh + 4 + eq) & 63) << 16) : 0;
     // delay spread
     int64_t spread = 0;
     if (c1.re || c1.im) {
@@ -738,7 +740,7 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
   }
 
   // noise variance of the whole symbol
-  CovRec whole = cov_record(symbol, e, job.pscale);
+  CovRec whole = cov_record(symbol, eh, job.pscale);
   ent.rs_record[2] = whole.nv & 0xffff;
   ent.rs_record[2] |= (uint32_t)(whole.exp & 63) << 16;
   return ent;
