@@ -298,7 +298,8 @@ def run_case(writer, rng, name, spec, checks):
                 truth = h
             words, exps = quantize(y, spec.get("level", 13), spec.get("exp_spread", False))
             tref = spec.get("tref", [0] * 8)[est]
-            hdr = header_word(spec.get("slot", 7), sym, exps, tref=tref, scs=spec.get("scs", 1))
+            hdr = header_word(spec.get("slot", 7), sym, exps, tref=tref, fft_log2=spec.get("fft_log2", 12),
+                              scs=spec.get("scs", 1))
             writer.line("page %d %d" % (page, len(words)))
             for w in words:
                 writer.line("%032x" % word128(w))
@@ -539,6 +540,12 @@ def cases():
         pattern=pat(T1), ports=ports_word([(0, 0, 0), (0, 1, 0), (1, 0, 0), (1, 1, 0)]),
         prb_start=0, prb_count=273, carrier=273, rs=[2], kernel=cm.KERN_CUBIC, bundle=1,
         check_mse=-12.0)))
+    # estimate gain of every smaller fft size
+    for fft_log2 in (8, 9, 10, 11):
+        result.append(("type1_rank2_cubic_fft%d" % fft_log2, dict(
+            pattern=pat(T1), ports=ports_word([(0, 0, 0), (0, 1, 0)]), prb_start=3, prb_count=11,
+            rs=[2], kernel=cm.KERN_CUBIC, bundle=1, fft_log2=fft_log2, tmodes=[(TIME_HOLD, 0, 0)],
+            data=[4], check_mse=-14.0)))
     result.append(("type1_rank4_double_tcc", dict(
         pattern=pat(T1, double=1, nodata=0b11),
         ports=ports_word([(0, 0, 0), (0, 1, 0), (0, 0, 1), (0, 1, 1)]), prb_start=20, prb_count=10,
