@@ -35,7 +35,7 @@ The testbench is SystemVerilog for Verilator 5.052 (``--binary --timing --assert
    * - ``compare_pbch``
      - Scoreboard of m_pbch and of the SSB records.
    * - ``tb_top``
-     - DUT instance, AXI4-Stream stability assertions on the three masters and on the AXI4-Lite responses, reset assertions, reserved sideband bits, a cycle watchdog (``+max_cycles``). It also brings out a few internal unit ports for observation only: the page and work-item events of the latency breakdown, and sv_valid and sv_index of fi_ingress.
+     - DUT instance, AXI4-Stream stability assertions on the three masters and on the AXI4-Lite responses, reset assertions, reserved sideband bits, a cycle watchdog (``+max_cycles``). It also brings out a few internal unit ports for observation only: the page and work-item events of the latency breakdown, and sv_valid and sv_index of fi_ingress, which order the loop inputs and show the vectors that a flush covered.
 
 The C++ side is in ``dv/model``.
 
@@ -62,12 +62,14 @@ The C++ side is in ``dv/model``.
    * - ``model_top.cpp``, ``model_dpi.cpp``
      - The block as one transaction-level model and its DPI-C entry points
 
-The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Vectors accepted before a flush can leave fi_ingress while it runs, and those are in no clip count, power window or search step. Which ones they were is not visible at the ports, so ``flush_clip`` reads the sample index of every vector on sv while s_rx tready is low and gives the model the first of them and the first index after the flush. Without these indices the model restarts the clip counts, the power window and the search with the first vector after the flush point. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set, and the model then computes pages and channel estimates as the samples arrive. A model run in which a loop is enabled and pilot inputs reach it with no recorded order fails, because the model would otherwise leave them out.
+The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Vectors accepted before a flush can leave fi_ingress while it runs, and those are in no clip count, power window or search step. Which ones they were is not visible at the ports, so ``flush_clip`` reads the sample index of every vector on sv while s_rx tready is low and gives the model the first of them and the first index after the flush. Without these indices the model restarts the clip counts, the power window and the search with the first vector after the flush point. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set. Each input is placed after the vectors that had left fi_ingress by the cycle of its pulse (sv_valid), because fi_loops serves an event ahead of an input whose pulse comes in the cycle of the trigger vector or later, and a vector leaves fi_ingress about ten cycles after s_rx took it. The model then computes pages and channel estimates as the samples arrive. A model run in which a loop is enabled and pilot inputs reach it with no recorded order fails, because the model would otherwise leave them out.
 
 Running
 -------
 
 ``make test_top`` builds ``build/top`` (about four minutes for the whole design) and runs every test of ``dv/tb/TESTS`` in parallel, each from random initial state (``+verilator+rand+reset+2``) on its own fixed seed. A test passes when its log ends with ``TEST name PASS`` and the simulation exits cleanly. A crash, a timeout, a missing result line or an assertion counts as a failure. Logs are written to ``build/top/logs``. The closing line is ``top: N passed, M failed``. Tests listed in ``dv/tb/KNOWN_FAILING`` are run and printed separately as known failures, and they do not count in the closing line or the exit status. ``python3 dv/tb/run_tests.py --only NAME`` runs single tests. A test can also be run directly as ``build/top/obj/Vtb_top +test=NAME +seed=N``. ``pdsch_custom`` takes one job from plusargs (``+log2``, ``+nprb``, ``+type``, ``+rank``, ``+start``, ``+count``, ``+rs``, ``+eqmode``, ``+kernel``, ``+bundle``, ``+tmode``, ``+perre``, ``+snr``, ``+fading``) to narrow a disagreement down, ``+debug_front`` and ``+debug_rs`` log the CP estimates and RS records next to the model's, and ``+dry`` answers every register access without the bus, so that a test's model and waveform run alone.
+
+Tests of kind ``loss`` in ``dv/tb/TESTS`` name a sweep point (``point=sinr:...``). The runner writes its case folder into ``build/top/cases/NAME`` with the double model's export before the simulation and passes it as ``+case``. After the simulation it runs ``compare-eq`` on the m_eq beats that the test dumped (``+beats``), and the test fails when either the simulation or the comparison fails. The log closes with the comparison, and the result line gives the loss of every counted slot.
 
 Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS, the QAM mapper and the OFDM modulator with the carrier phase against py3gpp. ``model_self`` runs the model on synthesized waveforms and requires the EVM floor without noise, the detection of the cell and SSB index with error-free PBCH decisions, correct search peaks at 0 and plus or minus 30 kHz, and the loops settling on a frequency offset.
 
@@ -261,6 +263,9 @@ Tests
    * - ``random_numerology``, ``random_flush``, ``random_reset``
      - The same with a narrower carrier armed under traffic, a flush under traffic, a reset under traffic
      - DR5, DR6
+   * - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``
+     - A point of the implementation-loss sweep exported by the double model (rank 4 at 975 Hz and 20 dB, rank 1 at -5 dB, rank 3 per element with Jakes-Wiener time weights at 975 Hz and 25 dB): every output against the model, then the slot SINR of the block's m_eq beats within 0.25 dB of the double model
+     -
 
 Invariants
 ----------
@@ -378,8 +383,14 @@ Targets
    * - Residual CFO of the loops at most 2% of the spacing after convergence, 0 dB in fading
      - ``loops_fading``, figure in its log
      - ``make test_top``
+   * - Implementation loss 0.25 dB against the double model
+     - ``accuracy.py loss`` on the bit-true model at every sweep point
+     - ``make impl_loss``
+   * - Implementation loss on the RTL
+     - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``, figures in their logs
+     - ``make test_top``
 
-The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss of the bit-true chain against the double-precision model has not been measured (README, known issues).
+The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss, its settings and its results are described in the accuracy document.
 
 Line coverage
 -------------
@@ -449,7 +460,7 @@ That run took 11 minutes on a shared machine under a load of about 20. The slowe
 Results
 -------
 
-On the last run on this revision, all 81 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -43.3 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
+On the last run on this revision, all 81 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -52.0 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
 
 Disagreements
 -------------
