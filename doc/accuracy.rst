@@ -87,8 +87,8 @@ Measurements
      - Status
    * - Implementation loss
      - slot-average SINR of the bit-true model within 0.25 dB of the double model, input SNR -5 to 30 dB, ranks 1 to 4, 300 ns, Doppler up to 975 Hz
-     - every sweep point on the bit-true model (``make impl_loss``), three points on the RTL (``make test_top``)
-     - met, largest slot difference 0.23 dB
+     - every sweep point on the bit-true model at N = 1024 and 4096 (``make impl_loss``), five points on the RTL (``make test_top``)
+     - met at N = 1024 (largest slot difference 0.23 dB), not met at N = 4096 and 30 dB (up to 0.45 dB)
    * - EVM floor
      - 256QAM, no noise or fading, -12 dBFS, EVM at or below -40 dB
      - static orthogonal channel, 16-bit input (``make accuracy``), then ``compare-evm``
@@ -394,7 +394,7 @@ The symbols are complex Gaussian samples, 4,000 trials a point at N = 256 and 1,
 Comparison with the bit-true model
 ----------------------------------
 
-The bit-true C++ model and the RTL receive the same 16-bit samples as the double model through a case folder. The implementation loss is measured on the bit-true model at every sweep point by ``make impl_loss``, and on the RTL at three points by ``make test_top``. ``compare-evm`` and ``compare-crb`` are run by hand, outside CI.
+The bit-true C++ model and the RTL receive the same 16-bit samples as the double model through a case folder. The implementation loss is measured on the bit-true model at every sweep point by ``make impl_loss``, and on the RTL at five points by ``make test_top``. ``compare-evm`` and ``compare-crb`` are run by hand, outside CI.
 
 Case folders
 ~~~~~~~~~~~~
@@ -450,14 +450,14 @@ Every m_eq beat is dumped as one line ``tdata tuser tlast``, with tdata in 16 an
 Implementation-loss sweep
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make impl_loss`` builds the replay program and runs ``accuracy.py loss`` with ``JOBS`` workers. Every waveform of the double sweep is synthesized once, and each receiver variant of it is written as a case, replayed and measured with the rule of ``compare-eq``. A point is one rank, SNR, Doppler and variant over seeds 1 to 3, which gives six counted slots. It passes when every counted slot is within 0.25 dB of the double model and no element is missing or failed. A variant that cannot be exported, replayed or measured fails its point with the error, and so does a point with fewer counted slots than expected.
+``make impl_loss`` builds the replay program and runs ``accuracy.py loss`` with ``JOBS`` workers. Every waveform of the double sweep is synthesized once, and each receiver variant of it is written as a case, replayed and measured with the rule of ``compare-eq``. The same ranks, SNRs, Dopplers and variants are also run on the full carrier (N = 4096, 273 PRBs) with seed 1, because the number formats of the pages and estimates lose precision as the FFT grows. A point is one carrier, rank, SNR, Doppler and variant, with six counted slots at N = 1024 (seeds 1 to 3) and two at N = 4096. It passes when every counted slot is within 0.25 dB of the double model and no element is missing or failed. A variant that cannot be exported, replayed or measured fails its point with the error, and so does a point with fewer counted slots than expected. A sixth field of the point (``sinr:3,30,10,1,linear,12``) selects the full carrier in ``export``.
 
-The target prints one line per point with the double and bit-true figures (the mean of the counted slot SINRs in dB), their difference, the largest difference of a single slot and the result. The lines are written to ``build/pymodel/impl_loss/summary_loss.txt`` and the slot rows to ``loss.json``. The case folders of failing variants are kept under ``cases/`` for ``compare-eq`` and ``stages``. The run closes with ``loss: N passed, M failed`` and exits with a non-zero status when a point fails. It takes about 670 CPU seconds, which is about a minute and a half on eight free cores. On a loaded machine with two workers it took 501 s.
+The target prints one line per point with the double and bit-true figures (the mean of the counted slot SINRs in dB), their difference, the largest difference of a single slot and the result. The lines are written to ``build/pymodel/impl_loss/summary_loss.txt`` and the slot rows to ``loss.json``. The case folders of failing variants are kept under ``cases/`` for ``compare-eq`` and ``stages``. The run closes with ``loss: N passed, M failed`` and exits with a non-zero status when a point fails.
 
 Loss on the RTL
 ~~~~~~~~~~~~~~~
 
-Three top-level tests run a sweep point on the block. ``dv/tb/run_tests.py`` exports the case into ``build/top/cases/NAME`` before the simulation. The test loads the samples with ``fi_wave_load``, programs the numerology, placement, coefficients and jobs through the register sequences of the other PDSCH tests, keeps m_eq ready, and compares every m_eq beat and every RS, EQ and job record with the bit-true model. It then dumps the block's m_eq beats, and the runner measures them with ``compare-eq``. The test fails when either step fails.
+Five top-level tests run a sweep point on the block. ``dv/tb/run_tests.py`` exports the case into ``build/top/cases/NAME`` before the simulation. The test loads the samples with ``fi_wave_load``, programs the numerology, placement, coefficients and jobs through the register sequences of the other PDSCH tests, keeps m_eq ready, and compares every m_eq beat and every RS, EQ and job record with the bit-true model. It then dumps the block's m_eq beats, and the runner measures them with ``compare-eq``. The test fails when either step fails.
 
 .. list-table::
    :header-rows: 1
@@ -475,15 +475,21 @@ Three top-level tests run a sweep point on the block. ``dv/tb/run_tests.py`` exp
    * - ``loss_r3_wiener``
      - ``sinr:3,25,975,3,perre+wiener``
      - 0.04 and 0.02 dB
+   * - ``loss_r3_4096``
+     - ``sinr:3,30,10,1,linear,12``
+     - 0.36 and 0.45 dB, fails (known failure)
+   * - ``loss_r4_4096``
+     - ``sinr:4,30,10,1,linear,12``
+     - 0.29 and 0.25 dB, fails (known failure)
 
-Each runs in about 70 s.
+The tests at N = 1024 run in about 70 s each, and those at N = 4096 take about two minutes of CPU time each (five to six minutes on a loaded machine). In every one the block agrees with the bit-true model on every output.
 
 Loss results
 ~~~~~~~~~~~~
 
-Every figure below was measured by ``make impl_loss``, and all 160 points pass. The tables give the loss of each point (double minus bit-true, in dB) with the settings of the SINR tables above.
+Every figure below was measured by ``make impl_loss``. The 160 points at N = 1024 pass, and 9 of the 160 points at N = 4096 fail, all at 30 dB. The run takes about 2,300 CPU seconds, which is about five minutes on eight free cores. On a loaded machine with two workers it took 1,582 s. The tables give the loss of each point (double minus bit-true, in dB) with the settings of the SINR tables above. A point marked as failing has a counted slot above 0.25 dB.
 
-Linear time interpolation:
+N = 1024, 68 PRBs, seeds 1 to 3, linear time interpolation:
 
 .. list-table::
    :header-rows: 1
@@ -570,7 +576,7 @@ Linear time interpolation:
      - 0.02
      - 0.03
 
-Jakes-Wiener time weights:
+N = 1024, Jakes-Wiener time weights:
 
 .. list-table::
    :header-rows: 1
@@ -657,7 +663,7 @@ Jakes-Wiener time weights:
      - 0.02
      - 0.05
 
-Per-element weights, linear time interpolation:
+N = 1024, per-element weights, linear time interpolation:
 
 .. list-table::
    :header-rows: 1
@@ -708,9 +714,236 @@ Per-element weights, linear time interpolation:
      - 0.01
      - 0.02
 
-The loss of a point stays between -0.03 and 0.09 dB. It is largest at 30 dB SNR and 10 Hz, where the double model's SINR is highest. At rank 3, 10 Hz and 30 dB (seed 2, linear) the stage comparison gives a relative error of -63 dB for the pages, which costs nothing, and -40.6 dB for the RS estimate rows, which costs 0.07 dB of the slot's 0.18 dB. Time interpolation, covariance and equalizer account for the rest. The estimate rows keep only 7 to 8 significant bits at N = 1024 (their largest words are near 240). The page exponent is chosen so that no page word can overflow, which leaves a page about K/2 bits below full scale, and the rows are stored two exponent steps above the pages. The sweep covers N = 1024 only, and this term grows with the FFT size.
+N = 4096, 273 PRBs, seed 1, linear time interpolation:
 
-The largest difference of a single slot is 0.23 dB, with the bit-true model above the double model (rank 3, 975 Hz, 30 dB, Wiener, seed 1, slot 1). The next is 0.18 dB in the same direction at rank 4, 10 Hz, -5 dB (seed 2, slot 1). In both slots a few nearly singular elements, whose unbiased outputs are far off, carry most of the slot's error energy (at -5 dB one subcarrier of layer 0 accounts for nearly all of the difference), and the quantized estimates move them. The double receiver fed with the bit-true estimates reproduces the bit-true figure of both slots, so the spread comes from the estimate quantization and not from a difference of settings.
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 1, 10 Hz
+     - rank 2, 10 Hz
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 1, 975 Hz
+     - rank 2, 975 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.02
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.01
+   * - 0
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.01
+   * - 5
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.01
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+   * - 15
+     - 0.00
+     - 0.02
+     - 0.03
+     - 0.03
+     - 0.00
+     - 0.01
+     - 0.02
+     - 0.02
+   * - 20
+     - 0.01
+     - 0.05
+     - 0.09
+     - 0.08
+     - -0.03
+     - 0.03
+     - 0.05
+     - 0.05
+   * - 25
+     - 0.04
+     - 0.12
+     - 0.21
+     - 0.17
+     - -0.02
+     - 0.03
+     - 0.06
+     - 0.06
+   * - 30
+     - 0.28 (fails)
+     - 0.27 (fails)
+     - 0.40 (fails)
+     - 0.27 (fails)
+     - 0.14
+     - 0.05
+     - 0.08
+     - 0.07
+
+N = 4096, Jakes-Wiener time weights:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 1, 10 Hz
+     - rank 2, 10 Hz
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 1, 975 Hz
+     - rank 2, 975 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.01
+   * - 0
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.01
+   * - 5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.01
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.02
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+   * - 15
+     - 0.01
+     - 0.02
+     - 0.04
+     - 0.03
+     - 0.02
+     - 0.02
+     - 0.03
+     - 0.03
+   * - 20
+     - 0.01
+     - 0.04
+     - 0.08
+     - 0.07
+     - 0.03
+     - 0.06
+     - 0.07
+     - 0.06
+   * - 25
+     - 0.04
+     - 0.09
+     - 0.17
+     - 0.13
+     - 0.10
+     - 0.12
+     - 0.15
+     - 0.13
+   * - 30
+     - 0.23 (fails)
+     - 0.18
+     - 0.29 (fails)
+     - 0.18
+     - 0.27 (fails)
+     - 0.21
+     - 0.23
+     - 0.18
+
+N = 4096, per-element weights, linear time interpolation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.01
+     - 0.00
+     - 0.00
+   * - 0
+     - 0.00
+     - 0.01
+     - 0.00
+     - 0.01
+   * - 5
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+   * - 10
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+   * - 15
+     - 0.03
+     - 0.02
+     - 0.02
+     - 0.02
+   * - 20
+     - 0.08
+     - 0.08
+     - 0.04
+     - 0.04
+   * - 25
+     - 0.19
+     - 0.16
+     - 0.06
+     - 0.06
+   * - 30
+     - 0.41 (fails)
+     - 0.28 (fails)
+     - 0.08
+     - 0.06
+
+At N = 1024 the loss of a point stays between -0.03 and 0.09 dB, and it is largest at 30 dB SNR and 10 Hz, where the double model's SINR is highest. At rank 3, 10 Hz and 30 dB (seed 2, linear) the stage comparison gives a relative error of -63 dB for the pages, which costs nothing, and -40.6 dB for the RS estimate rows, which costs 0.07 dB of the slot's 0.18 dB. Time interpolation, covariance and equalizer account for the rest.
+
+At N = 4096 the same term decides the result. The estimate rows carry about 5 bits rms (rms 27, largest words under 100), against 7 to 8 bits at N = 1024. The page exponent is chosen so that no page word can overflow, which leaves a page about K/2 bits below full scale, and the rows are stored two exponent steps above the pages. At rank 1, 10 Hz and 30 dB (0.26 and 0.29 dB) the pages cost 0.01 dB and the estimate rows (-39.5 dB relative error) all of the rest. At rank 4 (0.29 and 0.25 dB) the estimate rows (-33.5 dB) cost 0.18 and 0.15 dB and time interpolation, covariance and equalizer the other 0.1 dB. Rank 3 loses most, 0.36 and 0.45 dB, about half of it in the estimate rows. The block agrees with the bit-true model on every output of ``loss_r3_4096`` and ``loss_r4_4096``, so it loses the same amount.
+
+The largest difference of a single slot at N = 1024 is 0.23 dB, with the bit-true model above the double model (rank 3, 975 Hz, 30 dB, Wiener, seed 1, slot 1). The next is 0.18 dB in the same direction at rank 4, 10 Hz, -5 dB (seed 2, slot 1). In both slots a few nearly singular elements, whose unbiased outputs are far off, carry most of the slot's error energy (at -5 dB one subcarrier of layer 0 accounts for nearly all of the difference), and the quantized estimates move them. The double receiver fed with the bit-true estimates reproduces the bit-true figure of both slots, so the spread comes from the estimate quantization and not from a difference of settings.
 
 Sequence and table checks
 -------------------------

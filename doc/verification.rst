@@ -257,6 +257,9 @@ Tests
    * - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``
      - A point of the implementation-loss sweep exported by the double model (rank 4 at 975 Hz and 20 dB, rank 1 at -5 dB, rank 3 per element with Jakes-Wiener time weights at 975 Hz and 25 dB): every output against the model, then the slot SINR of the block's m_eq beats within 0.25 dB of the double model
      -
+   * - ``loss_r3_4096``, ``loss_r4_4096``
+     - The same at N = 4096 and 273 PRBs, rank 3 and rank 4 at 30 dB and 10 Hz (known failures, the loss exceeds 0.25 dB)
+     -
 
 Invariants
 ----------
@@ -378,7 +381,7 @@ Targets
      - ``accuracy.py loss`` on the bit-true model at every sweep point
      - ``make impl_loss``
    * - Implementation loss on the RTL
-     - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``, figures in their logs
+     - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``, ``loss_r3_4096``, ``loss_r4_4096``, figures in their logs
      - ``make test_top``
 
 The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss, its settings and its results are described in the accuracy document.

@@ -16,8 +16,7 @@ int fail(const std::string& what) {
 
 }  // namespace
 
-// a case folder of the double model on the bit-true model, with the receiver settings of the
-// double model: fixed placement, loops off, no backoff, carrier step and NCO word zero
+// receiver settings of the double model: fixed placement, loops off, no backoff, no carrier step
 int main(int argc, char** argv) {
   if (argc != 3 && argc != 4) return fail("usage: replay CASE BEATS [STAGES]");
   std::string folder = argv[1];

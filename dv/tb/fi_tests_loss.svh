@@ -1,5 +1,4 @@
-// one sweep point of the implementation loss on the block: a case folder of the double model,
-// received with its settings, every output against the model, then the m_eq beats for compare-eq
+// a sweep point of the implementation loss, from a case folder of the double model
 class fi_test_loss extends fi_test_pdsch;
   string case_dir;
   string beats_path;
