@@ -399,7 +399,7 @@ The bit-true C++ model and the RTL receive the same 16-bit samples as the double
 Case folders
 ~~~~~~~~~~~~
 
-``python3 dv/pymodel/accuracy.py export --case DIR --point POINT`` writes one case. POINT is ``sinr:rank,snr,doppler,seed,variant`` for a sweep point or ``evm:rank,fft_log2`` for the EVM case. The variant is ``linear``, ``wiener`` or ``perre``, and variants can be combined with ``+`` (``perre+wiener`` is per-element weights with Jakes-Wiener time weights).
+``python3 dv/pymodel/accuracy.py export --case DIR --point POINT`` writes one case. POINT is ``sinr:rank,snr,doppler,seed,variant`` for a sweep point or ``evm:rank,fft_log2`` for the EVM case. The variant is ``linear``, ``wiener`` or ``perre``, and variants can be combined with ``+`` (``perre+wiener`` is per-element weights with Jakes-Wiener time weights). A sixth field of 12 (``sinr:3,30,10,1,linear,12``) selects the full carrier of N = 4096 and 273 PRBs.
 
 .. list-table::
    :header-rows: 1
@@ -450,7 +450,7 @@ Every m_eq beat is dumped as one line ``tdata tuser tlast``, with tdata in 16 an
 Implementation-loss sweep
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make impl_loss`` builds the replay program and runs ``accuracy.py loss`` with ``JOBS`` workers. Every waveform of the double sweep is synthesized once, and each receiver variant of it is written as a case, replayed and measured with the rule of ``compare-eq``. The same ranks, SNRs, Dopplers and variants are also run on the full carrier (N = 4096, 273 PRBs) with seed 1, because the number formats of the pages and estimates lose precision as the FFT grows. A point is one carrier, rank, SNR, Doppler and variant, with six counted slots at N = 1024 (seeds 1 to 3) and two at N = 4096. It passes when every counted slot is within 0.25 dB of the double model and no element is missing or failed. A variant that cannot be exported, replayed or measured fails its point with the error, and so does a point with fewer counted slots than expected. A sixth field of the point (``sinr:3,30,10,1,linear,12``) selects the full carrier in ``export``.
+``make impl_loss`` builds the replay program and runs ``accuracy.py loss`` with ``JOBS`` workers. Every waveform of the double sweep is synthesized once, and each receiver variant of it is written as a case, replayed and measured with the rule of ``compare-eq``. The same ranks, SNRs, Dopplers and variants are also run on the full carrier (N = 4096, 273 PRBs) with seed 1, because the number formats of the pages and estimates lose precision as the FFT grows. A point is one carrier, rank, SNR, Doppler and variant, with six counted slots at N = 1024 (seeds 1 to 3) and two at N = 4096. It passes when every counted slot is within 0.25 dB of the double model and no element is missing or failed. A variant that cannot be exported, replayed or measured fails its point with the error, and so does a point with fewer counted slots than expected.
 
 The target prints one line per point with the double and bit-true figures (the mean of the counted slot SINRs in dB), their difference, the largest difference of a single slot and the result. The lines are written to ``build/pymodel/impl_loss/summary_loss.txt`` and the slot rows to ``loss.json``. The case folders of failing variants are kept under ``cases/`` for ``compare-eq`` and ``stages``. The run closes with ``loss: N passed, M failed`` and exits with a non-zero status when a point fails.
 
