@@ -88,7 +88,7 @@ Measurements
    * - Implementation loss
      - slot-average SINR of the bit-true model within 0.25 dB of the double model, input SNR -5 to 30 dB, ranks 1 to 4, 300 ns, Doppler up to 975 Hz
      - every sweep point on the bit-true model at N = 1024 and 4096 (``make impl_loss``), five points on the RTL (``make test_top``)
-     - met at N = 1024 (largest slot difference 0.23 dB), not met at N = 4096 and 30 dB (up to 0.45 dB)
+     - met, largest slot difference 0.07 dB
    * - EVM floor
      - 256QAM, no noise or fading, -12 dBFS, EVM at or below -40 dB
      - static orthogonal channel, 16-bit input (``make accuracy``), then ``compare-evm``
@@ -468,26 +468,26 @@ Five top-level tests run a sweep point on the block. ``dv/tb/run_tests.py`` expo
      - Loss of the counted slots
    * - ``loss_r4_975``
      - ``sinr:4,20,975,1,linear``
-     - 0.03 and 0.02 dB
+     - 0.00 and 0.00 dB
    * - ``loss_r1_low``
      - ``sinr:1,-5,10,2,linear``
      - 0.00 and 0.00 dB
    * - ``loss_r3_wiener``
      - ``sinr:3,25,975,3,perre+wiener``
-     - 0.04 and 0.02 dB
+     - 0.01 and 0.00 dB
    * - ``loss_r3_4096``
      - ``sinr:3,30,10,1,linear,12``
-     - 0.36 and 0.45 dB, fails (known failure)
+     - 0.01 and 0.01 dB
    * - ``loss_r4_4096``
      - ``sinr:4,30,10,1,linear,12``
-     - 0.29 and 0.25 dB, fails (known failure)
+     - 0.00 and 0.00 dB
 
 The tests at N = 1024 run in about 70 s each, and those at N = 4096 take about two minutes of CPU time each (five to six minutes on a loaded machine). In every one the block agrees with the bit-true model on every output.
 
 Loss results
 ~~~~~~~~~~~~
 
-Every figure below was measured by ``make impl_loss``. The 160 points at N = 1024 pass, and 9 of the 160 points at N = 4096 fail, all at 30 dB. The run takes about 2,300 CPU seconds, which is about five minutes on eight free cores. On a loaded machine with two workers it took 1,582 s. The tables give the loss of each point (double minus bit-true, in dB) with the settings of the SINR tables above. A point marked as failing has a counted slot above 0.25 dB.
+Every figure below was measured by ``make impl_loss``, and all 320 points pass. The run takes about 2,000 CPU seconds, which is about four and a half minutes on eight free cores. On a loaded machine with two workers it took 1,512 s. The tables give the loss of each point (double minus bit-true, in dB) with the settings of the SINR tables above.
 
 N = 1024, 68 PRBs, seeds 1 to 3, linear time interpolation:
 
@@ -506,10 +506,10 @@ N = 1024, 68 PRBs, seeds 1 to 3, linear time interpolation:
    * - -5
      - 0.00
      - 0.00
-     - 0.01
-     - -0.03
      - 0.00
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
      - 0.00
      - 0.00
    * - 0
@@ -519,7 +519,7 @@ N = 1024, 68 PRBs, seeds 1 to 3, linear time interpolation:
      - 0.00
      - 0.00
      - 0.00
-     - 0.01
+     - 0.00
      - 0.00
    * - 5
      - 0.00
@@ -538,43 +538,43 @@ N = 1024, 68 PRBs, seeds 1 to 3, linear time interpolation:
      - 0.00
      - 0.00
      - 0.00
-     - 0.01
+     - 0.00
    * - 15
-     - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
      - 0.00
      - 0.00
-     - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 20
      - 0.00
-     - 0.02
-     - 0.02
-     - 0.02
      - 0.00
      - 0.00
-     - 0.02
-     - 0.02
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 25
      - 0.01
-     - 0.03
-     - 0.05
-     - 0.04
-     - -0.01
      - 0.01
-     - 0.02
-     - 0.02
-   * - 30
-     - 0.07
-     - 0.06
-     - 0.09
-     - 0.08
-     - -0.02
+     - 0.01
+     - 0.01
+     - 0.01
      - 0.00
-     - 0.02
-     - 0.03
+     - 0.00
+     - 0.00
+   * - 30
+     - 0.04
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
 
 N = 1024, Jakes-Wiener time weights:
 
@@ -593,12 +593,12 @@ N = 1024, Jakes-Wiener time weights:
    * - -5
      - 0.00
      - 0.00
-     - 0.01
      - 0.00
      - 0.00
      - 0.00
-     - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
    * - 0
      - 0.00
      - 0.00
@@ -624,44 +624,44 @@ N = 1024, Jakes-Wiener time weights:
      - 0.00
      - 0.00
      - 0.00
-     - 0.01
+     - 0.00
      - 0.00
    * - 15
      - 0.00
      - 0.00
+     - 0.00
+     - 0.00
      - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
    * - 20
-     - 0.01
-     - 0.01
-     - 0.02
-     - 0.02
-     - 0.01
-     - 0.02
-     - 0.02
-     - 0.02
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 25
      - 0.01
+     - 0.00
      - 0.01
-     - 0.04
-     - 0.04
-     - 0.04
-     - 0.04
-     - 0.05
-     - 0.03
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
    * - 30
-     - 0.07
-     - 0.04
-     - 0.07
-     - 0.05
-     - 0.05
-     - 0.06
      - 0.02
-     - 0.05
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.02
+     - 0.01
+     - 0.00
+     - 0.01
 
 N = 1024, per-element weights, linear time interpolation:
 
@@ -694,25 +694,25 @@ N = 1024, per-element weights, linear time interpolation:
      - 0.00
      - 0.00
    * - 15
-     - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 20
-     - 0.02
-     - 0.02
-     - 0.02
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 25
-     - 0.04
-     - 0.05
      - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
    * - 30
-     - 0.09
-     - 0.07
      - 0.01
-     - 0.02
+     - 0.01
+     - 0.00
+     - 0.00
 
 N = 4096, 273 PRBs, seed 1, linear time interpolation:
 
@@ -730,76 +730,76 @@ N = 4096, 273 PRBs, seed 1, linear time interpolation:
      - rank 4, 975 Hz
    * - -5
      - 0.00
-     - 0.01
-     - 0.01
-     - 0.02
      - 0.00
-     - 0.01
-     - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 0
      - 0.00
-     - 0.01
-     - 0.01
-     - 0.01
      - 0.00
      - 0.00
-     - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 5
      - 0.00
-     - 0.01
-     - 0.01
-     - 0.01
      - 0.00
      - 0.00
-     - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 10
      - 0.00
      - 0.00
-     - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 15
      - 0.00
-     - 0.02
-     - 0.03
-     - 0.03
      - 0.00
-     - 0.01
-     - 0.02
-     - 0.02
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 20
      - 0.01
-     - 0.05
-     - 0.09
-     - 0.08
-     - -0.03
-     - 0.03
-     - 0.05
-     - 0.05
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 25
-     - 0.04
-     - 0.12
-     - 0.21
-     - 0.17
-     - -0.02
-     - 0.03
-     - 0.06
-     - 0.06
+     - 0.02
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 30
-     - 0.28 (fails)
-     - 0.27 (fails)
-     - 0.40 (fails)
-     - 0.27 (fails)
-     - 0.14
      - 0.05
-     - 0.08
-     - 0.07
+     - 0.00
+     - 0.01
+     - 0.00
+     - -0.01
+     - 0.00
+     - 0.00
+     - 0.00
 
 N = 4096, Jakes-Wiener time weights:
 
@@ -818,12 +818,12 @@ N = 4096, Jakes-Wiener time weights:
    * - -5
      - 0.00
      - 0.00
-     - 0.01
-     - 0.01
      - 0.00
      - 0.00
      - 0.00
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
    * - 0
      - 0.00
      - 0.00
@@ -831,62 +831,62 @@ N = 4096, Jakes-Wiener time weights:
      - 0.00
      - 0.00
      - 0.00
-     - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
    * - 5
      - 0.00
      - 0.00
      - 0.00
-     - 0.01
      - 0.00
-     - 0.01
-     - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 10
      - 0.00
      - 0.00
-     - 0.02
-     - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 15
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
      - 0.01
-     - 0.02
-     - 0.04
-     - 0.03
-     - 0.02
-     - 0.02
-     - 0.03
-     - 0.03
+     - 0.00
+     - 0.00
+     - 0.00
    * - 20
      - 0.01
-     - 0.04
-     - 0.08
-     - 0.07
-     - 0.03
-     - 0.06
-     - 0.07
-     - 0.06
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
    * - 25
-     - 0.04
-     - 0.09
-     - 0.17
-     - 0.13
-     - 0.10
-     - 0.12
-     - 0.15
-     - 0.13
+     - 0.02
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
    * - 30
-     - 0.23 (fails)
-     - 0.18
-     - 0.29 (fails)
-     - 0.18
-     - 0.27 (fails)
-     - 0.21
-     - 0.23
-     - 0.18
+     - 0.03
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.02
+     - 0.01
+     - 0.01
+     - 0.00
 
 N = 4096, per-element weights, linear time interpolation:
 
@@ -900,50 +900,48 @@ N = 4096, per-element weights, linear time interpolation:
      - rank 4, 975 Hz
    * - -5
      - 0.00
-     - 0.01
+     - 0.00
      - 0.00
      - 0.00
    * - 0
      - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 15
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 20
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 25
+     - 0.01
      - 0.01
      - 0.00
-     - 0.01
-   * - 5
-     - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
-   * - 10
-     - 0.01
-     - 0.01
-     - 0.01
-     - 0.01
-   * - 15
-     - 0.03
-     - 0.02
-     - 0.02
-     - 0.02
-   * - 20
-     - 0.08
-     - 0.08
-     - 0.04
-     - 0.04
-   * - 25
-     - 0.19
-     - 0.16
-     - 0.06
-     - 0.06
+     - 0.00
    * - 30
-     - 0.41 (fails)
-     - 0.28 (fails)
-     - 0.08
-     - 0.06
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
 
-At N = 1024 the loss of a point stays between -0.03 and 0.09 dB, and it is largest at 30 dB SNR and 10 Hz, where the double model's SINR is highest. At rank 3, 10 Hz and 30 dB (seed 2, linear) the stage comparison gives a relative error of -63 dB for the pages, which costs nothing, and -40.6 dB for the RS estimate rows, which costs 0.07 dB of the slot's 0.18 dB. Time interpolation, covariance and equalizer account for the rest.
+The loss of a point stays between -0.01 and 0.05 dB, and the largest difference of a single slot is 0.07 dB (rank 1, 975 Hz, 30 dB, linear, N = 1024). The loss is largest at 30 dB SNR, where the double model's SINR is highest. The stage comparison at rank 1, 10 Hz and 30 dB on the full carrier gives a relative error of -56 dB for the pages, which costs 0.01 dB, and -53 dB for the RS estimate rows, which costs about 0.03 dB. At rank 3, 10 Hz and 30 dB at N = 1024 the estimate rows reach -50 dB and cost 0.01 dB.
 
-At N = 4096 the same term decides the result. The estimate rows carry about 5 bits rms (rms 27, largest words under 100), against 7 to 8 bits at N = 1024. The page exponent is chosen so that no page word can overflow, which leaves a page about K/2 bits below full scale, and the rows are stored two exponent steps above the pages. At rank 1, 10 Hz and 30 dB (0.26 and 0.29 dB) the pages cost 0.01 dB and the estimate rows (-39.5 dB relative error) all of the rest. At rank 4 (0.29 and 0.25 dB) the estimate rows (-33.5 dB) cost 0.18 and 0.15 dB and time interpolation, covariance and equalizer the other 0.1 dB. Rank 3 loses most, 0.36 and 0.45 dB, about half of it in the estimate rows. The block agrees with the bit-true model on every output of ``loss_r3_4096`` and ``loss_r4_4096``, so it loses the same amount.
-
-The largest difference of a single slot at N = 1024 is 0.23 dB, with the bit-true model above the double model (rank 3, 975 Hz, 30 dB, Wiener, seed 1, slot 1). The next is 0.18 dB in the same direction at rank 4, 10 Hz, -5 dB (seed 2, slot 1). In both slots a few nearly singular elements, whose unbiased outputs are far off, carry most of the slot's error energy (at -5 dB one subcarrier of layer 0 accounts for nearly all of the difference), and the quantized estimates move them. The double receiver fed with the bit-true estimates reproduces the bit-true figure of both slots, so the spread comes from the estimate quantization and not from a difference of settings.
+At low SNR and at rank 3 and 4 the error of a slot can be dominated by a few nearly singular elements whose unbiased outputs are far off, and small changes of the estimates then move the slot figure in either direction. This is why single slots show a small negative loss (at most -0.06 dB, rank 3, 975 Hz, 30 dB, Wiener).
 
 Sequence and table checks
 -------------------------

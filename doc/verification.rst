@@ -267,7 +267,7 @@ Tests
      - A point of the implementation-loss sweep exported by the double model (rank 4 at 975 Hz and 20 dB, rank 1 at -5 dB, rank 3 per element with Jakes-Wiener time weights at 975 Hz and 25 dB): every output against the model, then the slot SINR of the block's m_eq beats within 0.25 dB of the double model
      -
    * - ``loss_r3_4096``, ``loss_r4_4096``
-     - The same at N = 4096 and 273 PRBs, rank 3 and rank 4 at 30 dB and 10 Hz (known failures, the loss exceeds 0.25 dB)
+     - The same at N = 4096 and 273 PRBs, rank 3 and rank 4 at 30 dB and 10 Hz
      -
 
 Invariants

@@ -17,18 +17,3 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
 4. registers, Descriptor layout
    Expected: unstated whether reserved descriptor bits read back. The testbench writes them
    as zero and compares only named bits (reg_rw).
-
-5. accuracy, Implementation loss
-   Stimulus: loss_r3_4096 (seed 4), point sinr:3,30,10,1,linear,12, and loss_r4_4096 (seed 5),
-   point sinr:4,30,10,1,linear,12: N = 4096, 273 PRBs, 30 dB SNR, 300 ns, 10 Hz, MMSE-IRC, cubic
-   kernel, linear time interpolation, three slots with one warm-up slot.
-   Expected: the slot SINR of every counted slot within 0.25 dB of the double model (requirements,
-   implementation loss).
-   Seen: the block agrees with the bit-true model on every output, and both lose 0.36 and 0.45 dB
-   at rank 3 (double 18.78 and 18.97 dB) and 0.29 and 0.25 dB at rank 4. On the bit-true model
-   (accuracy.py stages) the pages cost at most 0.01 dB, the RS estimate rows (-33.5 dB relative
-   error at rank 4) 0.15 to 0.2 dB, and time interpolation, covariance and equalizer the rest. The
-   rows carry about 5 bits rms: pages sit about K/2 bits below full scale (numerics_fft, Block
-   exponent) and rows are stored at exponent sat6(E + 2) (numerics_chest, Exponent alignment).
-   make impl_loss fails 9 of its 160 points at N = 4096, every one at 30 dB and up to 0.45 dB, at
-   every rank; every point at N = 1024 passes.
