@@ -96,7 +96,13 @@ def main():
                 args.append(a)
         tests.append({"name": name, "kind": kind, "seed": seed, "args": args, "timeout": timeout})
     if opts.only:
-        tests = [t for t in tests if t["name"] in opts.only]
+        wanted = [n for item in opts.only for n in item.split(",") if n]
+        unknown = sorted(set(wanted) - {t["name"] for t in tests})
+        if unknown or not wanted:
+            print(f"top: no test named {', '.join(unknown) if unknown else '(empty list)'}")
+            print("top: 0 passed, 1 failed")
+            return 1
+        tests = [t for t in tests if t["name"] in wanted]
     known = {f[0]: (f[1] if len(f) > 1 else "") for f in read_list(os.path.join(ROOT, "dv", "tb", "KNOWN_FAILING"), 2)}
 
     cover = os.path.abspath(opts.cover) if opts.cover else None
