@@ -3,7 +3,7 @@ Formal proofs
 
 The properties that simulation misses most easily are proved with SymbiYosys on small configurations of the blocks that carry them: the FIFO and register slice of rtl/lib, the read ports of the fi_fft page ring, and the job table and dispatcher of fi_ctrl. Each harness in dv/formal instantiates the RTL, read with the Yosys ``read_slang`` frontend, and states its properties as immediate assertions in clocked blocks. The same properties are written as concurrent assertions in dv/sva/\*_formal_sva.sv and bound to the same modules, so every simulation that compiles dv/sva runs them as well.
 
-``make formal`` runs every task four at a time (``FORMAL_JOBS`` sets another number) and closes with ``formal: N passed, M failed``. It is not part of CI. A proof that ends undecided, runs into its time limit or cannot start counts as failed. The run also builds every formal checker of dv/sva with Verilator, and each build counts as one check. The work folders are in build/formal, one per task, with the counterexample traces of failed tasks.
+``make formal`` runs every task four at a time (``FORMAL_JOBS`` sets another number) and closes with ``formal: N passed, M failed``. ``.ci/run`` runs it after the mutants. A proof that ends undecided, runs into its time limit or cannot start counts as failed. The run also builds every formal checker of dv/sva with Verilator, and each build counts as one check. The work folders are in build/formal, one per task, with the counterexample traces of failed tasks.
 
 Method
 ------

@@ -458,12 +458,12 @@ The last run of ``make coverage`` with two jobs reached 99.0% of the lines and 9
 
 Most lines that fi_loops misses are entries of the span reciprocal of the pilot CFO, for symbol distances and long cyclic prefixes that the loop unit tests do not pair.
 
-That run took 11 minutes on a shared machine under a load of about 20. The slowest unit tests under coverage, test_ssb and test_lib, took about 5 minutes each, and a run with all seven unit tests at once cannot finish sooner. The target is not yet part of CI.
+That run took 11 minutes on a shared machine under a load of about 20. The slowest unit tests under coverage, test_ssb and test_lib, took about 5 minutes each, and a run with all seven unit tests at once cannot finish sooner. ``.ci/run`` runs the target with four unit tests at a time.
 
 Results
 -------
 
-On the last run on this revision, all 81 top-level tests pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -52.0 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
+On the last run of every test in ``dv/tb/TESTS``, all pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -52.0 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
 
 Disagreements
 -------------
