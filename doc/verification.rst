@@ -337,7 +337,7 @@ The points above are reached by construction of the tests. The covergroups of ``
    * - ``cg_event``
      - Reset and flush crossed with the main state seen at the ports: idle, search running, timeline placed, jobs queued, output in the last 2,000 cycles
 
-``make cover_top`` builds ``build/top_cover`` with ``--coverage-user``, runs the random seeds and the directed tests that reach the other bins (each writes its own data file), merges them with ``verilator_coverage`` and reports the bins hit with ``dv/tb/cover_report.py``. The target fails when the merged file is missing, cannot be parsed or holds no covergroup bins. A test that fails still counts, and one stopped by an assertion writes no data.
+``make cover_top`` builds ``build/top_cover`` with ``--coverage-user``, runs the random seeds and the directed tests that reach the other bins (each writes its own data file), merges them with ``verilator_coverage`` and reports the bins hit with ``dv/tb/cover_report.py``. The target fails when the merged file is missing, cannot be parsed or holds no covergroup bins. A test that fails still counts, and one stopped by an assertion writes no data. ``.ci/run`` runs it last and prints the bins hit and missed.
 
 On the fixed seeds of ``dv/tb/TESTS``, ``make cover_top`` hits 164 of the 170 bins. These bins were never hit:
 
