@@ -87,8 +87,8 @@ Measurements
      - Status
    * - Implementation loss
      - slot-average SINR of the bit-true model within 0.25 dB of the double model, input SNR -5 to 30 dB, ranks 1 to 4, 300 ns, Doppler up to 975 Hz
-     - sweep below on the double model (``make accuracy``), then ``compare-eq`` on the same case
-     - double model measured, comparison not yet run
+     - every sweep point on the bit-true model at N = 1024 and 4096 (``make impl_loss``), five points on the RTL (``make test_top``)
+     - met, largest slot difference 0.07 dB
    * - EVM floor
      - 256QAM, no noise or fading, -12 dBFS, EVM at or below -40 dB
      - static orthogonal channel, 16-bit input (``make accuracy``), then ``compare-evm``
@@ -394,9 +394,12 @@ The symbols are complex Gaussian samples, 4,000 trials a point at N = 256 and 1,
 Comparison with the bit-true model
 ----------------------------------
 
-No bit-true equalizer output and no bit-true CFO sweep existed when these figures were measured, so none of the three comparisons has been run. They are run by hand, outside CI, with the commands below.
+The bit-true C++ model and the RTL receive the same 16-bit samples as the double model through a case folder. The implementation loss is measured on the bit-true model at every sweep point by ``make impl_loss``, and on the RTL at five points by ``make test_top``. ``compare-evm`` and ``compare-crb`` are run by hand, outside CI.
 
-``python3 dv/pymodel/accuracy.py export --case DIR --point POINT`` writes one case. POINT is ``sinr:rank,snr,doppler,seed,variant`` (variant ``linear``, ``wiener`` or ``perre``) for a sweep point or ``evm:rank,fft_log2`` for the EVM case.
+Case folders
+~~~~~~~~~~~~
+
+``python3 dv/pymodel/accuracy.py export --case DIR --point POINT`` writes one case. POINT is ``sinr:rank,snr,doppler,seed,variant`` for a sweep point or ``evm:rank,fft_log2`` for the EVM case. The variant is ``linear``, ``wiener`` or ``perre``, and variants can be combined with ``+`` (``perre+wiener`` is per-element weights with Jakes-Wiener time weights). A sixth field of 12 (``sinr:3,30,10,1,linear,12``) selects the full carrier of N = 4096 and 273 PRBs.
 
 .. list-table::
    :header-rows: 1
@@ -404,6 +407,8 @@ No bit-true equalizer output and no bit-true CFO sweep existed when these figure
 
    * - File
      - Contents
+   * - case.txt
+     - one ``key value`` line each for fft_log2, scs, n_prb, slots, placement and samples, for the C++ loader
    * - scenario.json
      - numerology, slots, lead, job descriptors, channel and impairments
    * - rx0.hex .. rx3.hex
@@ -417,9 +422,526 @@ No bit-true equalizer output and no bit-true CFO sweep existed when these figure
    * - samples.npy, sent.npz
      - the samples and the transmitted symbols for the comparison
 
-The run places the timeline at the placement index with symbol 0 of slot 0, with the loops disabled, no backoff and a carrier phase step of 0, and dumps every m_eq beat as one line ``tdata tuser tlast``, with tdata in 16 and tuser in 8 hexadecimal digits. A line ``job INDEX TAG`` before a job's beats maps its tag to the line of descriptors.txt. Without such lines tags are taken in the order in which they first appear.
+``build/top/replay CASE BEATS [STAGES]`` runs a case on the bit-true model (``fim::Top``) with the receiver settings of the double model. The samples are read by ``fiw::Wave::load``.
 
-``python3 dv/pymodel/accuracy.py compare-eq --case DIR --beats FILE`` prints the double and bit-true slot SINR of every slot and fails when a counted slot loses more than 0.25 dB or an element is missing or flagged failed. ``compare-evm`` fails when the EVM of a job is above -40 dB. ``python3 dv/pymodel/accuracy.py compare-crb --estimates FILE`` reads lines ``n_fft cp snr_db error``, the error being the estimate minus the true CFO in subcarrier spacings, and fails when the variance of a group of at least 100 trials is more than 3 dB above the bound.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Setting
+     - Value
+   * - Numerology
+     - fft_log2, scs and n_prb of case.txt
+   * - Timeline
+     - placed at the placement index with symbol 0 of slot 0, both loops disabled
+   * - Window backoff, carrier step, NCO word
+     - 0
+   * - Coefficients
+     - the writes of coef.txt, before the first sample
+   * - Jobs
+     - the lines of descriptors.txt in order, with tags 0, 1, 2 and so on
+
+Every m_eq beat is dumped as one line ``tdata tuser tlast``, with tdata in 16 and tuser in 8 hexadecimal digits. A line ``job INDEX TAG`` before a job's beats maps its tag to the line of descriptors.txt. Without such lines tags are taken in the order in which they first appear. With STAGES the replay also writes every page and every RS estimate row with its exponent.
+
+``python3 dv/pymodel/accuracy.py compare-eq --case DIR --beats FILE`` prints the double and bit-true slot SINR of every slot. It fails when a counted slot differs from the double model by more than 0.25 dB in either direction or an element is missing or flagged failed. ``compare-evm`` fails when the EVM of a job is above -40 dB. ``python3 dv/pymodel/accuracy.py compare-crb --estimates FILE`` reads lines ``n_fft cp snr_db error``, the error being the estimate minus the true CFO in subcarrier spacings, and fails when the variance of a group of at least 100 trials is more than 3 dB above the bound.
+
+``python3 dv/pymodel/accuracy.py stages --case DIR --stages FILE`` locates a loss. It runs the double receiver on the bit-true pages, then also with the bit-true RS estimate rows, each page and estimate scaled onto the double one by a single least-squares factor. It prints the relative error of both stages and the slot SINR of each run, so that the loss splits into the FFT, the channel estimate and the rest of the chain (time interpolation, covariance and equalizer).
+
+Implementation-loss sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make impl_loss`` builds the replay program and runs ``accuracy.py loss`` with ``JOBS`` workers. Every waveform of the double sweep is synthesized once, and each receiver variant of it is written as a case, replayed and measured with the rule of ``compare-eq``. The same ranks, SNRs, Dopplers and variants are also run on the full carrier (N = 4096, 273 PRBs) with seed 1, because the number formats of the pages and estimates lose precision as the FFT grows. A point is one carrier, rank, SNR, Doppler and variant, with six counted slots at N = 1024 (seeds 1 to 3) and two at N = 4096. It passes when every counted slot is within 0.25 dB of the double model and no element is missing or failed. A variant that cannot be exported, replayed or measured fails its point with the error, and so does a point with fewer counted slots than expected.
+
+The target prints one line per point with the double and bit-true figures (the mean of the counted slot SINRs in dB), their difference, the largest difference of a single slot and the result. The lines are written to ``build/pymodel/impl_loss/summary_loss.txt`` and the slot rows to ``loss.json``. The case folders of failing variants are kept under ``cases/`` for ``compare-eq`` and ``stages``. The run closes with ``loss: N passed, M failed`` and exits with a non-zero status when a point fails.
+
+Loss on the RTL
+~~~~~~~~~~~~~~~
+
+Five top-level tests run a sweep point on the block. ``dv/tb/run_tests.py`` exports the case into ``build/top/cases/NAME`` before the simulation. The test loads the samples with ``fi_wave_load``, programs the numerology, placement, coefficients and jobs through the register sequences of the other PDSCH tests, keeps m_eq ready, and compares every m_eq beat and every RS, EQ and job record with the bit-true model. It then dumps the block's m_eq beats, and the runner measures them with ``compare-eq``. The test fails when either step fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Test
+     - Point
+     - Loss of the counted slots
+   * - ``loss_r4_975``
+     - ``sinr:4,20,975,1,linear``
+     - 0.00 and 0.00 dB
+   * - ``loss_r1_low``
+     - ``sinr:1,-5,10,2,linear``
+     - 0.00 and 0.00 dB
+   * - ``loss_r3_wiener``
+     - ``sinr:3,25,975,3,perre+wiener``
+     - 0.01 and 0.00 dB
+   * - ``loss_r3_4096``
+     - ``sinr:3,30,10,1,linear,12``
+     - 0.01 and 0.01 dB
+   * - ``loss_r4_4096``
+     - ``sinr:4,30,10,1,linear,12``
+     - 0.00 and 0.00 dB
+
+The tests at N = 1024 run in about 70 s each, and those at N = 4096 take about two minutes of CPU time each (five to six minutes on a loaded machine). In every one the block agrees with the bit-true model on every output.
+
+Loss results
+~~~~~~~~~~~~
+
+Every figure below was measured by ``make impl_loss``, and all 320 points pass. The run takes about 2,000 CPU seconds, which is about four and a half minutes on eight free cores. On a loaded machine with two workers it took 1,512 s. The tables give the loss of each point (double minus bit-true, in dB) with the settings of the SINR tables above.
+
+N = 1024, 68 PRBs, seeds 1 to 3, linear time interpolation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 1, 10 Hz
+     - rank 2, 10 Hz
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 1, 975 Hz
+     - rank 2, 975 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 0
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 15
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 20
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 25
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 30
+     - 0.04
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+
+N = 1024, Jakes-Wiener time weights:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 1, 10 Hz
+     - rank 2, 10 Hz
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 1, 975 Hz
+     - rank 2, 975 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 0
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 15
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 20
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 25
+     - 0.01
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+   * - 30
+     - 0.02
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.02
+     - 0.01
+     - 0.00
+     - 0.01
+
+N = 1024, per-element weights, linear time interpolation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 0
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 15
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 20
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 25
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 30
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+
+N = 4096, 273 PRBs, seed 1, linear time interpolation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 1, 10 Hz
+     - rank 2, 10 Hz
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 1, 975 Hz
+     - rank 2, 975 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 0
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 15
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 20
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 25
+     - 0.02
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 30
+     - 0.05
+     - 0.00
+     - 0.01
+     - 0.00
+     - -0.01
+     - 0.00
+     - 0.00
+     - 0.00
+
+N = 4096, Jakes-Wiener time weights:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 1, 10 Hz
+     - rank 2, 10 Hz
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 1, 975 Hz
+     - rank 2, 975 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 0
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 15
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 20
+     - 0.01
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 25
+     - 0.02
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+   * - 30
+     - 0.03
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.02
+     - 0.01
+     - 0.01
+     - 0.00
+
+N = 4096, per-element weights, linear time interpolation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - rank 3, 10 Hz
+     - rank 4, 10 Hz
+     - rank 3, 975 Hz
+     - rank 4, 975 Hz
+   * - -5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 0
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 5
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 10
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 15
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 20
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - 25
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+   * - 30
+     - 0.01
+     - 0.01
+     - 0.00
+     - 0.00
+
+The loss of a point stays between -0.01 and 0.05 dB, and the largest difference of a single slot is 0.07 dB (rank 1, 975 Hz, 30 dB, linear, N = 1024). The loss is largest at 30 dB SNR, where the double model's SINR is highest. The stage comparison at rank 1, 10 Hz and 30 dB on the full carrier gives a relative error of -56 dB for the pages, which costs 0.01 dB, and -53 dB for the RS estimate rows, which costs about 0.03 dB. At rank 3, 10 Hz and 30 dB at N = 1024 the estimate rows reach -50 dB and cost 0.01 dB.
+
+At low SNR and at rank 3 and 4 the error of a slot can be dominated by a few nearly singular elements whose unbiased outputs are far off, and small changes of the estimates then move the slot figure in either direction. This is why single slots show a small negative loss (at most -0.06 dB, rank 3, 975 Hz, 30 dB, Wiener).
 
 Sequence and table checks
 -------------------------
