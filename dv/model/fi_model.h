@@ -430,6 +430,7 @@ class Top {
   int order_error = 0;
   int ambiguous = 0;
   int unordered = 0;  // pilot inputs with a loop enabled and no order given
+  int stale_pages = 0;  // pages of an earlier placement that started after the latest one
 
   void reset();
   void add_job(const uint32_t w[24], int tag);

@@ -243,6 +243,8 @@ int fm_top_ambiguous() { return top.ambiguous; }
 
 int fm_top_unordered() { return top.unordered; }
 
+int fm_top_stale_pages() { return top.stale_pages; }
+
 // estimates of an earlier placement that found a record of their symbol, all or the gated ones
 int fm_top_stale(int gated) { return gated ? top.front.stale_gated : top.front.stale; }
 

@@ -84,6 +84,7 @@ void Top::run(int vectors) {
   pilots.clear();
   order_error = 0;
   ambiguous = 0;
+  stale_pages = 0;
   search.reset(cfg.log2, cfg.scs, ssb_mix);
   for (const FwAction& a : actions)
     if (a.flush && a.quiet) ingress.quiet.push_back({a.quiet_first, a.restart});
@@ -231,7 +232,17 @@ void Top::run(int vectors) {
     }
   };
 
-  // page of an event whose vectors are all in, clip flags from the symbol's own vectors
+  // epoch of the latest event from an output index on, set by placements and flushes
+  std::vector<std::pair<int, uint32_t>> epoch_from;
+  auto epoch_at = [&](uint32_t index) {
+    int epoch = 0;
+    for (auto& x : epoch_from)
+      if ((int32_t)(index - x.second) >= 0) epoch = x.first;
+    return epoch;
+  };
+
+  // page of an event whose vectors are all in, clip flags from the symbol's own vectors. A page
+  // that starts after the timeline was placed again belongs to no job.
   size_t next_page = 0;
   auto make_pages = [&](uint32_t end, bool final_pass) {
     while (next_page < events.size()) {
@@ -240,6 +251,11 @@ void Top::run(int vectors) {
       int n = 1 << e.log2;
       uint32_t need = final_pass ? w0 + (uint32_t)n : e.start + (uint32_t)(e.cp + n);
       if ((int32_t)(end - need) < 0) break;
+      if (e.epoch != epoch_at(w0)) {
+        stale_pages++;
+        next_page++;
+        continue;
+      }
       check_fit(e);
       Page p;
       p.slot = e.slot;
@@ -280,6 +296,7 @@ void Top::run(int vectors) {
     if (fw_nco) ingress.nco_now(cfg.nco_word);
     if (place_valid) {
       front.place();
+      epoch_from.push_back({front.epoch, ingress.out_index});
       events.push_back(front.next_event(true, place_index, place_sym, place_slot));
       placed = true;
     }
@@ -328,12 +345,14 @@ void Top::run(int vectors) {
       } else if (a.flush) {
         ingress.flush(!a.quiet);
         front.flush();
+        epoch_from.push_back({0, ingress.out_index});
         placed = false;
         next_est = events.size();
         applied = estimates.size();
         rho = 0x8000;
       } else {
         front.place();
+        epoch_from.push_back({front.epoch, ingress.out_index});
         events.push_back(front.next_event(true, a.index, a.sym, a.slot));
         placed = true;
       }

@@ -173,6 +173,7 @@ package fi_tb_pkg;
   import "DPI-C" function int fm_top_order_error();
   import "DPI-C" function int fm_top_ambiguous();
   import "DPI-C" function int fm_top_unordered();
+  import "DPI-C" function int fm_top_stale_pages();
   import "DPI-C" function int fm_top_search_done();
   import "DPI-C" function int fm_top_stale(int gated);
   import "DPI-C" function int fm_top_npilot_errors();

@@ -1186,3 +1186,66 @@ class fi_test_flush_clip extends fi_test_pdsch;
     check_job_records();
   endtask
 endclass
+
+// a job of slot 3 with its RS in symbol 7, and the timeline placed again in the middle of symbol
+// 6 with that symbol one slot later: the page of the old (3, 7) starts after the placement and
+// belongs to no job, so the job is served from the pages of the new placement
+class fi_test_replace_jobs extends fi_test_pdsch;
+  longint accept[$];
+  int replace_vector = -1;
+  int replace_index;
+
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  virtual function void configure();
+    nslots = 6;
+    for (int sl = 0; sl < nslots; sl++) begin
+      fi_desc d = pdsch(1, 1, 0, 14'h0080, 0, 17);
+      d.slot = 16'(sl);
+      if (sl == 3) d.data_mask = 16'h3f00;
+      jobs.push_back(d);
+      qm.push_back(4);
+      late_flag.push_back(sl != 3);
+    end
+    super.configure();
+    // the new slot 3 is the waveform's slot 4, which carries the DMRS of the job
+    jobs[4].cinit = jobs[3].cinit;
+  endfunction
+
+  task automatic record_beats();
+    forever begin
+      @(posedge vif.aclk);
+      if (vif.aresetn && vif.rx_tvalid[0] && vif.rx_tready[0]) accept.push_back(longint'(vif.cycle));
+    end
+  endtask
+
+  task automatic actions();
+    int n;
+    at_sample(symbol_start(3, 6) + (1 << log2) / 128 * 9 + (1 << log2) / 2);
+    replace_index = int'(symbol_start(4, 6));
+    fw.wr(R_PLACE_INDEX, 32'(replace_index));
+    fw.wr(R_PLACE_POS, {16'd3, 16'd6});
+    fw.wr(R_PLACE_CMD, 32'd1);
+    n = 0;
+    while (n < accept.size() && accept[n] < longint'(vif.cycle)) n++;
+    replace_vector = n;
+    fi_log::info($sformatf("placed again after %0d vectors, (3, 6) at index %0d", replace_vector,
+                           replace_index));
+  endtask
+
+  virtual task automatic model_setup();
+    super.model_setup();
+    if (replace_vector >= 0) fm_top_place_at(replace_vector, replace_index, 6, 3);
+  endtask
+
+  task run();
+    fork
+      record_beats();
+    join_none
+    super.run();
+    fi_log::info($sformatf("%0d pages of the old placement started after it", fm_top_stale_pages()));
+    fi_log::check(fm_top_stale_pages() > 0, "no page of the old placement started after the new one");
+  endtask
+endclass
