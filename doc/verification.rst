@@ -69,6 +69,8 @@ Running
 
 ``make test_top`` builds ``build/top`` (about four minutes for the whole design) and runs every test of ``dv/tb/TESTS`` in parallel, each from random initial state (``+verilator+rand+reset+2``) on its own fixed seed. A test passes when its log ends with ``TEST name PASS`` and the simulation exits cleanly. A crash, a timeout, a missing result line or an assertion counts as a failure. Logs are written to ``build/top/logs``. The closing line is ``top: N passed, M failed``. Tests listed in ``dv/tb/KNOWN_FAILING`` are run and printed separately as known failures, and they do not count in the closing line or the exit status. ``python3 dv/tb/run_tests.py --only NAME`` runs single tests. A test can also be run directly as ``build/top/obj/Vtb_top +test=NAME +seed=N``. ``pdsch_custom`` takes one job from plusargs (``+log2``, ``+nprb``, ``+type``, ``+rank``, ``+start``, ``+count``, ``+rs``, ``+eqmode``, ``+kernel``, ``+bundle``, ``+tmode``, ``+perre``, ``+snr``, ``+fading``) to narrow a disagreement down, ``+debug_front`` and ``+debug_rs`` log the CP estimates and RS records next to the model's, and ``+dry`` answers every register access without the bus, so that a test's model and waveform run alone.
 
+Tests of kind ``loss`` in ``dv/tb/TESTS`` name a sweep point (``point=sinr:...``). The runner writes its case folder into ``build/top/cases/NAME`` with the double model's export before the simulation and passes it as ``+case``. After the simulation it runs ``compare-eq`` on the m_eq beats that the test dumped (``+beats``), and the test fails when either the simulation or the comparison fails. The log closes with the comparison, and the result line gives the loss of every counted slot.
+
 Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS, the QAM mapper and the OFDM modulator with the carrier phase against py3gpp. ``model_self`` runs the model on synthesized waveforms and requires the EVM floor without noise, the detection of the cell and SSB index with error-free PBCH decisions, correct search peaks at 0 and plus or minus 30 kHz, and the loops settling on a frequency offset.
 
 Random stimulus
@@ -261,6 +263,12 @@ Tests
    * - ``random_numerology``, ``random_flush``, ``random_reset``
      - The same with a narrower carrier armed under traffic, a flush under traffic, a reset under traffic
      - DR5, DR6
+   * - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``
+     - A point of the implementation-loss sweep exported by the double model (rank 4 at 975 Hz and 20 dB, rank 1 at -5 dB, rank 3 per element with Jakes-Wiener time weights at 975 Hz and 25 dB): every output against the model, then the slot SINR of the block's m_eq beats within 0.25 dB of the double model
+     -
+   * - ``loss_r3_4096``, ``loss_r4_4096``
+     - The same at N = 4096 and 273 PRBs, rank 3 and rank 4 at 30 dB and 10 Hz
+     -
 
 Invariants
 ----------
@@ -329,7 +337,7 @@ The points above are reached by construction of the tests. The covergroups of ``
    * - ``cg_event``
      - Reset and flush crossed with the main state seen at the ports: idle, search running, timeline placed, jobs queued, output in the last 2,000 cycles
 
-``make cover_top`` builds ``build/top_cover`` with ``--coverage-user``, runs the random seeds and the directed tests that reach the other bins (each writes its own data file), merges them with ``verilator_coverage`` and reports the bins hit with ``dv/tb/cover_report.py``. The target fails when the merged file is missing, cannot be parsed or holds no covergroup bins. A test that fails still counts, and one stopped by an assertion writes no data.
+``make cover_top`` builds ``build/top_cover`` with ``--coverage-user``, runs the random seeds and the directed tests that reach the other bins (each writes its own data file), merges them with ``verilator_coverage`` and reports the bins hit with ``dv/tb/cover_report.py``. The target fails when the merged file is missing, cannot be parsed or holds no covergroup bins. A test that fails still counts, and one stopped by an assertion writes no data. ``.ci/run`` runs it last and prints the bins hit and missed.
 
 On the fixed seeds of ``dv/tb/TESTS``, ``make cover_top`` hits 164 of the 170 bins. These bins were never hit:
 
@@ -378,22 +386,84 @@ Targets
    * - Residual CFO of the loops at most 2% of the spacing after convergence, 0 dB in fading
      - ``loops_fading``, figure in its log
      - ``make test_top``
+   * - Implementation loss 0.25 dB against the double model
+     - ``accuracy.py loss`` on the bit-true model at every sweep point
+     - ``make impl_loss``
+   * - Implementation loss on the RTL
+     - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``, ``loss_r3_4096``, ``loss_r4_4096``, figures in their logs
+     - ``make test_top``
 
-The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss of the bit-true chain against the double-precision model has not been measured (README, known issues).
+The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss, its settings and its results are described in the accuracy document.
 
 Line coverage
 -------------
 
-``make coverage`` rebuilds every unit test of dv/unit with Verilator line coverage (line and branch points) in a copy of the repository under build/coverage, in which the files are links to the repository. Each simulation run writes its own coverage file, the files are merged with verilator_coverage, and the RTL figures are computed per unit and for the whole RTL, with testbench files left out. A point counts once per source position, whichever instance reached it. The target closes with ``coverage: line X%, branch Y%`` and fails when either figure is under 90%, listing the worst files. It also fails when a unit test writes no coverage data.
+``make coverage`` rebuilds every unit test of dv/unit with Verilator line coverage (line and branch points) in a copy of the repository under build/coverage, in which the files are links to the repository. Each simulation run writes its own coverage file, the files are merged with verilator_coverage, and the RTL figures are computed per unit and for the whole RTL, with testbench files left out. A point counts once per source position, whichever instance reached it. The target prints the closing line and run time of every unit test, and closes with ``coverage: line X%, branch Y%``. It fails when either figure is under 90%, listing the worst files, and when a unit test writes no coverage data. ``COVERAGE_JOBS`` sets how many unit tests run at once (2 by default).
 
-Exclusions are listed in dv/coverage/exclusions.txt, each with its reason. A target is a file, a line range or the body of a named function. Only code that cannot run in hardware is excluded: constant functions evaluated while parameters are elaborated, the table read only by them, and the top level, which contains only instances. Constant tables read by the hardware are counted like any other code, so every entry that no test looks up is reported as missed.
+Exclusions are listed in dv/coverage/exclusions.txt, each with its reason. A target is a file, a line range or the body of a named function. Two kinds of code are excluded. The first is code that cannot run in hardware: constant functions evaluated while parameters are elaborated, the table read only by them, and the top level, which contains only instances. The second is code that only an input refused at commit can reach, and default arms whose index stays in range. Its reason names the commit check of the register section that refuses the input (cause PATTERN, SCALE or SSB), the order in which fi_ctrl lists estimate entries, or the range of the index. This covers power scale 0, unit spans and comb spacings of 1 and 3, symbol distances of 14 and 15, linear time weights for entries in descending symbol order, the search rotations of pairs 2 and 3 at 30 kHz, and the residual scales of a comb without cover codes at ratio codes other than 1. The kernel tap positions that no pattern selects were found by running ``tap_plan`` of the channel-estimation model over every pattern and offset that the pattern rules accept, PRB counts 1 to 8 and bundle codes 0 to 2. Every other table entry read by the hardware is counted like any other code, so an entry that no test looks up is reported as missed.
 
-The last run, on an earlier revision of the RTL, reached 83.6% of the lines and 98.1% of the branches. The missed lines were mostly entries of the constant tables of fi_ls, fi_finterp and fi_tinterp, which the unit tests look up only in part. The target has not been run on this revision and is not part of CI.
+The channel-estimation unit test looks up every table entry that a descriptor accepted by fi_ctrl can select. A stream of 255 one-PRB jobs carries every power scale from 1 to 255. Short jobs give each pattern family (comb with and without cover codes, pair at spacings 2, 4 and 6) one and three layers in a CDM group under every kernel, and cover both subcarrier spacings and every symbol distance from 1 to 13. The remaining misses are saturation and zero-operand arms and a few control branches that no unit test reaches.
+
+The last run of ``make coverage`` with two jobs reached 99.0% of the lines and 98.9% of the branches of the RTL, with every unit test passing. Without the exclusions of the second kind the same run gives 96.5% of the lines and 98.9% of the branches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - cpml
+     - 95.8% (46 of 48)
+     - 99.1% (113 of 114)
+   * - ctrl
+     - 99.4% (326 of 328)
+     - 97.9% (415 of 424)
+   * - eq
+     - 97.6% (369 of 378)
+     - 98.2% (375 of 382)
+   * - fft
+     - 100.0% (617 of 617)
+     - 100.0% (204 of 204)
+   * - finterp
+     - 100.0% (243 of 243)
+     - 98.4% (63 of 64)
+   * - ingress
+     - 98.8% (317 of 321)
+     - 99.0% (97 of 98)
+   * - lib
+     - 100.0% (347 of 347)
+     - 100.0% (132 of 132)
+   * - loops
+     - 85.2% (92 of 108)
+     - 98.8% (160 of 162)
+   * - ls
+     - 99.8% (810 of 812)
+     - 98.4% (364 of 370)
+   * - pilot
+     - 100.0% (12 of 12)
+     - 100.0% (36 of 36)
+   * - search
+     - 99.7% (385 of 386)
+     - 100.0% (286 of 286)
+   * - ssb
+     - 98.5% (198 of 201)
+     - 99.6% (279 of 280)
+   * - tinterp
+     - 100.0% (74 of 74)
+     - 100.0% (58 of 58)
+   * - Total
+     - 99.0% (3,836 of 3,875)
+     - 98.9% (2,582 of 2,610)
+
+Most lines that fi_loops misses are entries of the span reciprocal of the pilot CFO, for symbol distances and long cyclic prefixes that the loop unit tests do not pair.
+
+That run took 11 minutes on a shared machine under a load of about 20. The slowest unit tests under coverage, test_ssb and test_lib, took about 5 minutes each, and a run with all seven unit tests at once cannot finish sooner. ``.ci/run`` runs the target with four unit tests at a time.
 
 Results
 -------
 
-On the last run of every test in ``dv/tb/TESTS``, all pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -43.3 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
+On the last run of every test in ``dv/tb/TESTS``, all pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -52.0 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
 
 Disagreements
 -------------
