@@ -17,13 +17,3 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
 4. registers, Descriptor layout
    Expected: unstated whether reserved descriptor bits read back. The testbench writes them
    as zero and compares only named bits (reg_rw).
-
-5. registers, Job life and Page ownership (page starts and drops of an earlier placement epoch)
-   Stimulus: replace_jobs, seed 111. A PDSCH job of slot 3 with its RS in symbol 7 and data in
-   symbols 8 to 13, and the timeline placed again in the middle of (3, 6) with that symbol one
-   slot later, so that the page of the old (3, 7) starts after the placement.
-   Expected: a page start of an earlier epoch is matched to no job, so the job takes the pages
-   of the new placement (the model skips the old page).
-   Seen: the RS record of symbol 7 and every m_eq beat of symbols 8 to 13 differ from the model
-   (RS word 2 000b47ee, model 000b4b0c), because fi_ctrl gave the job the old page. The test
-   passes with the fi_ctrl change that keeps such pages out of job matching.
