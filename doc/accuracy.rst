@@ -74,6 +74,8 @@ Its bound is derived as "Carrier Frequency Offset Estimator for OFDMA Mode of WM
 
 in squared subcarrier spacings, with SNR = sigma_s^2 / sigma_w^2. At N = 4096 (cp = 288) it is 3.30e-5 at 0 dB and 2.21e-7 at 20 dB, and at N = 256 (cp = 18) 5.28e-4 and 3.54e-6.
 
+On the RTL, the cpml cases ``n256_crb0`` and ``n256_crb10`` of ``make test_front`` measure 0.22 dB and 0.44 dB above the bound at 0 and 10 dB (N = 256, 300 symbols each).
+
 Measurements
 ------------
 

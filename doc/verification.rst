@@ -389,6 +389,9 @@ Targets
    * - Residual CFO of the loops at most 2% of the spacing after convergence, 0 dB in fading
      - ``loops_fading``, figure in its log
      - ``make test_top``
+   * - CFO variance within 3 dB of its bound on the RTL, N = 256 at 0 and 10 dB
+     - cpml ``n256_crb0``, ``n256_crb10``, figures in their logs
+     - ``make test_front``
    * - Implementation loss 0.25 dB against the double model
      - ``accuracy.py loss`` on the bit-true model at every sweep point
      - ``make impl_loss``
@@ -396,7 +399,7 @@ Targets
      - ``loss_r4_975``, ``loss_r1_low``, ``loss_r3_wiener``, ``loss_r3_4096``, ``loss_r4_4096``, figures in their logs
      - ``make test_top``
 
-The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. The implementation loss, its settings and its results are described in the accuracy document.
+The CFO estimator's bound is measured by ``make crb_front`` on the bit-true model of fi_cpml. Two of its points are repeated on the RTL by the cpml cases ``n256_crb0`` and ``n256_crb10`` of ``make test_front``. Each runs 300 symbols at 30 kHz with the level (-12 dBFS) and CFO range of the sweep, and compares every estimate exactly with the model. The case fails when the variance of the RTL estimates of the fractional CFO, taken against the true CFO of the stimulus, is more than 3 dB above the bound. Because the long cyclic prefix of symbol 0 gives more products, the bound of a case is the mean of the bounds of its symbols. The implementation loss, its settings and its results are described in the accuracy document.
 
 Line coverage
 -------------

@@ -12,6 +12,9 @@ import numpy as np
 
 import front_model as model
 
+LEVEL = -12.0
+CFO_SPAN = 0.45
+
 
 def cordic_vector_array(x, y):
     """Vectorized copy of front_model.cordic_vector."""
@@ -44,7 +47,7 @@ def cordic_vector_array(x, y):
 def estimate(rng, log2n, snr_db, trials, level_dbfs):
     n = 1 << log2n
     cp = 9 << (log2n - 7)
-    eps = rng.uniform(-0.45, 0.45, size=trials)
+    eps = rng.uniform(-CFO_SPAN, CFO_SPAN, size=trials)
     shape = (trials, cp, model.NANT)
     signal = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) / math.sqrt(2)
     index = np.arange(cp)[None, :, None]
@@ -106,7 +109,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--trials", type=int, default=2000)
     parser.add_argument("--seed", type=int, default=11)
-    parser.add_argument("--level", type=float, default=-12.0, help="input level per antenna, dBFS")
+    parser.add_argument("--level", type=float, default=LEVEL, help="input level per antenna, dBFS")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     for n, snr_db, figure in DOCUMENTED:

@@ -8,6 +8,7 @@ import random
 
 import numpy as np
 
+import crb_sweep
 import front_model as model
 
 # name: scs, log2n, first symbol, symbols, window, snr, acq log2 (-1 none), late, pre
@@ -22,6 +23,13 @@ CASES = {
     "n256_drift": (0, 8, 1, 26, 6, 25.0, -1, False, 200),
 }
 
+# cramer-rao points on the rtl, at the level and cfo range of crb_sweep.py. They are kept out
+# of CASES and written last because a case's seed follows its position in the list.
+CRB_CASES = {
+    "n256_crb0": (1, 8, 1, 300, 0, 0.0, -1, False, 200),
+    "n256_crb10": (1, 8, 1, 300, 0, 10.0, -1, False, 200),
+}
+
 # the flush case stops in the middle of this symbol's second half and resumes three symbols later
 FLUSH_SYMBOL = 6
 RESUME_AFTER = 3
@@ -32,12 +40,18 @@ DRIFT_STEPS = {3: 1, 7: 1, 11: 1, 15: 1, 19: -1, 22: -1}
 
 
 def write_case(out_dir, name, seed):
-    scs, log2n, first_sym, nsym, win, snr, acq_len, late, pre = CASES[name]
+    bound_check = name in CRB_CASES
+    scs, log2n, first_sym, nsym, win, snr, acq_len, late, pre = CRB_CASES[name] if bound_check else CASES[name]
     rng = np.random.default_rng(seed)
     prng = random.Random(seed)
-    cfo = prng.uniform(-0.49, 0.49)
-    delay = prng.randint(-4, 4) if win >= 4 else 0
-    level = prng.uniform(-18.0, -8.0)
+    if bound_check:
+        cfo = prng.uniform(-crb_sweep.CFO_SPAN, crb_sweep.CFO_SPAN)
+        delay = 0
+        level = crb_sweep.LEVEL
+    else:
+        cfo = prng.uniform(-0.49, 0.49)
+        delay = prng.randint(-4, 4) if win >= 4 else 0
+        level = prng.uniform(-18.0, -8.0)
     gate = 0xE666 if snr > 5 else 0x4000
     slips = [0] * nsym
     if name == "n256_drift":
@@ -81,6 +95,7 @@ def write_case(out_dir, name, seed):
     events = []
     expect = []
     acqs = []
+    bounds = []
     for index, (start, cp, sym) in enumerate(starts):
         if sym == 0 and index > 0:
             slot = (slot + 1) & 0xFFFF
@@ -93,6 +108,7 @@ def write_case(out_dir, name, seed):
         fields, acq = cpml.estimate(vectors, start, cp, log2n, win, late=is_late, slip=slips[index])
         time, cfo_est, metric, gated, drift, sco = fields
         expect.append((sym, slot, time & 0xFF, cfo_est, metric, gated, drift & 3, sco & 0xFFFF))
+        bounds.append(crb_sweep.crb(snr, model.NANT * cp))
         if acq is not None:
             acqs.append((acq[0] & 0xFFFFFFFF, acq[1] & 0xFFFFFFFF, acq[2] & 0xFFFFFFFF, acq[3]))
 
@@ -101,8 +117,11 @@ def write_case(out_dir, name, seed):
     with open(os.path.join(case_dir, "case.txt"), "w", encoding="ascii") as handle:
         handle.write(
             f"{base} {win} {gate} {acq_len} {nvec} {len(events)} {len(acqs)} {1 if late else 0} "
-            f"{len(expect)} {flush_at} {resume}\n"
+            f"{len(expect)} {flush_at} {resume} {1 if bound_check else 0}\n"
         )
+    if bound_check:
+        with open(os.path.join(case_dir, "crb.txt"), "w", encoding="ascii") as handle:
+            handle.write(f"{cfo:.12e} {sum(bounds) / len(bounds):.12e}\n")
     with open(os.path.join(case_dir, "vectors.hex"), "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
     with open(os.path.join(case_dir, "events.txt"), "w", encoding="ascii") as handle:
@@ -131,7 +150,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("cases", nargs="*", default=sorted(CASES))
+    parser.add_argument("cases", nargs="*", default=sorted(CASES) + sorted(CRB_CASES))
     args = parser.parse_args()
     for offset, name in enumerate(args.cases):
         write_case(args.out, name, args.seed * 1000 + offset)

@@ -2,8 +2,9 @@
 
 module tb_cpml;
 
-  localparam MAX_VEC = 32768;
-  localparam MAX_EVENT = 64;
+  localparam MAX_VEC = 131072;
+  localparam MAX_EVENT = 512;
+  localparam real BOUND_LIMIT_DB = 3.0;
   localparam WATCHDOG = 400000;
 
   reg                  aclk = 1'b0;
@@ -57,6 +58,10 @@ module tb_cpml;
     int errors;
     int checked;
     int acq_checked;
+    bit bound_check;
+    real true_cfo;
+    real square_sum;
+    int square_count;
 
     function void check_est(logic [`FI_EST_W-1:0] value, logic [15:0] sco_value);
       int unsigned got [8];
@@ -69,6 +74,9 @@ module tb_cpml;
       got[5] = value[`FI_EST_GATE_LSB];
       got[6] = value[`FI_EST_DRIFT_LSB+:2];
       got[7] = sco_value;
+      if (bound_check) begin
+        add_cfo_error(value[`FI_EST_CFO_LSB+:16]);
+      end
       if (exp_rows.size() < 8) begin
         $display("ERROR: unexpected estimate sym %0d slot %0d", got[0], got[1]);
         errors++;
@@ -90,6 +98,15 @@ module tb_cpml;
         errors++;
       end
       checked++;
+    endfunction
+
+    // error in subcarrier spacings, wrapped to half a spacing
+    function void add_cfo_error(logic [15:0] cfo);
+      real error;
+      error = real'($signed(cfo)) / 65536.0 - true_cfo;
+      error = error - $floor(error + 0.5);
+      square_sum += error * error;
+      square_count++;
     endfunction
 
     function void check_acq(logic [111:0] value);
@@ -141,6 +158,8 @@ module tb_cpml;
   int unsigned nexp;
   int flush_at;
   int resume;
+  int unsigned bound_check;
+  real bound;
   int announced;
   int requests;
   int cycle;
@@ -163,7 +182,7 @@ module tb_cpml;
     end
     code = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
         base,
         win,
         gate,
@@ -174,9 +193,28 @@ module tb_cpml;
         late,
         nexp,
         flush_at,
-        resume
+        resume,
+        bound_check
     );
     $fclose(fd);
+    if (code != 12) begin
+      $display("ERROR: %s/case.txt has %0d of 12 fields", case_dir, code);
+      $display("cpml %s: FAIL", case_dir);
+      $finish;
+    end
+    if (bound_check != 0) begin
+      fd   = $fopen({case_dir, "/crb.txt"}, "r");
+      code = (fd == 0) ? 0 : $fscanf(fd, "%f %f", board.true_cfo, bound);
+      if (fd != 0) begin
+        $fclose(fd);
+      end
+      if (code != 2 || bound <= 0.0) begin
+        $display("ERROR: no true cfo and bound in %s/crb.txt", case_dir);
+        $display("cpml %s: FAIL", case_dir);
+        $finish;
+      end
+      board.bound_check = 1;
+    end
     $readmemh({case_dir, "/vectors.hex"}, vectors, 0, nvec - 1);
     fd = $fopen({case_dir, "/events.txt"}, "r");
     for (int k = 0; k < nevent; k++) begin
@@ -329,6 +367,26 @@ module tb_cpml;
     end
     $display("cpml %s: %0d estimates, %0d acquisition outputs checked", case_dir, board.checked,
              board.acq_checked);
+
+    // cfo error variance of the rtl estimates against the cramer-rao bound
+    if (board.bound_check) begin
+      real variance;
+      real ratio_db;
+      if (board.square_count == 0) begin
+        $display("ERROR: no estimates for the cfo variance");
+        board.errors++;
+      end else begin
+        variance = board.square_sum / board.square_count;
+        ratio_db = 10.0 * $log10(variance / bound);
+        $display(
+            "cpml %s: cfo error variance %.3e over %0d estimates, bound %.3e, ratio %.2f dB (limit %.1f dB)",
+            case_dir, variance, board.square_count, bound, ratio_db, BOUND_LIMIT_DB);
+        if (!(ratio_db <= BOUND_LIMIT_DB)) begin
+          $display("ERROR: cfo error variance above the bound limit");
+          board.errors++;
+        end
+      end
+    end
     if (board.errors == 0) begin
       $display("cpml %s: PASS", case_dir);
     end else begin
