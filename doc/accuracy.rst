@@ -459,7 +459,7 @@ The target prints one line per point with the double and bit-true figures (the m
 Loss on the RTL
 ~~~~~~~~~~~~~~~
 
-Five top-level tests run a sweep point on the block. ``dv/tb/run_tests.py`` exports the case into ``build/top/cases/NAME`` before the simulation. The test loads the samples with ``fi_wave_load``, programs the numerology, placement, coefficients and jobs through the register sequences of the other PDSCH tests, keeps m_eq ready, and compares every m_eq beat and every RS, EQ and job record with the bit-true model. It then dumps the block's m_eq beats, and the runner measures them with ``compare-eq``. The test fails when either step fails.
+Five top-level tests run a sweep point on the block, and ``loss_evm_4096`` runs the EVM point the same way. ``dv/tb/run_tests.py`` exports the case into ``build/top/cases/NAME`` before the simulation. The test loads the samples with ``fi_wave_load``, programs the numerology, placement, coefficients and jobs through the register sequences of the other PDSCH tests, keeps m_eq ready, and compares every m_eq beat and every RS, EQ and job record with the bit-true model. It then dumps the block's m_eq beats, and the runner measures them with ``compare-eq`` (``compare-evm`` for the EVM point, limit -40 dB). The test fails when either step fails. ``loss_evm_4096`` (``evm:4,12``) gave -53.85 dB.
 
 .. list-table::
    :header-rows: 1

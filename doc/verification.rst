@@ -272,6 +272,9 @@ Tests
    * - ``loss_r3_4096``, ``loss_r4_4096``
      - The same at N = 4096 and 273 PRBs, rank 3 and rank 4 at 30 dB and 10 Hz
      -
+   * - ``loss_evm_4096``
+     - The EVM point of the double model (N = 4096, 273 PRBs, rank 4, 256QAM, no noise or fading, -12 dBFS): every output against the model, then the EVM of the block's m_eq beats at or below -40 dB with ``compare-evm``
+     -
 
 Invariants
 ----------
@@ -381,7 +384,7 @@ Targets
      - ``latency_dmrs3``, figure in its log
      - ``make test_top``
    * - EVM floor -40 dB, 256QAM without noise
-     - ``model_self`` on the model, ``pdsch_r1`` on the RTL against it
+     - ``model_self`` on the model, ``pdsch_r1`` on the RTL against it, ``loss_evm_4096`` on the RTL with the figure in its log
      - ``make test_top``
    * - EVM floor on the bit-true model at every rank, equalizer mode and FFT size up to 4096 points
      - ``model_check floor``, worst case printed

@@ -40,7 +40,8 @@ def run_test(entry, timeout, cover=None):
         # the case folder is written by the double model before the run and measured after it
         beats = os.path.join(case, "beats.txt")
         prepare = accuracy + ["export", "--case", case, "--point", entry["point"]]
-        measure = accuracy + ["compare-eq", "--case", case, "--beats", beats]
+        compare = "compare-evm" if entry["point"].startswith("evm:") else "compare-eq"
+        measure = accuracy + [compare, "--case", case, "--beats", beats]
         cmd = [sim, f"+test={name}", "+verilator+rand+reset+2", f"+verilator+seed+{entry['seed']}",
                f"+seed={entry['seed']}", f"+case={case}", f"+beats={beats}"] + args
     elif kind == "sim":
@@ -83,15 +84,21 @@ def run_test(entry, timeout, cover=None):
                                       timeout=300)
                 report, loss_code = loss.stdout, loss.returncode
             except (subprocess.TimeoutExpired, OSError) as err:
-                report, loss_code = f"compare-eq did not run: {err}\n", 1
+                report, loss_code = f"{compare} did not run: {err}\n", 1
             out.write(report)
         elapsed = time.time() - start
-        counted = [l for l in re.findall(r"^slot \d+ .*$", report, re.M) if "warm-up" not in l]
+        if compare == "compare-evm":
+            counted = re.findall(r"^job \d+ .*$", report, re.M)
+            figure, pattern = "EVM", r"EVM (-?[\d.]+) dB"
+        else:
+            counted = [l for l in re.findall(r"^slot \d+ .*$", report, re.M) if "warm-up" not in l]
+            figure, pattern = "loss", r"loss (-?[\d.]+) dB"
         failing = [l for l in counted if l.endswith("FAIL")]
         if loss_code != 0 or not counted:
-            text += "\nERROR compare-eq: " + (failing or counted or [report.strip()[-160:] or "no output"])[0] + "\n"
+            text += f"\nERROR {compare}: " + (failing or counted or [report.strip()[-160:] or "no output"])[0] + "\n"
             code = code or 1
-        loss_note = " loss " + "/".join(re.search(r"loss (-?[\d.]+) dB", l).group(1) for l in counted) + " dB"
+        found = [re.search(pattern, l) for l in counted]
+        loss_note = f" {figure} " + "/".join(m.group(1) if m else "?" for m in found) + " dB"
     if kind in ("sim", "loss"):
         m = re.search(rf"^TEST {re.escape(name)} (PASS|FAIL)(.*)$", text, re.M)
         if code != 0 and not m:
