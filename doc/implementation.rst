@@ -190,11 +190,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 40
      - +1,225.4
    * - fi_loops
-     - 28,768
-     - 3,896
-     - 4,251
+     - 38,128
+     - 5,191
+     - 5,469
      - 0
-     - +1,220.5
+     - +1,111.7
    * - fi_fft
      - 408,565
      - 421,741
@@ -214,11 +214,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 0
      - +1,321.8
    * - fi_ls
-     - 417,030
-     - 64,985
-     - 32,603
+     - 420,228
+     - 65,269
+     - 32,683
      - 76
-     - +818.3
+     - +790.7
    * - fi_finterp
      - 398,090
      - 52,955
@@ -232,11 +232,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 396
      - +994.0
    * - fi_ctrl
-     - 122,189
-     - 16,261
-     - 12,565
+     - 124,566
+     - 16,495
+     - 12,567
      - 12
-     - +307.5
+     - +248.1
    * - fi_eq
      - 1,568,986
      - 232,805
@@ -244,7 +244,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +434.0
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (307.5 ps). fi_search had 501,338 cells before its redesign. The lines of fi_cpml, fi_fft, fi_ssb, fi_pilot, fi_finterp and fi_tinterp are from runs on an earlier revision of the tree in which the RTL of these units was the same.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_ingress, fi_loops, fi_ls and fi_ctrl were measured on the current RTL. The lines of fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from runs on an earlier revision in which the RTL of these units was the same. The lines of fi_cpml, fi_fft, fi_search and fi_eq come from the revision before their last changes and have not been measured since: the placement epoch in fi_cpml and fi_fft, the page epoch outputs and one removed clear in fi_fft, the size decode of fi_search and the lower triangle of the fi_eq MSE stage. Each change adds or removes a few registers or a small mux.
 
 fi_eq
 ~~~~~
@@ -336,21 +336,21 @@ Measured with ``make synth UNIT=link`` from the unit runs above.
    * - Figure
      - fi_irx
    * - Cells
-     - 3,797,423
+     - 3,812,358
    * - Area
-     - 1,363,080 um2
+     - 1,364,894 um2
    * - Flops
-     - 301,459
+     - 302,759
    * - Macros
      - 1,827
    * - Worst setup slack
-     - +307.5 ps (inside fi_ctrl)
+     - +248.1 ps (inside fi_ctrl)
    * - Worst setup slack between units
-     - +704.4 ps
+     - +656.0 ps
    * - Violating endpoints
      - 0
 
-The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41 fakeram7_256x34, 13 fakeram7_64x25, 5 fakeram7_128x64, 4 fakeram7_64x256, 342 fakeregfile_32x46, 34 fakeregfile_128x64 and 6 fakeregfile_64x64. The worst path inside a unit is that of fi_ctrl, from page_drop_slot[2] to u_jobs.commit_amount_reg[8]. The paths between units with the least slack run from the page_start_slot outputs of fi_fft into fi_ctrl.
+The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41 fakeram7_256x34, 13 fakeram7_64x25, 5 fakeram7_128x64, 4 fakeram7_64x256, 342 fakeregfile_32x46, 34 fakeregfile_128x64 and 6 fakeregfile_64x64. The worst path inside a unit is that of fi_ctrl, from page_drop_slot[11] to u_jobs.commit_amount_reg[27]. The paths between units with the least slack run from the page_start_slot outputs of fi_fft into fi_ctrl. The link was run with ``make synth UNIT=link`` on the unit results of the table above.
 
 .. list-table::
    :header-rows: 1
@@ -360,38 +360,38 @@ The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41
      - Slack in (ps)
      - Worst path into the unit
    * - fi_ctrl
-     - +704.4
-     - u_fft/page_start_slot[2] to u_ctrl/page_start_slot[2]
-   * - fi_loops
-     - +1,077.4
-     - u_ctrl/lp_rep_ready to u_loops/rep_ready
+     - +656.0
+     - u_fft/page_start_slot[11] to u_ctrl/page_start_slot[11]
    * - fi_ls
-     - +1,156.1
+     - +1,118.0
      - u_finterp/comb_ready to u_ls/comb_ready
-   * - fi_eq
-     - +1,202.1
-     - u_ctrl/eq_rep_ready to u_eq/rep_ready
+   * - fi_loops
+     - +1,174.9
+     - u_ctrl/lp_rep_ready to u_loops/rep_ready
    * - fi_finterp
-     - +1,208.1
+     - +1,185.2
      - u_ls/row_ready to u_finterp/row_ready
+   * - fi_eq
+     - +1,219.9
+     - u_ctrl/eq_rep_ready to u_eq/rep_ready
    * - fi_search
-     - +1,222.9
+     - +1,222.8
      - u_ctrl/cfg_fft_log2[0] to u_search/cfg_fft_log2[0]
    * - fi_tinterp
-     - +1,294.2
+     - +1,277.1
      - u_ls/row_ready to u_tinterp/row_ready
    * - fi_ssb
-     - +1,443.3
+     - +1,458.7
      - u_ctrl/ssb_rep_ready to u_ssb/rep_ready
    * - fi_fft
      - +1,577.1
      - u_ls/rd_page[1] to u_fft/ls_rd_page[1]
-   * - fi_cpml
-     - +1,658.3
-     - u_ctrl/cfg_gate[2] to u_cpml/cfg_gate[2]
    * - fi_pilot
-     - +1,697.1
+     - +1,641.1
      - u_ls/pil_ready to u_pilot/pil_ready
+   * - fi_cpml
+     - +1,658.5
+     - u_ctrl/cfg_gate[2] to u_cpml/cfg_gate[2]
    * - fi_ingress
      - +1,729.0
      - u_ctrl/cfg_pwr_log2win[2] to u_ingress/cfg_pwr_log2win[2]

@@ -24,7 +24,7 @@ Flatiron-IRX is the inner receiver of one 5G NR downlink carrier: four receive a
 - Four AXI4-Stream sample inputs with lane alignment, 32-bit NCO derotation, sample slip and insert, clip detection and power measurement. A flush keeps the samples already accepted and discards held commands.
 - PSS search over three N_ID2 and nine frequency hypotheses (+/-40 kHz): 16-sample partial sums against a quantized replica in mirrored pairs, rotations shared between the plus and minus hypotheses over a 44-cycle window, history and pair sums in RAM, one replica energy per N_ID2, four coherent segments combined noncoherently and across antennas, a ranked list of eight peaks.
 - CP maximum-likelihood timing and fractional-CFO estimation on every symbol with the normalized-correlation gate, a drift tracker and a multi-symbol acquisition accumulator.
-- Second-order frequency and timing loops that fuse CP, pilot and TRS inputs, each against the loop state of its own symbol, one timing and phase reference per slot, NR per-symbol carrier phase compensation.
+- Second-order frequency and timing loops that fuse CP, pilot and TRS inputs, each against the loop state of its own symbol (a pilot CFO against the mean frequency over its span), one timing and phase reference per slot, NR per-symbol carrier phase compensation, and a placement epoch that keeps estimates of an earlier placement out of the loops.
 - Four streaming FFT pipelines (256 to 4096 points) in block floating point, written into an 18-page symbol ring in SRAM macros.
 - SSS detection over 336 N_ID1, PBCH DMRS over eight hypotheses, PBCH MMSE equalization on m_pbch.
 - Descriptor-driven PDSCH, PDCCH and TRS reference signals: Gold sequences with jump-ahead and a sequence reference offset, CDM despreading, 4x4 interference-plus-noise covariance per bundle, delay spread and Doppler, with work items of one RS symbol streamed back to back.
@@ -44,7 +44,7 @@ Flatiron-IRX is the inner receiver of one 5G NR downlink carrier: four receive a
 
 ## Use
 
-The test command is `make lint elab test mutants`, which is also what `.ci/run` calls after installing its tools and Python packages.
+The test command is `make lint elab test mutants coverage formal cover_top`, which is also what `.ci/run` calls after installing its tools and Python packages.
 
 | target | what it does |
 | --- | --- |
@@ -52,12 +52,14 @@ The test command is `make lint elab test mutants`, which is also what `.ci/run` 
 | `make elab` | Yosys (read_slang) reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | every unit test and the top-level tests |
 | `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
-| `make formal` | SymbiYosys proofs of `dv/formal` (outside CI, see below) |
-| `make coverage` | line and branch coverage of the unit tests (outside CI) |
-| `make cover_top` | cover points of the top-level testbench from Verilator's `--coverage-user` data (outside CI) |
+| `make coverage` | line and branch coverage of the unit tests, at least 90% of each |
+| `make formal` | SymbiYosys proofs of `dv/formal` and Verilator builds of the same properties |
+| `make cover_top` | cover points of the top-level testbench from Verilator's `--coverage-user` data |
 | `make accuracy` | accuracy sweeps of the double-precision model (outside CI) |
-| `make synth` | synthesis of every unit at the slow corner, then the whole design linked from the unit netlists; `make synth UNIT=<unit>` runs one unit |
-| `make gate_check` | gate-level reset check of the fi_ingress netlist from X in Icarus (outside CI) |
+| `make impl_loss` | implementation loss of the bit-true model against the double-precision model on the same waveforms (outside CI, about five minutes on eight cores) |
+| `make evm_floor` | EVM floor of the bit-true model (outside CI) |
+| `make synth` | synthesis of every unit at the slow corner, then the whole design linked from the unit timing models; `make synth UNIT=<unit>` runs one unit, `UNIT=link` only the link |
+| `make gate_check` | gate-level reset check of the fi_ingress and fi_ctrl netlists from X in Icarus (outside CI) |
 | `make pnr` | OpenROAD flow in ASAP7, unit by unit from one config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`), because the whole block is far above 40,000 cells |
 
 ## Measured results
@@ -66,63 +68,79 @@ Each figure names the make target that measured it.
 
 | figure | result | specification | measured by |
 | --- | --- | --- | --- |
+| implementation loss: slot-average post-equalization SINR of the bit-true model against the double-precision model on the same waveforms and settings, SNR -5 to 30 dB, ranks 1 to 4, 300 ns exponential profile, 10 and 975 Hz, N = 1024 (three seeds) and N = 4096 with 273 PRBs (one seed), 320 points | every point passes, loss -0.01 to 0.05 dB per point, at most 0.07 dB in one slot | within 0.25 dB | `make impl_loss` |
+| the same on the RTL under the scoreboard, five points (ranks 1, 3 and 4, -5 to 30 dB, N = 1024 and 4096) | at most 0.01 dB per slot, every output equal to the bit-true model | within 0.25 dB | `make test_top` (`loss_*`) |
 | last m_eq beat after the slot's last sample, 4096 points, rank 4, 273 PRBs, DMRS in symbol 2 | 38,719 cycles (107.6 us), every m_eq beat equal to the model | 120 us | `make test_top` (`throughput_4096`) |
 | the same with the first DMRS in symbol 3 | 51,433 cycles (142.9 us) | 120 us | `make test_top` (`latency_dmrs3` records it, known issue, design review DR2) |
 | fi_eq output rate, m_eq always ready | rank 1 0.9997, rank 2 1.0, ranks 3 and 4 per element 1.0, rank 4 per pair 1.0 beats a cycle | one beat a cycle | `make test_eq` |
 | fi_eq loss against a double-precision solver on the same quantized inputs | at most 0.006 dB | | `make test_eq` |
 | fi_ls idle cycles between work items, PDSCH, PDCCH and TRS on one RS symbol at 273 PRBs | at most 53 at a boundary | | `make test_chest` |
 | fi_cpml fractional-CFO variance against its Cramer-Rao bound, AWGN 0 to 20 dB, N = 256 and 4096, ungated at the known timing | at most 0.34 dB above the bound | within 3 dB | `make crb_front` on the bit-true model that `make test_front` matches |
+| the same on the fi_cpml RTL, N = 256, 0 and 10 dB, 300 symbols each | 0.22 and 0.44 dB above the bound, every estimate equal to the model | within 3 dB | `make test_front` (`n256_crb0`, `n256_crb10`) |
 | fi_search loss of the quantized factored correlation against the exact one, 0 dB SNR | 0.20 to 0.31 dB at 30 kHz, 0.21 to 0.34 dB at 15 kHz (0 to +/-40 kHz) | | `make test_ssb` |
 | fi_fft SQNR, random OFDM at -12 dBFS | 63.2 dB (N = 256), 53.5 dB (N = 4096) | | `make test_fft` |
 | fi_fft latency from the last window sample to the page written, N = 4096 | 4,154 cycles | about 4,100 plus pipeline | `make test_fft` |
 | cross-port leakage in a CDM group at 300 ns, type 1, with and without mean-delay de-rotation | -24.8 dB and -21.7 dB | | `make test_chest` |
 | double-precision model: pairing loss at ranks 3 and 4 | at most 0.2 dB up to 20 dB SNR | measured and reported | `make accuracy` |
 | double-precision model: EVM floor, 256QAM, -12 dBFS, no noise or fading | -83 to -88 dB | at most -40 dB | `make accuracy` |
-| bit-true model: EVM floor, 256QAM, -12 dBFS, no noise or fading, ranks 1 to 4, every equalizer mode, N up to 4096 | worst -43.3 dB (N = 4096, rank 4, MMSE-IRC) | at most -40 dB | `make evm_floor` |
-| fi_loops residual CFO after convergence, 0 dB SNR, 300 ns exponential profile, 100 Hz Doppler | at most 133 Hz (0.44% of the spacing), rms 77 Hz | under 2% of the spacing | `make test_top` (`loops_fading`) |
+| bit-true model: EVM floor, 256QAM, -12 dBFS, no noise or fading, ranks 1 to 4, every equalizer mode, N up to 4096 | worst -52.0 dB (N = 4096, rank 4, MMSE-IRC) | at most -40 dB | `make evm_floor` |
+| the same on the RTL under the scoreboard, N = 4096, 273 PRBs, rank 4, MMSE-IRC, the double model's EVM waveform | -53.85 dB, every output equal to the bit-true model | at most -40 dB | `make test_top` (`loss_evm_4096`) |
+| fi_loops residual CFO after convergence, 0 dB SNR, 300 ns exponential profile, 100 Hz Doppler | at most 130 Hz (0.43% of the spacing), rms 62 Hz | under 2% of the spacing | `make test_top` (`loops_fading`) |
 
-`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. On the last run of `make test` all 78 top-level tests and every unit test passed (`test: 4861 passed, 0 failed`), and `dv/tb/KNOWN_FAILING` is empty. `.ci/run` took 25 minutes on eight cores, of which `make mutants` took about 13.
+`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. `dv/tb/KNOWN_FAILING` is empty.
+
+| check | last result | requirement | measured by |
+| --- | --- | --- | --- |
+| tests | 5,141 checks passed, 0 failed, all 87 top-level tests pass | every test passes | `make test` |
+| RTL line and branch coverage of the unit tests | 98.9% of lines, 98.9% of branches (exclusions with their reasons in `dv/coverage/exclusions.txt`) | 90% | `make coverage` |
+| formal proofs and their SVA builds | 20 passed, 0 failed | | `make formal` |
+| mutants | 27 killed, 2 waived (proved equivalent), 1 known survivor (M26) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
+| cover points of the test plan | 164 of 170 bins hit | every bin | `make cover_top` |
+
+These figures are from `.ci/run` on a clean clone with an empty home folder, which took 34 minutes on eight cores (`make mutants` about 17 of them). Two RTL accuracy checks were added after that run (`loss_evm_4096` in `make test_top`, `n256_crb0` and `n256_crb10` in `make test_front`), and they passed on their own.
 
 ### Synthesis
 
-Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.sh`) from `syn/constraint.sdc` at 2,778 ps and timed at the slow corner (SS, 0.63 V, 100 C) after buffering, without wire load. Cells are mapped standard cells and macros, the area includes the macros, and flops are flop cells. doc/implementation.rst gives the method.
+Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.sh`) from `syn/constraint.sdc` at 2,778 ps and timed at the slow corner (SS, 0.63 V, 100 C) after buffering, without wire load. fi_eq is synthesized in parts (each instance under it alone, then linked). The whole design is linked from boundary timing models of the units with `make synth UNIT=link`. Cells are mapped standard cells and macros, the area includes the macros, and flops are flop cells. doc/implementation.rst gives the method.
 
 | unit | cells | area (um2) | flops | macros | worst setup slack (ps) |
 | --- | --- | --- | --- | --- | --- |
 | fi_ingress | 62,094 | 8,245 | 4,919 | 0 | +1,292.2 |
 | fi_search | 154,251 | 29,807 | 14,496 | 29 | +827.6 |
 | fi_cpml | 91,029 | 17,336 | 8,146 | 40 | +1,225.4 |
-| fi_loops | 28,734 | 3,892 | 4,251 | 0 | +1,178.2 |
+| fi_loops | 38,128 | 5,191 | 5,469 | 0 | +1,111.7 |
 | fi_fft | 408,565 | 421,741 | 31,801 | 1,045 | +1,098.4 |
 | fi_ssb | 118,397 | 16,160 | 11,249 | 0 | +1,255.2 |
 | fi_pilot | 17,650 | 2,304 | 1,017 | 0 | +1,321.8 |
-| fi_ls | 416,139 | 64,879 | 32,603 | 76 | +907.8 |
+| fi_ls | 420,228 | 65,269 | 32,683 | 76 | +790.7 |
 | fi_finterp | 398,090 | 52,955 | 20,220 | 12 | +951.8 |
 | fi_tinterp | 410,374 | 496,585 | 16,311 | 396 | +994.0 |
-| fi_eq | not measured | | | | synthesis stopped at its 8 GB memory cap |
-| fi_ctrl | 122,189 | 16,261 | 12,565 | 12 | +307.5 |
+| fi_eq | 1,568,986 | 232,805 | 143,881 | 217 | +434.0 |
+| fi_ctrl | 124,566 | 16,495 | 12,567 | 12 | +248.1 |
+| fi_irx, linked | 3,812,358 | 1,364,894 | 302,759 | 1,827 | +248.1 (+656.0 between units) |
 
-The whole design was not linked and timed, because fi_eq has no netlist. fi_search had 501,338 cells before its redesign. The fi_ls figure is from the revision before its last change to the residual stage, whose new paths had +927 ps in that revision's run.
+The lines of fi_ingress, fi_loops, fi_ls and fi_ctrl were measured on the current RTL, those of fi_ssb, fi_pilot, fi_finterp and fi_tinterp on an earlier revision with the same RTL for these units. fi_cpml, fi_fft, fi_search and fi_eq were measured before their last small changes (the placement epoch, a removed clear, a size decode and the lower triangle of the MSE stage) and have not been synthesized since. The link uses the lines of this table. fi_search had 501,338 cells before its redesign.
 
 ## Known issues
 
 Features, targets and tests that are not finished, each with its reason.
 
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
-- The implementation loss of the bit-true chain against the double-precision model (0.25 dB) has not been measured. The double model and its sweeps exist (`make accuracy`), but the comparison on the same waveforms and job sets has not been built.
-- fi_eq does not finish synthesis within the 8 GB memory cap of `syn/synth.sh`. Two runs, before and after the solver was folded, stopped in the fine mapping step after about an hour, so its area and timing at 2,778 ps are unmeasured and the whole design has not been linked and timed. Its elaborated counts are in doc/implementation.rst. fi_eq still holds about 168,000 flop bits, and its block-normalization shifters, A loading and MSE stage work once per solve, so they idle every other cycle at ranks 3 and 4.
-- `make pnr` has not been run on this revision. Only fi_loops was laid out, on an earlier revision, and the gate-level check from X (`make gate_check`) has been run on an earlier fi_ingress netlist only. The synthesized netlists have not run a top-level test.
-- Line and branch coverage of the unit tests is not in CI and was last measured at 83.6% of lines and 98.1% of branches, under the 90% target, by `make coverage` on an earlier revision. Formal proofs (`make formal`, 20 checks passing) stay out of CI until coverage joins it. `make cover_top` hits 164 of 170 cover points, and the bins never hit are listed with their reasons in doc/verification.rst.
-- `make mutants` does not meet its target. Its last run gave 23 killed, 2 waived and 5 known survivors of the 30 rows of `dv/mutants/mutants.tsv`. The five survive their tests and are listed in `dv/mutants/KNOWN_SURVIVING` (M20, M26, M29, M34, M35), each believed equivalent for the reason given there, but none proved with eqy or mcy. Listed survivors are reported and do not fail the run. M06 and M19 are the two waivers (`dv/mutants/waivers.txt`), each proved equivalent by a script that `make mutants` runs before it counts the waiver. M19 is proved at 257 x 16, the smallest delay line kept in RAM, and the proof at the largest instance (542 x 50) did not finish within an hour. Five rows whose lines were rewritten left the table and five new rows were drawn.
+- `make pnr` has not been run on this revision. Only fi_loops was laid out, on an earlier revision. The whole design was timed from boundary timing models of its units (doc/implementation.rst), not as one netlist, without wire load, and not for hold. Several lines of the synthesis table come from runs on earlier revisions of their units (see the notes under the table). The gate-level check from X (`make gate_check`) covers the fi_ingress and fi_ctrl netlists only, and no synthesized netlist has run a top-level test.
+- fi_eq is the largest unit (1,568,986 cells, about 144,000 flops). Its block-normalization shifters, A loading and MSE stage work once per solve, so they idle every other cycle at ranks 3 and 4 and could be shared. It is synthesized in parts, so constants are not propagated across part boundaries.
+- The loop-fusion changes (placement epoch and the span mean of the pilot CFO) grew fi_loops from 28,734 to 38,128 cells, most of it in the weighted-sum pipeline, the reciprocal table and the partial products of the mean.
+- `make mutants` does not meet its target. M26 survives its test and is listed in `dv/mutants/KNOWN_SURVIVING`. It is equivalent (the extra loop turn reads and writes outside both vectors), proved by `dv/mutants/eqy/m26_eqy.sh` run by hand, but both waivers are taken by M06 and M19, so it cannot be waived. Listed survivors are reported and do not fail the run. M06 is proved with SymbiYosys rather than eqy or mcy, and M19 is proved at 257 x 16, the smallest delay line kept in RAM, because the proof at the largest instance (542 x 50) did not finish within an hour.
+- `make cover_top` hits 164 of the 170 cover points. The bins never hit are listed with their reasons in doc/verification.rst.
+- The line coverage of 99.0% counts as excluded the code that only an input refused at commit can reach, each exclusion with the refusing check (96.5% without those). Reachable lines still missed include 13 of the 39 entries of the fi_loops span reciprocal table and a few saturation arms (doc/verification.rst).
+- The placement epoch is two bits wide, so an estimate or page delayed across exactly four placements would be taken as current. The span mean of the pilot CFO leaves out the FFT-window offsets at the two ends of the span and the longer cyclic prefix inside it, each about 2% of the residual at most. The fi_ctrl formal harness ties the epoch to zero, so the stale-page rule is checked in simulation only.
+- The RS estimates get a fixed gain per FFT size (doc/numerics_chest.rst), so a symbol with nearly all its energy in less than about one PRB could saturate them.
+- The implementation loss at N = 4096 is measured on one seed (two counted slots a point). At ranks 3 and 4 a few nearly singular elements can move one slot's figure by up to 0.07 dB, so the per-slot check depends on the seed.
 - fi_ls items shorter than the measurements of the item before them leave its front end idle up to 480 cycles at a boundary (design review CR3), because the next item's slope needs the sequencer that the measurements hold. Items of about 40 PRBs and more stream with at most 64 idle cycles. A held report port stalls the next item's measurements.
-- fi_loops compares a pilot CFO with the frequency of the later pilot symbol rather than the mean frequency over the symbols between the two pilots, which can push the loop by about 1.25% of the spacing after a frequency step (design review CR4). After the timeline is placed again while it runs, an estimate of the old timeline can be matched to the new record of the same slot and symbol (CR5).
-- The bit-true model keeps CLIP0 to CLIP3 through a flush and restarts the power window at the flush point, while the interface section (design review CR6) clears the clip counts and starts the window at the first vector after the flush. No top-level test reads them after a flush, so the difference is not checked.
-- The bit-true model takes cycle-dependent outcomes from the block where it cannot predict them: where a flush falls, the order in which fi_loops takes CP estimates and pilot inputs (from irq_event), dropped pages, and the fi_ls order when a job waits for estimate entries. The random plans therefore keep the estimates of two neighbouring slots within the six entries, and waits are covered by `deadlock_two` only.
+- The bit-true model takes cycle-dependent outcomes from the block where it cannot predict them: where a flush falls and which vectors left fi_ingress during it, the order in which fi_loops takes CP estimates and pilot inputs (from irq_event), dropped pages, and the fi_ls order when a job waits for estimate entries. The random plans therefore keep the estimates of two neighbouring slots within the six entries, and waits are covered by `deadlock_two` only.
 - fi_search uses register-file macros with padded depth for its half-band taps (7,168 declared bits each, 3,584 used in all), so that the RAM wrapper does not build them from flops. The overrun rule (no drop while at most n + 3 decimated samples arrive in any n x 44 cycles) is covered by one burst test, not by a proof.
-- The random tests do not compare the front-end registers and LOOPS records, because that check includes a loop-settling accuracy test that does not hold for random channels, so front-end faults show there only through m_eq and the RS records. Jobs that wait for estimate entries are not randomized (see the model limits above).
 - fi_ingress does not reset its `pwr` output register. PWR0 to PWR3 read zero after reset because fi_ctrl captures the value with `pwr_valid`.
 - The page-release check of fi_ctrl (`dv/sva/fi_ctrl_reader_sva.sv`) runs in simulation only, not in a formal task. The fi_ctrl proofs are bounded except the invariants, on two jobs (doc/formal.rst).
 - fi_ssb averages the PBCH channel over the DMRS of symbols 1 and 3 only and assumes the residual CFO was removed before the job.
-- fi_fft needs up to 3,813 cycles to drain after a change from 4096 to 256 points. At 4096 points OFDM words use about 9 bits rms.
+- fi_fft needs up to 3,813 cycles to drain after a change from 4096 to 256 points.
 - The unit models in `dv/unit` are written by the unit's designer from its numerics document, so the independent check is the top-level C++ model.
 - Comb spacing 4 with frequency cover codes is refused at commit, and double-symbol DMRS is limited to two estimates, because the descriptor holds four RS symbols of c_init.
