@@ -93,12 +93,12 @@ Measurements
      - met, largest slot difference 0.07 dB
    * - EVM floor
      - 256QAM, no noise or fading, -12 dBFS, EVM at or below -40 dB
-     - static orthogonal channel, 16-bit input (``make accuracy``), then ``compare-evm``
-     - double model measured, comparison not yet run
+     - static orthogonal channel, 16-bit input (``make accuracy``), the bit-true model at every rank and equalizer mode (``make evm_floor``), and the double model's EVM waveform at N = 4096 and rank 4 on the RTL with ``compare-evm`` (``loss_evm_4096`` in ``make test_top``)
+     - met, worst -52.0 dB on the bit-true model, -53.85 dB on the RTL
    * - CFO accuracy
      - variance of the fi_cpml fractional CFO within 3 dB of its bound, AWGN 0 to 20 dB
-     - ungated estimates at the known timing (``make accuracy``), then ``compare-crb`` on the bit-true errors
-     - double model measured, comparison not yet run
+     - ungated estimates at the known timing on the double model (``make accuracy``) and on the bit-true model of fi_cpml (``make crb_front``), and on the RTL at N = 256, 0 and 10 dB (``n256_crb0`` and ``n256_crb10`` in ``make test_front``)
+     - met, at most 0.34 dB above the bound on the bit-true model, 0.22 and 0.44 dB on the RTL. ``compare-crb`` on the double model's trials has not been run
    * - Pairing loss
      - measured and reported at ranks 3 and 4
      - per element against per pair on the sweep waveforms (``make accuracy``)

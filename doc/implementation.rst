@@ -244,7 +244,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +434.0
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_ingress, fi_loops, fi_ls and fi_ctrl were measured on the current RTL. The lines of fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from runs on an earlier revision in which the RTL of these units was the same. The lines of fi_cpml, fi_fft, fi_search and fi_eq come from the revision before their last changes and have not been measured since: the placement epoch in fi_cpml and fi_fft, the page epoch outputs and one removed clear in fi_fft, the size decode of fi_search and the lower triangle of the fi_eq MSE stage. Each change adds or removes a few registers or a small mux.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_loops, fi_ls and fi_ctrl were measured on the current RTL. The lines of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. The lines of fi_cpml, fi_fft, fi_search and fi_eq come from the revision before their last changes and have not been measured since: the placement epoch in fi_cpml and fi_fft, the page epoch outputs and one removed clear in fi_fft, the size decode of fi_search and the lower triangle of the fi_eq MSE stage. Each change adds or removes a few registers or a small mux.
 
 fi_eq
 ~~~~~

@@ -56,7 +56,7 @@ The test command is `make lint elab test mutants coverage formal cover_top`, whi
 | `make formal` | SymbiYosys proofs of `dv/formal` and Verilator builds of the same properties |
 | `make cover_top` | cover points of the top-level testbench from Verilator's `--coverage-user` data |
 | `make accuracy` | accuracy sweeps of the double-precision model (outside CI) |
-| `make impl_loss` | implementation loss of the bit-true model against the double-precision model on the same waveforms (outside CI, about five minutes on eight cores) |
+| `make impl_loss` | implementation loss of the bit-true model against the double-precision model on the same waveforms (outside CI, about 2,000 CPU seconds) |
 | `make evm_floor` | EVM floor of the bit-true model (outside CI) |
 | `make synth` | synthesis of every unit at the slow corner, then the whole design linked from the unit timing models; `make synth UNIT=<unit>` runs one unit, `UNIT=link` only the link |
 | `make gate_check` | gate-level reset check of the fi_ingress and fi_ctrl netlists from X in Icarus (outside CI) |
@@ -119,7 +119,7 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ctrl | 124,566 | 16,495 | 12,567 | 12 | +248.1 |
 | fi_irx, linked | 3,812,358 | 1,364,894 | 302,759 | 1,827 | +248.1 (+656.0 between units) |
 
-The lines of fi_ingress, fi_loops, fi_ls and fi_ctrl were measured on the current RTL, those of fi_ssb, fi_pilot, fi_finterp and fi_tinterp on an earlier revision with the same RTL for these units. fi_cpml, fi_fft, fi_search and fi_eq were measured before their last small changes (the placement epoch, a removed clear, a size decode and the lower triangle of the MSE stage) and have not been synthesized since. The link uses the lines of this table. fi_search had 501,338 cells before its redesign.
+The lines of fi_loops, fi_ls and fi_ctrl were measured on the current RTL. Those of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. fi_cpml, fi_fft, fi_search and fi_eq were measured before their last small changes (the placement epoch, a removed clear, a size decode and the lower triangle of the MSE stage) and have not been synthesized since. The link uses the lines of this table. fi_search had 501,338 cells before its redesign.
 
 ## Known issues
 
