@@ -178,17 +178,17 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 0
      - +1,292.2
    * - fi_search
-     - 154,251
-     - 29,807
+     - 154,943
+     - 29,903
      - 14,496
      - 29
-     - +827.6
+     - +837.3
    * - fi_cpml
-     - 91,029
-     - 17,336
-     - 8,146
+     - 91,116
+     - 17,349
+     - 8,168
      - 40
-     - +1,225.4
+     - +1,266.2
    * - fi_loops
      - 38,128
      - 5,191
@@ -244,7 +244,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +434.0
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_loops, fi_ls and fi_ctrl were measured on the current RTL. The lines of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. The lines of fi_cpml, fi_fft, fi_search and fi_eq come from the revision before their last changes and have not been measured since: the placement epoch in fi_cpml and fi_fft, the page epoch outputs and one removed clear in fi_fft, the size decode of fi_search and the lower triangle of the fi_eq MSE stage. Each change adds or removes a few registers or a small mux.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search, fi_cpml, fi_loops, fi_ls and fi_ctrl were measured on the current RTL. The lines of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. The lines of fi_fft and fi_eq come from the revision before their last changes and have not been measured since: the placement epoch, the page epoch outputs and one removed clear in fi_fft, and the lower triangle of the fi_eq MSE stage. Each change adds or removes a few registers or a small mux.
 
 fi_eq
 ~~~~~
@@ -336,11 +336,11 @@ Measured with ``make synth UNIT=link`` from the unit runs above.
    * - Figure
      - fi_irx
    * - Cells
-     - 3,812,358
+     - 3,813,137
    * - Area
-     - 1,364,894 um2
+     - 1,365,003 um2
    * - Flops
-     - 302,759
+     - 302,781
    * - Macros
      - 1,827
    * - Worst setup slack
@@ -375,8 +375,8 @@ The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41
      - +1,219.9
      - u_ctrl/eq_rep_ready to u_eq/rep_ready
    * - fi_search
-     - +1,222.8
-     - u_ctrl/cfg_fft_log2[0] to u_search/cfg_fft_log2[0]
+     - +1,238.4
+     - u_ctrl/cfg_fft_log2[1] to u_search/cfg_fft_log2[1]
    * - fi_tinterp
      - +1,277.1
      - u_ls/row_ready to u_tinterp/row_ready
@@ -390,8 +390,8 @@ The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41
      - +1,641.1
      - u_ls/pil_ready to u_pilot/pil_ready
    * - fi_cpml
-     - +1,658.5
-     - u_ctrl/cfg_gate[2] to u_cpml/cfg_gate[2]
+     - +1,701.4
+     - u_ctrl/cfg_gate[1] to u_cpml/cfg_gate[1]
    * - fi_ingress
      - +1,729.0
      - u_ctrl/cfg_pwr_log2win[2] to u_ingress/cfg_pwr_log2win[2]
