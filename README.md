@@ -91,13 +91,13 @@ Each figure names the make target that measured it.
 
 | check | last result | requirement | measured by |
 | --- | --- | --- | --- |
-| tests | 5,141 checks passed, 0 failed, all 87 top-level tests pass | every test passes | `make test` |
+| tests | 5,144 checks passed, 0 failed, all 88 top-level tests pass | every test passes | `make test` |
 | RTL line and branch coverage of the unit tests | 98.9% of lines, 98.9% of branches (exclusions with their reasons in `dv/coverage/exclusions.txt`) | 90% | `make coverage` |
 | formal proofs and their SVA builds | 20 passed, 0 failed | | `make formal` |
 | mutants | 27 killed, 2 waived (proved equivalent), 1 known survivor (M26) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
 | cover points of the test plan | 164 of 170 bins hit | every bin | `make cover_top` |
 
-These figures are from `.ci/run` on a clean clone with an empty home folder, which took 34 minutes on eight cores (`make mutants` about 17 of them). Two RTL accuracy checks were added after that run (`loss_evm_4096` in `make test_top`, `n256_crb0` and `n256_crb10` in `make test_front`), and they passed on their own.
+These figures are from `.ci/run` on a clean clone with an empty home folder, which took 37 minutes on eight cores (`make mutants` about 17 of them).
 
 ### Synthesis
 
