@@ -413,7 +413,7 @@ Exclusions are listed in dv/coverage/exclusions.txt, each with its reason. A tar
 
 The channel-estimation unit test looks up every table entry that a descriptor accepted by fi_ctrl can select. A stream of 255 one-PRB jobs carries every power scale from 1 to 255. Short jobs give each pattern family (comb with and without cover codes, pair at spacings 2, 4 and 6) one and three layers in a CDM group under every kernel, and cover both subcarrier spacings and every symbol distance from 1 to 13. The remaining misses are saturation and zero-operand arms and a few control branches that no unit test reaches.
 
-The last run of ``make coverage`` with two jobs reached 99.0% of the lines and 98.9% of the branches of the RTL, with every unit test passing. Without the exclusions of the second kind the same run gives 96.5% of the lines and 98.9% of the branches.
+The last run of ``make coverage`` (in ``.ci/run``, four jobs) reached 98.9% of the lines and 98.9% of the branches of the RTL, with every unit test passing. Without the exclusions of the second kind an earlier run of the same tests gave 96.5% of the lines and 98.9% of the branches.
 
 .. list-table::
    :header-rows: 1
@@ -426,8 +426,8 @@ The last run of ``make coverage`` with two jobs reached 99.0% of the lines and 9
      - 95.8% (46 of 48)
      - 99.1% (113 of 114)
    * - ctrl
-     - 99.4% (326 of 328)
-     - 97.9% (415 of 424)
+     - 99.4% (328 of 330)
+     - 97.9% (421 of 430)
    * - eq
      - 97.6% (369 of 378)
      - 98.2% (375 of 382)
@@ -444,11 +444,11 @@ The last run of ``make coverage`` with two jobs reached 99.0% of the lines and 9
      - 100.0% (347 of 347)
      - 100.0% (132 of 132)
    * - loops
-     - 85.2% (92 of 108)
-     - 98.8% (160 of 162)
+     - 85.3% (93 of 109)
+     - 98.8% (164 of 166)
    * - ls
-     - 99.8% (810 of 812)
-     - 98.4% (364 of 370)
+     - 99.3% (810 of 816)
+     - 97.9% (370 of 378)
    * - pilot
      - 100.0% (12 of 12)
      - 100.0% (36 of 36)
@@ -462,12 +462,12 @@ The last run of ``make coverage`` with two jobs reached 99.0% of the lines and 9
      - 100.0% (74 of 74)
      - 100.0% (58 of 58)
    * - Total
-     - 99.0% (3,836 of 3,875)
-     - 98.9% (2,582 of 2,610)
+     - 98.9% (3,839 of 3,882)
+     - 98.9% (2,598 of 2,628)
 
 Most lines that fi_loops misses are entries of the span reciprocal of the pilot CFO, for symbol distances and long cyclic prefixes that the loop unit tests do not pair.
 
-That run took 11 minutes on a shared machine under a load of about 20. The slowest unit tests under coverage, test_ssb and test_lib, took about 5 minutes each, and a run with all seven unit tests at once cannot finish sooner. ``.ci/run`` runs the target with four unit tests at a time.
+In ``.ci/run`` the unit tests under coverage took 201 s with four at a time, the slowest (test_chest) 135 s.
 
 Results
 -------
