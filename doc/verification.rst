@@ -413,7 +413,7 @@ Exclusions are listed in dv/coverage/exclusions.txt, each with its reason. A tar
 
 The channel-estimation unit test looks up every table entry that a descriptor accepted by fi_ctrl can select. A stream of 255 one-PRB jobs carries every power scale from 1 to 255. Short jobs give each pattern family (comb with and without cover codes, pair at spacings 2, 4 and 6) one and three layers in a CDM group under every kernel, and cover both subcarrier spacings and every symbol distance from 1 to 13. The remaining misses are saturation and zero-operand arms and a few control branches that no unit test reaches.
 
-The last run of ``make coverage`` (in ``.ci/run``, four jobs) reached 98.9% of the lines and 98.9% of the branches of the RTL, with every unit test passing. Without the exclusions of the second kind an earlier run of the same tests gave 96.5% of the lines and 98.9% of the branches.
+The last run of ``make coverage`` (in ``.ci/run``, four jobs) reached 98.9% of the lines and 98.9% of the branches of the RTL, with every unit test passing. Without the exclusions of the second kind a run on an earlier revision gave 96.5% of the lines and 98.9% of the branches.
 
 .. list-table::
    :header-rows: 1

@@ -131,7 +131,7 @@ Features, targets and tests that are not finished, each with its reason.
 - The loop-fusion changes (placement epoch and the span mean of the pilot CFO) grew fi_loops from 28,734 to 38,128 cells, most of it in the weighted-sum pipeline, the reciprocal table and the partial products of the mean.
 - `make mutants` does not meet its target. M26 survives its test and is listed in `dv/mutants/KNOWN_SURVIVING`. It is equivalent (the extra loop turn reads and writes outside both vectors), proved by `dv/mutants/eqy/m26_eqy.sh` run by hand, but both waivers are taken by M06 and M19, so it cannot be waived. Listed survivors are reported and do not fail the run. M06 is proved with SymbiYosys rather than eqy or mcy, and M19 is proved at 257 x 16, the smallest delay line kept in RAM, because the proof at the largest instance (542 x 50) did not finish within an hour.
 - `make cover_top` hits 164 of the 170 cover points. The bins never hit are listed with their reasons in doc/verification.rst.
-- The line coverage of 99.0% counts as excluded the code that only an input refused at commit can reach, each exclusion with the refusing check (96.5% without those). Reachable lines still missed include 13 of the 39 entries of the fi_loops span reciprocal table and a few saturation arms (doc/verification.rst).
+- The line coverage of 98.9% counts as excluded the code that only an input refused at commit can reach, each exclusion with the refusing check (96.5% without those, on an earlier revision). Reachable lines still missed include 13 of the 39 entries of the fi_loops span reciprocal table and a few saturation arms (doc/verification.rst).
 - The placement epoch is two bits wide, so an estimate or page delayed across exactly four placements would be taken as current. The span mean of the pilot CFO leaves out the FFT-window offsets at the two ends of the span and the longer cyclic prefix inside it, each about 2% of the residual at most. The fi_ctrl formal harness ties the epoch to zero, so the stale-page rule is checked in simulation only.
 - The RS estimates get a fixed gain per FFT size (doc/numerics_chest.rst), so a symbol with nearly all its energy in less than about one PRB could saturate them.
 - The implementation loss at N = 4096 is measured on one seed (two counted slots a point). At ranks 3 and 4 a few nearly singular elements can move one slot's figure by up to 0.07 dB, so the per-slot check depends on the seed.
