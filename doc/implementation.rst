@@ -196,11 +196,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 0
      - +1,111.7
    * - fi_fft
-     - 408,565
-     - 421,741
-     - 31,801
+     - 408,351
+     - 421,717
+     - 31,845
      - 1,045
-     - +1,098.4
+     - +1,116.2
    * - fi_ssb
      - 118,397
      - 16,160
@@ -244,7 +244,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +434.0
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search, fi_cpml, fi_loops, fi_ls and fi_ctrl were measured on the current RTL. The lines of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. The lines of fi_fft and fi_eq come from the revision before their last changes and have not been measured since: the placement epoch, the page epoch outputs and one removed clear in fi_fft, and the lower triangle of the fi_eq MSE stage. Each change adds or removes a few registers or a small mux.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search, fi_cpml, fi_loops, fi_fft, fi_ls and fi_ctrl were measured on the current RTL. The lines of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. The line of fi_eq comes from the revision before its last change, the lower triangle of the MSE stage, which moves a constant into a few registers whose keep flag drops them. It has not been measured since.
 
 fi_eq
 ~~~~~
@@ -336,11 +336,11 @@ Measured with ``make synth UNIT=link`` from the unit runs above.
    * - Figure
      - fi_irx
    * - Cells
-     - 3,813,137
+     - 3,812,923
    * - Area
-     - 1,365,003 um2
+     - 1,364,980 um2
    * - Flops
-     - 302,781
+     - 302,825
    * - Macros
      - 1,827
    * - Worst setup slack
@@ -384,7 +384,7 @@ The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41
      - +1,458.7
      - u_ctrl/ssb_rep_ready to u_ssb/rep_ready
    * - fi_fft
-     - +1,577.1
+     - +1,532.5
      - u_ls/rd_page[1] to u_fft/ls_rd_page[1]
    * - fi_pilot
      - +1,641.1

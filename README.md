@@ -109,7 +109,7 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_search | 154,943 | 29,903 | 14,496 | 29 | +837.3 |
 | fi_cpml | 91,116 | 17,349 | 8,168 | 40 | +1,266.2 |
 | fi_loops | 38,128 | 5,191 | 5,469 | 0 | +1,111.7 |
-| fi_fft | 408,565 | 421,741 | 31,801 | 1,045 | +1,098.4 |
+| fi_fft | 408,351 | 421,717 | 31,845 | 1,045 | +1,116.2 |
 | fi_ssb | 118,397 | 16,160 | 11,249 | 0 | +1,255.2 |
 | fi_pilot | 17,650 | 2,304 | 1,017 | 0 | +1,321.8 |
 | fi_ls | 420,228 | 65,269 | 32,683 | 76 | +790.7 |
@@ -117,16 +117,16 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_tinterp | 410,374 | 496,585 | 16,311 | 396 | +994.0 |
 | fi_eq | 1,568,986 | 232,805 | 143,881 | 217 | +434.0 |
 | fi_ctrl | 124,566 | 16,495 | 12,567 | 12 | +248.1 |
-| fi_irx, linked | 3,813,137 | 1,365,003 | 302,781 | 1,827 | +248.1 (+656.0 between units) |
+| fi_irx, linked | 3,812,923 | 1,364,980 | 302,825 | 1,827 | +248.1 (+656.0 between units) |
 
-The lines of fi_search, fi_cpml, fi_loops, fi_ls and fi_ctrl were measured on the current RTL. Those of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. fi_fft and fi_eq were measured before their last small changes (the epoch in the page header and on the page outputs and a removed clear in fi_fft, the lower triangle of the MSE stage in fi_eq) and have not been synthesized since. The link uses the lines of this table. fi_search had 501,338 cells before its redesign.
+The lines of fi_search, fi_cpml, fi_loops, fi_fft, fi_ls and fi_ctrl were measured on the current RTL. Those of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. fi_eq was measured before its last small change (the lower triangle of the MSE stage) and has not been synthesized since. The link uses the lines of this table. fi_search had 501,338 cells before its redesign.
 
 ## Known issues
 
 Features, targets and tests that are not finished, each with its reason.
 
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
-- `make pnr` has not been run on this revision. Only fi_loops was laid out, on an earlier revision. The whole design was timed from boundary timing models of its units (doc/implementation.rst), not as one netlist, without wire load, and not for hold. The fi_fft and fi_eq lines of the synthesis table come from runs before their last small changes (see the notes under the table). The gate-level check from X (`make gate_check`) covers the fi_ingress and fi_ctrl netlists only, and no synthesized netlist has run a top-level test.
+- `make pnr` has not been run on this revision. Only fi_loops was laid out, on an earlier revision. The whole design was timed from boundary timing models of its units (doc/implementation.rst), not as one netlist, without wire load, and not for hold. The fi_eq line of the synthesis table comes from a run before its last small change (see the notes under the table). The gate-level check from X (`make gate_check`) covers the fi_ingress and fi_ctrl netlists only, and no synthesized netlist has run a top-level test.
 - fi_eq is the largest unit (1,568,986 cells, about 144,000 flops). Its block-normalization shifters, A loading and MSE stage work once per solve, so they idle every other cycle at ranks 3 and 4 and could be shared. It is synthesized in parts, so constants are not propagated across part boundaries.
 - The loop-fusion changes (placement epoch and the span mean of the pilot CFO) grew fi_loops from 28,734 to 38,128 cells, most of it in the weighted-sum pipeline, the reciprocal table and the partial products of the mean.
 - `make mutants` does not meet its target. M26 survives its test and is listed in `dv/mutants/KNOWN_SURVIVING`. It is equivalent (the extra loop turn reads and writes outside both vectors), proved by `dv/mutants/eqy/m26_eqy.sh` run by hand, but both waivers are taken by M06 and M19, so it cannot be waived. Listed survivors are reported and do not fail the run. M06 is proved with SymbiYosys rather than eqy or mcy, and M19 is proved at 257 x 16, the smallest delay line kept in RAM, because the proof at the largest instance (542 x 50) did not finish within an hour.
