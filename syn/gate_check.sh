@@ -23,7 +23,7 @@ for unit in $units; do
     fi
   fi
 
-  if ! iverilog -g2005 -I rtl/include -o "$out/sim" -s "$bench" "dv/gate/$bench.v" "$netlist" \
+  if ! iverilog -g2005 -I rtl/include -I dv/gate -o "$out/sim" -s "$bench" "dv/gate/$bench.v" "$netlist" \
     "$cells"/*RVT*.v "$cells"/empty.v rtl/lib/macros/*.v >"$out/build.log" 2>&1; then
     tail -n 20 "$out/build.log"
     echo "gate_check $unit: FAILED, build"

@@ -3,9 +3,7 @@
 
 module tb_gate_ctrl;
 
-  localparam RESET_CYCLES = 16;
-  localparam CHECK_CYCLES = 64;
-  localparam WATCHDOG_CYCLES = 1000;
+  localparam UNIT = "fi_ctrl";
 
   reg aclk;
   reg aresetn;
@@ -311,20 +309,7 @@ module tb_gate_ctrl;
     cfg_ssb_mix
   };
 
-  integer cycle;
-  integer errors;
-  integer checked;
-
-  always #1.389 aclk = ~aclk;
-
-  // watchdog
-  always @(posedge aclk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("gate_check fi_ctrl: watchdog expired");
-      $display("gate_check fi_ctrl: FAILED");
-      $finish;
-    end
-  end
+  `include "fi_gate_run.vh"
 
   task check_known;
     input in_reset;
@@ -347,6 +332,7 @@ module tb_gate_ctrl;
       end
     end
   endtask
+
 
   initial begin
     aclk = 1'b0;
@@ -427,28 +413,7 @@ module tb_gate_ctrl;
     eq_rep_valid = 1'b0;
     eq_rep_data = 'bx;
 
-    // reset
-    repeat (RESET_CYCLES) begin
-      @(posedge aclk);
-      cycle = cycle + 1;
-    end
-    #0.5 check_known(1);
-    @(negedge aclk) aresetn = 1'b1;
-
-    // idle after reset
-    repeat (CHECK_CYCLES) begin
-      @(posedge aclk);
-      cycle = cycle + 1;
-      #0.5 check_known(0);
-    end
-
-    $display("gate_check fi_ctrl: %0d cycles checked, %0d errors", checked, errors);
-    if (errors == 0) begin
-      $display("gate_check fi_ctrl: passed");
-    end else begin
-      $display("gate_check fi_ctrl: FAILED");
-    end
-    $finish;
+    reset_and_check;
   end
 
 endmodule

@@ -2,9 +2,7 @@
 
 module tb_gate_ingress;
 
-  localparam RESET_CYCLES = 16;
-  localparam CHECK_CYCLES = 64;
-  localparam WATCHDOG_CYCLES = 1000;
+  localparam UNIT = "fi_ingress";
 
   reg          aclk;
   reg          aresetn;
@@ -97,20 +95,7 @@ module tb_gate_ingress;
   wire [2:0] flags = {clip_valid, lane_err, pwr_valid};
   wire [127:0] counters = {slip_count, insert_count, nco_phase, clip_count};
 
-  integer cycle;
-  integer errors;
-  integer checked;
-
-  always #1.389 aclk = ~aclk;
-
-  // watchdog
-  always @(posedge aclk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("gate_check fi_ingress: watchdog expired");
-      $display("gate_check fi_ingress: FAILED");
-      $finish;
-    end
-  end
+  `include "fi_gate_run.vh"
 
   task check_known;
     input in_reset;
@@ -133,6 +118,7 @@ module tb_gate_ingress;
       end
     end
   endtask
+
 
   initial begin
     aclk = 1'b0;
@@ -163,28 +149,7 @@ module tb_gate_ingress;
     cfg_clip_thr = 12'd2048;
     cfg_pwr_log2win = 5'd4;
 
-    // reset
-    repeat (RESET_CYCLES) begin
-      @(posedge aclk);
-      cycle = cycle + 1;
-    end
-    #0.5 check_known(1);
-    @(negedge aclk) aresetn = 1'b1;
-
-    // idle after reset
-    repeat (CHECK_CYCLES) begin
-      @(posedge aclk);
-      cycle = cycle + 1;
-      #0.5 check_known(0);
-    end
-
-    $display("gate_check fi_ingress: %0d cycles checked, %0d errors", checked, errors);
-    if (errors == 0) begin
-      $display("gate_check fi_ingress: passed");
-    end else begin
-      $display("gate_check fi_ingress: FAILED");
-    end
-    $finish;
+    reset_and_check;
   end
 
 endmodule
