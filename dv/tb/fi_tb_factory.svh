@@ -79,6 +79,11 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_pdsch, "pdsch_custom")
     `FI_TEST_CASE(fi_test_commit_random, "commit_random")
     `FI_TEST_CASE(fi_test_status_cover, "status_cover")
+    `FI_TEST_CASE(fi_test_flush_streaming, "flush_streaming")
+    `FI_TEST_CASE(fi_test_reset_queued, "reset_queued")
+    `FI_TEST_CASE(fi_test_pbch_holdoff, "pbch_holdoff")
+    `FI_TEST_CASE(fi_test_kernel_one_prb, "kernel_one_prb")
+    `FI_TEST_CASE(fi_test_bundle_carrier, "bundle_carrier")
     if (name.len() > 5 && name.substr(0, 4) == "loss_") begin
       fi_test_loss t = new(vif, name);
       return t;

@@ -273,5 +273,6 @@ package fi_tb_pkg;
   `include "fi_tests_loss.svh"
   `include "fi_tests_dr.svh"
   `include "fi_tests_random.svh"
+  `include "fi_tests_cover.svh"
   `include "fi_tb_factory.svh"
 endpackage
