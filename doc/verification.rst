@@ -263,6 +263,21 @@ Tests
    * - ``status_cover``
      - Two jobs of four estimates waiting for entries and eight HOLD jobs that fill the queue and keep the ring's pages, with the status registers read throughout, an error record held on m_meas, then flushes and resets in the quiet states, against the model
      -
+   * - ``flush_streaming``
+     - A flush 40 beats into the second m_eq packet of a job while m_eq takes every beat, then a new placement and job two slots on. The whole packets before the flush, the cut packet up to its aborted closing beat and the RS record equal a model run of the flushed jobs, and the job after the flush equals the model
+     - DR6
+   * - ``reset_queued``
+     - Reset with two jobs queued and the timeline running, before the first RS symbol is complete: every register at its reset value and no job record, then the whole scenario again against the model
+     -
+   * - ``pbch_holdoff``
+     - m_pbch held off from before the first beat of an SSB job until 1,000 cycles after it, and for 100 cycles inside the packet: m_pbch and the SSB record against the model
+     -
+   * - ``kernel_one_prb``
+     - The cubic kernel on one-PRB allocations at PRB 0, inside the carrier and at the last PRB, at ranks 1 and 2
+     -
+   * - ``bundle_carrier``
+     - Rank 4 with per-pair weights over the whole 17-PRB carrier in 16-PRB bundles, so that the second bundle holds a single PRB
+     -
    * - ``random_numerology``, ``random_flush``, ``random_reset``
      - The same with a narrower carrier armed under traffic, a flush under traffic, a reset under traffic
      - DR5, DR6
@@ -314,7 +329,7 @@ Cover points
    * - Dropped RS symbol
      - ``page_overflow``
    * - m_eq, m_pbch and m_meas backpressure, hold-off through a flush
-     - every model test, ``flush_holdoff``
+     - every model test, ``flush_holdoff``, ``pbch_holdoff``
 
 The points above are reached by construction of the tests. The covergroups of ``fi_cover`` count the points below from coverage data. Every test samples them, because the monitor is part of the environment and only watches the ports. Descriptors are decoded from the staging-area writes and sampled when their commit is answered OKAY, and block state is sampled whenever a test reads ``STATE``, ``QUEUE``, ``COMMIT`` or ``TL_POS``. The random tests read these registers every 300 to 1,500 cycles for that purpose.
 
@@ -345,24 +360,7 @@ The points above are reached by construction of the tests. The covergroups of ``
 
 ``make cover_top`` builds ``build/top_cover`` with ``--coverage-user``, runs the random seeds and the directed tests that reach the other bins (each writes its own data file), merges them with ``verilator_coverage`` and reports the bins hit with ``dv/tb/cover_report.py``. The target fails when the merged file is missing, cannot be parsed or holds no covergroup bins. A test that fails still counts, and one stopped by an assertion writes no data. ``.ci/run`` runs it last and prints the bins hit and missed.
 
-On the fixed seeds of ``dv/tb/TESTS``, ``make cover_top`` hits 164 of the 170 bins. These bins were never hit:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Bin
-     - Reason
-   * - ``cg_estimate.x_kernel_alloc.cubic_x_one_prb``
-     - Kernel and PRB count are taken in turn, but the entry budget leaves a seed fewer RS jobs than the 24 combinations, and no fixed seed paired the cubic kernel with one PRB.
-   * - ``cg_estimate.x_bundle_edge.prb16_x_both``
-     - Bundle code and range are drawn apart, and no fixed seed drew 16-PRB bundles over the whole carrier.
-   * - ``cg_event.x_event_state.flush_x_streaming``
-     - The flush of ``random_flush`` (seed 207) fell between outputs. ``flush_holdoff`` flushes with m_eq held, which the monitor counts as jobs queued because no beat is taken.
-   * - ``cg_event.x_event_state.reset_x_queued``
-     - ``random_reset`` and ``reset_jobs`` reset while output flows, and no test resets with jobs queued and no output.
-   * - ``cg_stall.x_stream_stall.m_pbch_x_long_run``, ``m_pbch_x_hold_off``
-     - No directed test holds m_pbch, and the random hold-offs of m_pbch seldom meet an SSB packet.
+On the fixed seeds of ``dv/tb/TESTS``, ``make cover_top`` hits all 170 bins. Six bins are reached only by directed tests, because random traffic seldom meets them: a flush while m_eq takes beats (``flush_streaming``), a reset with jobs queued and no output (``reset_queued``), m_pbch held off for 256 cycles or more and for 16 to 255 cycles (``pbch_holdoff``), the cubic kernel on one PRB (``kernel_one_prb``) and 16-PRB bundles over the whole carrier (``bundle_carrier``). The run took 483 s with two jobs on a built binary.
 
 Targets
 -------
