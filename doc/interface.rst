@@ -255,11 +255,13 @@ Errors
      - Clamped, ill-conditioning flag, minimum SINR
    * - Inconsistent configuration set at arm
      - Arm refused with SLVERR and error status, the active set is unchanged
+   * - Timeline placement while items of the epoch it would reuse are still in the block
+     - The placement waits, as given under `Requests that meet`_. The write itself is answered with OKAY.
 
 Flush
 -----
 
-Writing the flush bit starts a datapath flush, and the bit reads 1 until it completes. During the flush no port accepts a transfer: s_rx tready and the AXI4-Lite ready signals are low. A beat already offered on m_eq or m_pbch completes its handshake. Each open m_eq and m_pbch packet is then closed with one TLAST beat flagged aborted, and the open m_meas record is finished. Every queued job is retired with a flushed status record, and pages, estimate entries and the timeline are cleared. Registers keep their values. Input samples that were accepted before the flush are not lost, so the sample index and the NCO phase keep counting input samples across it, while held NCO and slip commands are discarded. Every sample accepted after the flush is rotated with the base NCO word alone, because the loop state that refined it is cleared. A sample accepted before the flush whose vector leaves the derotator while the flush runs is neither measured nor searched. After the flush, the first access behaves as after reset except for the register contents and the sample index.
+Writing the flush bit starts a datapath flush, and the bit reads 1 until it completes. During the flush no port accepts a transfer: s_rx tready and the AXI4-Lite ready signals are low. A beat already offered on m_eq or m_pbch completes its handshake. Each open m_eq and m_pbch packet is then closed with one TLAST beat flagged aborted, and the open m_meas record is finished. Every queued job is retired with a flushed status record, and pages, estimate entries, the timeline and a pending placement are cleared. Registers keep their values. Input samples that were accepted before the flush are not lost, so the sample index and the NCO phase keep counting input samples across it, while held NCO and slip commands are discarded. Every sample accepted after the flush is rotated with the base NCO word alone, because the loop state that refined it is cleared. A sample accepted before the flush whose vector leaves the derotator while the flush runs is neither measured nor searched. After the flush, the first access behaves as after reset except for the register contents and the sample index.
 
 Requests that meet
 ------------------
@@ -287,6 +289,8 @@ Requests that meet
    * - Two units report a record
      - Records are merged round robin, whole
    * - Timeline placement while estimates of the previous placement are still on their way
-     - Every event, estimate, page header, page start and page drop carries the placement epoch. An estimate, pilot CFO or first-path timing of an earlier placement is dropped even where the new timeline has a symbol of the same slot and number, and is counted in word 7 of the next LOOPS record. A page start or page drop of an earlier placement is matched to no job and retires none, even where a queued job has the same slot and symbol. Its page gets no reader and is free again once written (see Job life).
+     - Every event, estimate, page header, page start and page drop carries the placement epoch, which counts placements modulo 4. An estimate, pilot CFO or first-path timing of an earlier placement is dropped even where the new timeline has a symbol of the same slot and number, and is counted in word 7 of the next LOOPS record. A page start or page drop of an earlier placement is matched to no job and retires none, even where a queued job has the same slot and symbol. Its page gets no reader and is free again once written (see Job life).
+   * - Placement written while something of the epoch it would reuse is still in the block
+     - A placement written through PLACE_CMD.GO is held pending while anything of the epoch that it would reuse (the epoch of three placements back, the current epoch plus 1 modulo 4) is still in the block. This covers a timeline event that fi_fft or fi_cpml has not finished, an estimate, pilot CFO or first-path timing not yet taken by fi_loops, a page of the ring that started under that epoch and is still being written or still has a reader, and an fi_ls RS item built on such a page whose outputs have not reached fi_loops. While the placement is pending the timeline runs on under the old placement and TL_POS bit 5 (PLACE_PENDING) reads 1. A further GO replaces the pending index, symbol and slot, so the latest write wins and one placement is taken. A flush or a reset clears a pending placement. No estimate, page start, page drop or page of an earlier placement is therefore ever taken as current.
 
 .. include:: registers.rst

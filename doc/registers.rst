@@ -299,7 +299,7 @@ register       bits     field    reset  meaning
 PLACE_INDEX    [31:0]   INDEX    0      sample index of the first CP sample
 PLACE_POS      [3:0]    SYMBOL   0      symbol number of that symbol
 PLACE_POS      [31:16]  SLOT     0      slot number of that symbol
-PLACE_CMD      0        GO       0      writing 1 pulses ``place_valid``
+PLACE_CMD      0        GO       0      writing 1 requests a placement
 RENUM          [15:0]   SLOT     0      new number of the next slot
 RENUM          31       PENDING  0      RO, set by a write, cleared at the
                                         next ``tl_boundary``
@@ -307,15 +307,20 @@ NCO_LOAD       [31:0]   WORD     0      writing pulses ``fw_nco_valid``
 SRCH_WINDOW    [23:0]   LENGTH   0      ``srch_window``
 =============  =======  =======  =====  ======================================
 
-A write to ``PLACE_CMD`` with bit 0 set pulses ``place_valid`` for one cycle
-with the values of ``PLACE_INDEX`` and ``PLACE_POS``. A write to ``RENUM``
+A write to ``PLACE_CMD`` with bit 0 set requests a placement with the values
+that ``PLACE_INDEX`` and ``PLACE_POS`` hold at that write. The request pulses
+``place_valid`` for one cycle with these values, in the cycle after the write
+is executed when the placement need not wait, and otherwise when the wait
+described under `Placement hold`_ ends. A write to ``RENUM``
 pulses ``renum_valid`` for one cycle with the written slot number, and
 fi_loops numbers the slot after the next boundary with it. A write to
 ``NCO_LOAD`` pulses ``fw_nco_valid`` with the written word. The pulses are
 driven in the cycle after the write is executed.
 
 TL_POS (0x0194, RO) holds the symbol of the latest ``tl_event`` in [3:0],
-``tl_running`` in bit 4 and the slot of that event in [31:16]. SV_INDEX
+``tl_running`` in bit 4, PLACE_PENDING in bit 5 and the slot of that event in
+[31:16]. PLACE_PENDING reads 1 while a placement requested through
+``PLACE_CMD`` waits in fi_ctrl. SV_INDEX
 (0x0198, RO) is ``sv_index``, the index of the latest vector that fi_ingress
 has produced (the vector output with the highest index so far).
 
@@ -717,6 +722,56 @@ release. Reader counts are 4 bits and saturate. With 16 jobs a count cannot
 reach 15 unless many jobs of one slot share a symbol, and an assertion
 checks that no count saturates or goes below zero.
 
+Placement hold
+--------------
+
+fi_ctrl keeps a copy of the placement epoch. Reset and flush clear it, and
+every ``place_valid`` pulse advances it, so it equals the epoch of fi_loops
+whenever fi_loops has no placement waiting. With the copy at E, the next
+placement would reuse epoch E + 1 modulo 4. fi_ctrl keeps one live bit per
+epoch value and holds a requested placement while the bit of E + 1 is set.
+The bit of an epoch is set while any of the items below is in the block.
+
+=============  ===============================================================
+item           tracked from and until
+=============  ===============================================================
+fi_fft event   the ``tl_event`` of that epoch, until its page start or page
+               drop
+fi_cpml event  the ``tl_event`` of that epoch, until its ``est_valid``
+page           a page start of that epoch, until ``page_free`` of the page is
+               high again, which covers writing, readers and HOLD references
+loop input     an ``est_valid``, ``pil_cfo_valid`` or ``fpt_valid`` of that
+               epoch, until 256 consecutive cycles have passed without
+               ``tl_valid``, ``place_valid``, ``est_valid``, ``pil_cfo_valid``
+               and ``fpt_valid``
+=============  ===============================================================
+
+The events are counted per epoch, because fi_fft turns every event into
+exactly one page start or drop and fi_cpml turns every event into exactly one
+estimate, late ones included, and neither event queue overflows. fi_ls pulses
+``pil_cfo_valid`` and ``fpt_valid`` of an RS item before it reports the item
+done, and the pages of the item keep their fi_ls reader until that report.
+An fi_ls RS item is therefore covered by its pages until its outputs have
+reached fi_loops. fi_loops holds up to two inputs of each kind in its queues
+and serves them between events. A window of 256 quiet cycles covers a
+placement that fi_loops has still to take, one event of at most 64 cycles and
+six inputs of at most eight cycles each, so its queues are empty at the end of
+such a window. In normal operation a window passes after every estimate,
+because events are a symbol apart.
+
+A placement also waits until the previous ``place_valid`` is at least 16
+cycles old. fi_loops takes every pulse well within that time, so two
+placements never merge into one epoch step. The live bits and the wait
+decision are registered, so a placement that waited is pulsed in the fourth
+cycle after the last tracked item of the reused epoch is gone. While it
+waits, a further GO write replaces its index, symbol and slot, and a flush or
+reset clears it. The started-symbol record of the job table is cleared by the
+``place_valid`` pulse, not by the write.
+
+fi_ls drops the symbol it keeps for the Doppler and pilot CFO correlation at
+every ``place_valid``. After four placements the epoch alone would no longer
+tell a kept symbol of an earlier placement from one of the current placement.
+
 Flush
 -----
 
@@ -724,8 +779,9 @@ Writing ``CTRL.FLUSH`` raises ``flush`` in the cycle after the write is
 executed. ``flush`` stays high for at least 4 cycles and until ``ssb_idle``
 and ``eq_idle`` are both high. During the flush, work items are withdrawn,
 page counts, page states, entries, reservations and the started-symbol
-record are cleared and every job in the queue ends with outcome FLUSHED. Its
-status records are queued after the flush ends. Reports already in the
+record are cleared, a waiting placement is dropped and every job in the
+queue ends with outcome FLUSHED. Its status records are queued after the
+flush ends. Reports already in the
 record FIFO are still sent, the record on m_meas is finished, and report
 ports are held off (ready low) while the flush lasts.
 ``EVT_STATUS.FLUSH_DONE`` is set when ``flush`` falls. Because no read
