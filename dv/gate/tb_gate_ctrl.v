@@ -44,6 +44,7 @@ module tb_gate_ctrl;
   reg pil_cfo_valid;
   reg [15:0] pil_cfo;
   reg fpt_valid;
+  reg [`FI_EPOCH_W-1:0] pil_epoch;
   reg [15:0] fpt_timing;
   reg page_start_valid;
   reg [`FI_PAGE_W-1:0] page_start_page;
@@ -108,6 +109,7 @@ module tb_gate_ctrl;
   wire [`FI_IDX_W-1:0] place_index;
   wire [`FI_SYM_W-1:0] place_sym;
   wire [`FI_SLOT_W-1:0] place_slot;
+  wire [`FI_EPOCH_W-1:0] place_epoch;
   wire renum_valid;
   wire [`FI_SLOT_W-1:0] renum_slot;
   wire fw_nco_valid;
@@ -181,6 +183,7 @@ module tb_gate_ctrl;
       .place_index(place_index),
       .place_sym(place_sym),
       .place_slot(place_slot),
+      .place_epoch(place_epoch),
       .renum_valid(renum_valid),
       .renum_slot(renum_slot),
       .fw_nco_valid(fw_nco_valid),
@@ -213,6 +216,7 @@ module tb_gate_ctrl;
       .pil_cfo_valid(pil_cfo_valid),
       .pil_cfo(pil_cfo),
       .fpt_valid(fpt_valid),
+      .pil_epoch(pil_epoch),
       .fpt_timing(fpt_timing),
       .page_free(page_free),
       .page_start_valid(page_start_valid),
@@ -380,6 +384,7 @@ module tb_gate_ctrl;
     pil_cfo_valid = 1'b0;
     pil_cfo = 'bx;
     fpt_valid = 1'b0;
+    pil_epoch = 'bx;
     fpt_timing = 'bx;
     page_start_valid = 1'b0;
     page_start_page = 'bx;

@@ -3,6 +3,7 @@
 rtl/ctrl/fi_ctrl_axil.v
 rtl/ctrl/fi_ctrl_shadow.v
 rtl/ctrl/fi_ctrl_regs.v
+rtl/ctrl/fi_ctrl_epoch.v
 rtl/ctrl/fi_ctrl_check.v
 rtl/ctrl/fi_ctrl_list.v
 rtl/ctrl/fi_ctrl_pages.v

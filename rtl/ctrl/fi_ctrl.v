@@ -48,6 +48,7 @@ module fi_ctrl (
     output wire [`FI_IDX_W-1:0] place_index,
     output wire [`FI_SYM_W-1:0] place_sym,
     output wire [`FI_SLOT_W-1:0] place_slot,
+    output wire [`FI_EPOCH_W-1:0] place_epoch,
     output wire renum_valid,
     output wire [`FI_SLOT_W-1:0] renum_slot,
     output wire fw_nco_valid,
@@ -81,6 +82,7 @@ module fi_ctrl (
     input wire [15:0] pil_cfo,
     input wire fpt_valid,
     input wire [15:0] fpt_timing,
+    input wire [`FI_EPOCH_W-1:0] pil_epoch,
     output wire [`FI_NPAGE-1:0] page_free,
     input wire page_start_valid,
     input wire [`FI_PAGE_W-1:0] page_start_page,
@@ -134,6 +136,9 @@ module fi_ctrl (
   // access protection is not checked, and the rest of the event is for other units
   wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, tl_event[`FI_TL_NPRB_LSB-1:`FI_TL_SLOT_LSB+`FI_SLOT_W],
                          tl_event[`FI_TL_LOG2_LSB-1:0]};
+
+  // placement hold
+  wire place_hold;
 
   // register access
   wire wr_valid;
@@ -304,6 +309,7 @@ module fi_ctrl (
       .place_index       (place_index),
       .place_sym         (place_sym),
       .place_slot        (place_slot),
+      .place_hold        (place_hold),
       .renum_valid       (renum_valid),
       .renum_slot        (renum_slot),
       .fw_nco_valid      (fw_nco_valid),
@@ -382,6 +388,28 @@ module fi_ctrl (
       .meas_limit        (meas_limit),
       .irq_event         (irq_event),
       .irq_error         (irq_error)
+  );
+
+  fi_ctrl_epoch u_epoch (
+      .aclk            (aclk),
+      .aresetn         (aresetn),
+      .flush           (flush),
+      .place_valid     (place_valid),
+      .place_epoch     (place_epoch),
+      .place_hold      (place_hold),
+      .tl_valid        (tl_valid),
+      .tl_epoch        (tl_event[`FI_TL_EPOCH_LSB+:`FI_EPOCH_W]),
+      .page_start_valid(page_start_valid),
+      .page_start_page (page_start_page),
+      .page_start_epoch(page_start_epoch),
+      .page_drop_valid (page_drop_valid),
+      .page_drop_epoch (page_drop_epoch),
+      .page_free       (page_free),
+      .est_valid       (est_valid),
+      .est_epoch       (est[`FI_EST_EPOCH_LSB+:`FI_EPOCH_W]),
+      .pil_cfo_valid   (pil_cfo_valid),
+      .fpt_valid       (fpt_valid),
+      .pil_epoch       (pil_epoch)
   );
 
   fi_ctrl_check u_check (

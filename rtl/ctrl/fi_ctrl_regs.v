@@ -41,6 +41,7 @@ module fi_ctrl_regs (
     output wire [      `FI_IDX_W-1:0] place_index,
     output wire [      `FI_SYM_W-1:0] place_sym,
     output wire [     `FI_SLOT_W-1:0] place_slot,
+    input  wire                       place_hold,
     output wire                       renum_valid,
     output wire [     `FI_SLOT_W-1:0] renum_slot,
     output wire                       fw_nco_valid,
@@ -244,6 +245,10 @@ module fi_ctrl_regs (
 
   reg [31:0] place_index_reg;
   reg [31:0] place_pos_reg;
+  reg place_wait_reg;
+  reg [31:0] request_index_reg;
+  reg [SYM_WIDTH-1:0] request_sym_reg;
+  reg [15:0] request_slot_reg;
   reg [15:0] renum_reg;
   reg renum_pending_reg;
   reg [31:0] nco_load_reg;
@@ -308,6 +313,8 @@ module fi_ctrl_regs (
   wire write_arm = wr_exec && (wr_word == A_SH_ARM) && wr_data[0];
   wire write_disarm = wr_exec && (wr_word == A_SH_ARM) && !wr_data[0] && wr_data[1];
   wire write_hold = wr_exec && (wr_word == A_HOLD_RELEASE);
+  wire write_place = wr_exec && (wr_word == A_PLACE_CMD) && wr_data[0];
+  wire place_blocked = place_hold || place_pulse_reg || flush_reg;
   wire write_unmapped = wr_valid && !wr_mapped;
   wire write_error = wr_partial || write_unmapped || (write_arm && !arm_ok_reg) ||
       (write_hold && !hold_tag_ok);
@@ -427,6 +434,7 @@ module fi_ctrl_regs (
       tl_running_prev_reg <= 1'b0;
       place_index_reg     <= 32'd0;
       place_pos_reg       <= 32'd0;
+      place_wait_reg      <= 1'b0;
       renum_reg           <= 16'd0;
       renum_pending_reg   <= 1'b0;
       nco_load_reg        <= 32'd0;
@@ -559,8 +567,9 @@ module fi_ctrl_regs (
         end
       end
 
-      // command pulses
-      place_pulse_reg <= wr_exec && (wr_word == A_PLACE_CMD) && wr_data[0];
+      // command pulses, a placement waits while its epoch is still in use
+      place_pulse_reg <= (write_place || place_wait_reg) && !place_blocked;
+      place_wait_reg <= (write_place || place_wait_reg) && place_blocked && !flush_reg;
       renum_pulse_reg <= wr_exec && (wr_word == A_RENUM);
       nco_pulse_reg <= wr_exec && (wr_word == A_NCO_LOAD);
       tl_stop_reg <= wr_exec && (wr_word == A_CTRL) && wr_data[2];
@@ -571,6 +580,15 @@ module fi_ctrl_regs (
         coef_addr_reg <= wr_word[`FI_COEF_ADDR_W-1:0];
         coef_data_reg <= wr_data;
       end
+    end
+  end
+
+  // latest placement request
+  always @(posedge aclk) begin
+    if (write_place) begin
+      request_index_reg <= place_index_reg;
+      request_sym_reg   <= place_pos_reg[SYM_WIDTH-1:0];
+      request_slot_reg  <= place_pos_reg[31:16];
     end
   end
 
@@ -627,7 +645,7 @@ module fi_ctrl_regs (
       A_PLACE_CMD: rd_data = 32'd0;
       A_RENUM: rd_data = {renum_pending_reg, 15'd0, renum_reg};
       A_NCO_LOAD: rd_data = nco_load_reg;
-      A_TL_POS: rd_data = {tl_slot_reg, 11'd0, tl_running, tl_sym_reg};
+      A_TL_POS: rd_data = {tl_slot_reg, 10'd0, place_wait_reg, tl_running, tl_sym_reg};
       A_SV_INDEX: rd_data = sv_index;
       A_SRCH_WINDOW: rd_data = {8'd0, srch_window_reg};
       A_SRCH_STATUS: rd_data = {30'd0, srch_done_reg, srch_busy};
@@ -686,9 +704,9 @@ module fi_ctrl_regs (
 
   assign flush = flush_reg;
   assign place_valid = place_pulse_reg;
-  assign place_index = place_index_reg;
-  assign place_sym = place_pos_reg[3:0];
-  assign place_slot = place_pos_reg[31:16];
+  assign place_index = request_index_reg;
+  assign place_sym = request_sym_reg;
+  assign place_slot = request_slot_reg;
   assign renum_valid = renum_pulse_reg;
   assign renum_slot = renum_reg;
   assign fw_nco_valid = nco_pulse_reg;

@@ -39,6 +39,7 @@ interface ctrl_if (
   logic [31:0] place_index;
   logic [3:0] place_sym;
   logic [15:0] place_slot;
+  logic [1:0] place_epoch;
   logic renum_valid;
   logic [15:0] renum_slot;
   logic fw_nco_valid;
@@ -67,6 +68,7 @@ interface ctrl_if (
   logic [15:0] tim_err;
   logic pil_cfo_valid, fpt_valid;
   logic [15:0] pil_cfo, fpt_timing;
+  logic [1:0] pil_epoch;
   logic [`FI_NPAGE-1:0] page_free;
   logic page_start_valid;
   logic [4:0] page_start_page;

@@ -1050,3 +1050,138 @@ task automatic t_meas_holdoff();
   expect_read(R_CNT_MEAS_DROP, 36 - received, "dropped records counted with a slow sink");
   vif.tl_running = 0;
 endtask
+
+// placements taken by fi_ctrl, with the epoch that fi_loops would step to
+int place_seen;
+bit [31:0] place_last_index;
+bit [3:0] place_last_sym;
+bit [15:0] place_last_slot;
+bit [1:0] place_last_epoch;
+int place_last_cycle;
+bit place_watch;
+
+task automatic place_monitor();
+  while (place_watch) begin
+    @(negedge vif.aclk);
+    if (vif.aresetn && vif.place_valid) begin
+      place_seen++;
+      place_last_index = vif.place_index;
+      place_last_sym   = vif.place_sym;
+      place_last_slot  = vif.place_slot;
+      place_last_epoch = vif.place_epoch;
+      place_last_cycle = vif.cycle;
+      models.epoch = vif.place_epoch;
+      models.page_epoch = vif.place_epoch;
+    end
+  end
+endtask
+
+task automatic place(bit [31:0] index, int slot, int sym);
+  bus.wr(R_PLACE_INDEX, index);
+  bus.wr(R_PLACE_POS, (slot << 16) | sym);
+  bus.wr(R_PLACE_CMD, 1);
+endtask
+
+task automatic expect_placed(int count, bit [31:0] index, int slot, int sym, int epoch, string what);
+  score.check(place_seen == count, $sformatf("%s: %0d placements taken, expected %0d", what,
+                                             place_seen, count));
+  score.check(place_last_index == index && place_last_slot == slot && place_last_sym == sym,
+              $sformatf("%s: placed at %0h slot %0d symbol %0d", what, place_last_index,
+                        place_last_slot, place_last_sym));
+  score.check(place_last_epoch == epoch, $sformatf("%s: epoch %0d, expected %0d", what,
+                                                   place_last_epoch, epoch));
+endtask
+
+// the estimate of an announced event, so that only its page stays in the block
+task automatic estimate(int slot, int sym, int epoch);
+  @(negedge vif.aclk);
+  vif.est_valid = 1;
+  vif.est = 0;
+  vif.est[`FI_EST_SYM_LSB+:4] = sym;
+  vif.est[`FI_EST_SLOT_LSB+:16] = slot;
+  vif.est[`FI_EST_EPOCH_LSB+:2] = epoch;
+  @(negedge vif.aclk);
+  vif.est_valid = 0;
+  vif.est = 0;
+endtask
+
+// a page of the first placement keeps its reader across four more placements
+task automatic t_place_hold();
+  int tag_hold;
+  int page;
+  int stuck;
+  reset();
+  place_seen = 0;
+  place_watch = 1;
+  vif.tl_running = 1;
+  fork
+    place_monitor();
+  join_none
+
+  place(32'h100, 2, 0);
+  wait_cycles(4);
+  expect_placed(1, 32'h100, 2, 0, 1, "first placement");
+  commit_ok(Desc::hold(2, 14'h0002), tag_hold, "hold on symbol 1");
+  models.announce(2, 1);
+  estimate(2, 1, 1);
+  wait_cycles(6);
+  models.start_symbol(2, 1, page);
+  wait_cycles(6);
+  models.write_page(page);
+
+  // an event of the second placement that fi_fft never finishes
+  place(32'h200, 3, 0);
+  wait_cycles(20);
+  expect_placed(2, 32'h200, 3, 0, 2, "second placement");
+  models.announce(3, 0);
+  estimate(3, 0, 2);
+  place(32'h300, 4, 0);
+  wait_cycles(20);
+  expect_placed(3, 32'h300, 4, 0, 3, "third placement");
+  place(32'h400, 5, 0);
+  wait_cycles(20);
+  expect_placed(4, 32'h400, 5, 0, 0, "fourth placement");
+  wait_cycles(300);
+
+  // the fifth would reuse the epoch of the held page
+  place(32'h500, 6, 3);
+  wait_cycles(300);
+  score.check(place_seen == 4, "placement held while a page of its epoch has a reader");
+  expect_read(R_TL_POS, 1 << 5, "placement pending", 1 << 5);
+  place(32'h600, 7, 4);
+  wait_cycles(50);
+  score.check(place_seen == 4, "a second request still held");
+  bus.wr(R_HOLD_RELEASE, tag_hold);
+  wait_cycles(20);
+  expect_placed(5, 32'h600, 7, 4, 1, "placement after the release, latest request");
+  expect_read(R_TL_POS, 0, "nothing pending after the release", 1 << 5);
+  wait_cycles(50);
+  score.check(place_seen == 5, "one placement for two requests");
+
+  // the sixth waits for the event of the second placement, and a flush clears it
+  place(32'h700, 8, 0);
+  wait_cycles(300);
+  score.check(place_seen == 5, "placement held while an event of its epoch is in fi_fft");
+  expect_read(R_TL_POS, 1 << 5, "second placement pending", 1 << 5);
+  bus.wr(R_CTRL, 1);
+  wait_cycles(40);
+  expect_read(R_TL_POS, 0, "flush clears the pending placement", 1 << 5);
+  score.check(place_seen == 5, "no placement from a flushed request");
+
+  // after the flush a request is taken at once with the first epoch
+  place(32'h800, 9, 0);
+  wait_cycles(4);
+  expect_placed(6, 32'h800, 9, 0, 1, "placement after the flush");
+  stuck = place_last_cycle;
+  place(32'h900, 10, 0);
+  wait_cycles(30);
+  expect_placed(7, 32'h900, 10, 0, 2, "next placement");
+  score.check(place_last_cycle - stuck >= 16, $sformatf("placements %0d cycles apart",
+                                                         place_last_cycle - stuck));
+  place_watch = 0;
+  bus.wr(R_CTRL, 1);
+  wait_cycles(30);
+  models.epoch = 0;
+  models.page_epoch = 0;
+  vif.tl_running = 0;
+endtask
