@@ -189,7 +189,7 @@ The record value is ``field * 2^exponent`` and approximates ``(p/64)^2 S 2^(2Eh+
 Measurements
 ~~~~~~~~~~~~
 
-Besides C1 and C2, the front end sums the power ``P`` of every layer-0 unit (sum over antennas of I^2 + Q^2) and counts the layer-0 units K. Each layer-0 unit is also rotated back into the page's own phase with the conjugate phasor of its last pilot's subcarrier, ``o = (sat16(rnd(hr cos + hi sin, 14)), sat16(rnd(hi cos - hr sin, 14)))``, and the first 1024 of these are kept for the next RS symbol. The kept units are dropped at every place_valid. When the previous kept symbol has the same job tag, slot and placement epoch (page header bits 65:64), the same number of kept units and an earlier symbol number (distance d = l - l_prev), the unit is correlated with the kept ones: ``X0 += sum of o(j) conj(o_prev(j))`` for every kept j, and ``X1 += sum of o(j) conj(o_prev(j-1))`` for every kept j that is not the first of its segment. Divisions below are floor divisions saturated at 2^32 - 1, done by a sequential divider, and square roots are floors, done by a sequential square root.
+Besides C1 and C2, the front end sums the power ``P`` of every layer-0 unit (sum over antennas of I^2 + Q^2) and counts the layer-0 units K. Each layer-0 unit is also rotated back into the page's own phase with the conjugate phasor of its last pilot's subcarrier, ``o = (sat16(rnd(hr cos + hi sin, 14)), sat16(rnd(hi cos - hr sin, 14)))``, and the first 1024 of these are kept for the next RS symbol. The kept units are dropped by a place_valid that starts their placement epoch again, four placements after theirs. When the previous kept symbol has the same job tag, slot and placement epoch (page header bits 65:64), the same number of kept units and an earlier symbol number (distance d = l - l_prev), the unit is correlated with the kept ones: ``X0 += sum of o(j) conj(o_prev(j))`` for every kept j, and ``X1 += sum of o(j) conj(o_prev(j-1))`` for every kept j that is not the first of its segment. Divisions below are floor divisions saturated at 2^32 - 1, done by a sequential divider, and square roots are floors, done by a sequential square root.
 
 * Mean delay (samples, Q8.8): ``sat16((sigma + r) / 2^(12 - fft_log2))`` with an arithmetic shift.
 * RSRP: ``q = P / (4 K)``, ``e = max(0, bitlen(q) - 16)``, mantissa ``q >> e`` and exponent ``sat6(2 Eh + 4 + e)``. The mean power of a layer-0 link is mantissa times 2^exponent in page units. It is zero when K is zero.

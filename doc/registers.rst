@@ -768,9 +768,11 @@ waits, a further GO write replaces its index, symbol and slot, and a flush or
 reset clears it. The started-symbol record of the job table is cleared by the
 ``place_valid`` pulse, not by the write.
 
-fi_ls drops the symbol it keeps for the Doppler and pilot CFO correlation at
-every ``place_valid``. After four placements the epoch alone would no longer
-tell a kept symbol of an earlier placement from one of the current placement.
+fi_ctrl passes the epoch that a placement starts to fi_ls with
+``place_valid``. fi_ls drops the RS symbol that it keeps for the Doppler and
+pilot CFO correlation when that symbol carries this epoch, because the kept
+symbol is state and not an item on its way, and four placements later its
+epoch alone would no longer tell it from a symbol of the current placement.
 
 Flush
 -----

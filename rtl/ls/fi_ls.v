@@ -51,6 +51,8 @@ module fi_ls (
     output wire [          `FI_SLOT_W-1:0] pil_slot,
     output wire [           `FI_SYM_W-1:0] pil_first,
     output wire [         `FI_EPOCH_W-1:0] pil_epoch,
+    input  wire                            place_valid,
+    input  wire [         `FI_EPOCH_W-1:0] place_epoch,
     output wire                            rep_valid,
     input  wire                            rep_ready,
     output wire [           `FI_REP_W-1:0] rep_data
@@ -594,6 +596,8 @@ module fi_ls (
       .unit_count   (unit_count),
       .noise_valid  (resid_done),
       .noise        (resid_noise),
+      .place_valid  (place_valid),
+      .place_epoch  (place_epoch),
       .busy         (tail_busy),
       .slope_valid  (meas_slope_valid),
       .slope_new    (meas_slope),

@@ -29,6 +29,8 @@ module fi_ls_tail (
     input  wire [              11:0] unit_count,
     input  wire                      noise_valid,
     input  wire [              21:0] noise,
+    input  wire                      place_valid,
+    input  wire [   `FI_EPOCH_W-1:0] place_epoch,
     output wire                      busy,
     output wire                      slope_valid,
     output wire [   `FI_SLOPE_W-1:0] slope_new,
@@ -228,6 +230,10 @@ module fi_ls_tail (
         kept_count_reg  <= tail_count_reg;
         cfo_pulse_reg   <= cfo_valid;
         fpt_pulse_reg   <= tail_trs_reg;
+      end else if (place_valid && (kept_epoch_reg == place_epoch)) begin
+        // a placement that starts the epoch of the kept symbol again, which its epoch alone
+        // would no longer tell apart
+        kept_valid_reg <= 1'b0;
       end
 
       if (rep_valid_reg && rep_ready) begin

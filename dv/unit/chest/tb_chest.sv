@@ -327,6 +327,8 @@ module tb_chest;
       .fpt_timing       (fpt_timing),
       .pil_sym          (pil_sym),
       .pil_slot         (pil_slot),
+      .place_valid      (1'b0),
+      .place_epoch      (2'd0),
       .rep_valid        (rep_valid),
       .rep_ready        (rep_ready),
       .rep_data         (rep_data)
