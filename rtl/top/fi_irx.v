@@ -84,6 +84,7 @@ module fi_irx (
   wire [           `FI_IDX_W-1:0] place_index;
   wire [           `FI_SYM_W-1:0] place_sym;
   wire [          `FI_SLOT_W-1:0] place_slot;
+  wire [         `FI_EPOCH_W-1:0] place_epoch;
   wire                            renum_valid;
   wire [          `FI_SLOT_W-1:0] renum_slot;
   wire                            fw_nco_valid;
@@ -549,6 +550,8 @@ module fi_irx (
       .pil_slot         (pil_slot),
       .pil_first        (pil_first),
       .pil_epoch        (pil_epoch),
+      .place_valid      (place_valid),
+      .place_epoch      (place_epoch),
       .rep_valid        (ls_rep_valid),
       .rep_ready        (ls_rep_ready),
       .rep_data         (ls_rep_data)
@@ -692,6 +695,7 @@ module fi_irx (
       .place_index       (place_index),
       .place_sym         (place_sym),
       .place_slot        (place_slot),
+      .place_epoch       (place_epoch),
       .renum_valid       (renum_valid),
       .renum_slot        (renum_slot),
       .fw_nco_valid      (fw_nco_valid),
@@ -723,6 +727,7 @@ module fi_irx (
       .pil_cfo           (pil_cfo),
       .fpt_valid         (fpt_valid),
       .fpt_timing        (fpt_timing),
+      .pil_epoch         (pil_epoch),
       .afc_word          (afc_word),
       .tim_err           (tim_err),
       .page_free         (page_free),
