@@ -153,7 +153,8 @@ module fi_ctrl_commit (
           new_dropped[l] = event_drop;
           new_page_map[PAGE_W*l+:PAGE_W] = page_start_page;
         end else begin
-          new_dropped[l] = held_dropped[l];
+          // a held symbol whose only page start came from an earlier placement has no page
+          new_dropped[l] = held_dropped[l] || !held_found[l];
           new_page_map[PAGE_W*l+:PAGE_W] = sym_page_any[PAGE_W*l+:PAGE_W];
         end
       end
