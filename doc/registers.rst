@@ -625,25 +625,27 @@ fi_fft has announced ``page_start_valid`` or ``page_drop_valid`` for it (or
 for a later symbol) since the timeline was last placed.
 
 Page starts and drops carry the placement epoch of their timeline event
-(``page_start_epoch``, ``page_drop_epoch``). fi_ctrl keeps the epoch of the
-latest ``tl_event``. The kept epoch is cleared by reset and flush and takes
-the epoch field of every ``tl_event`` at the end of its cycle. A page start
-or drop is current when its epoch equals the epoch of a ``tl_event`` in the
-same cycle, or the kept epoch when there is none. Only a current page start
-or drop starts a symbol, is matched to jobs and retires jobs as LATE. A page
-start or drop of an earlier epoch, from an event that fi_fft still held when
-the timeline was placed again, does none of these, even where a job has the
-same slot and symbol. Its page gets no reader, so it is free again once
-written, and a commit in its cycle is decided as if it were absent. A drop
-of an earlier epoch still counts in ``CNT_PAGE_DROP`` and gives a PAGE_DROP
-error record. Epochs are compared as 2-bit values.
+(``page_start_epoch``, ``page_drop_epoch``). A page start or drop is current
+when its epoch equals the epoch copy of fi_ctrl, which reset and flush clear
+and every ``place_valid`` advances (see `Placement hold`_). Only a current
+page start or drop starts a symbol, is matched to jobs and retires jobs as
+LATE. A page start or drop of an earlier epoch, from an event that fi_fft
+still held when the timeline was placed again, does none of these, even where
+a job has the same slot and symbol or the new placement has not announced an
+event yet. Its page gets no reader, so it is free again once written, and a
+commit in its cycle is decided as if it were absent. A drop of an earlier
+epoch still counts in ``CNT_PAGE_DROP`` and gives a PAGE_DROP error record.
+Epochs are compared as 2-bit values.
 
 When fi_fft starts a current page, every accepted job of that slot adds one
 reader to the page for each unit that will read it: fi_ls for an RS symbol,
 fi_eq for a data symbol (also when the symbol is an RS symbol too), fi_ssb for an
 SSB symbol and one hold reference for a HOLD job. A job accepted under a
-HOLD adds its readers to the held pages at commit. Each reader is released
-when its work item is done, and the HOLD reference at ``HOLD_RELEASE``.
+HOLD adds its readers to the held pages at commit. A claimed symbol that has
+started without a current page start (its only page came from an earlier
+epoch) has no held page, and a job accepted under the HOLD counts it as
+dropped. Each reader is released when its work item is done, and the HOLD
+reference at ``HOLD_RELEASE``.
 
 A job's estimate entries (one per RS estimate) are reserved when its first RS
 page is written or dropped. Jobs are reserved in that order, and jobs
@@ -757,16 +759,20 @@ and serves them between events. A window of 256 quiet cycles covers a
 placement that fi_loops has still to take, one event of at most 64 cycles and
 six inputs of at most eight cycles each, so its queues are empty at the end of
 such a window. In normal operation a window passes after every estimate,
-because events are a symbol apart.
+because events are a symbol apart. While fi_loops catches up on a timeline
+placed in the past, its events follow each other within tens of cycles, and a
+placement that would reuse the epoch of a recent loop input waits until the
+timeline has caught up.
 
 A placement also waits until the previous ``place_valid`` is at least 16
 cycles old. fi_loops takes every pulse well within that time, so two
 placements never merge into one epoch step. The live bits and the wait
-decision are registered, so a placement that waited is pulsed in the fourth
-cycle after the last tracked item of the reused epoch is gone. While it
-waits, a further GO write replaces its index, symbol and slot, and a flush or
-reset clears it. The started-symbol record of the job table is cleared by the
-``place_valid`` pulse, not by the write.
+decision are registered, so a placement that waited is pulsed three cycles
+after the first cycle in which the event counts, the input flags and
+``page_free`` show nothing of the reused epoch. While it waits, a further GO
+write replaces its index, symbol and slot, and a flush or reset clears it. The
+started-symbol record of the job table is cleared by the ``place_valid``
+pulse, not by the write.
 
 fi_ctrl passes the epoch that a placement starts to fi_ls with
 ``place_valid``. fi_ls drops the RS symbol that it keeps for the Doppler and

@@ -16,8 +16,7 @@ module fi_ctrl_jobs_sva #(
     input logic [     3:0] head_done_tag,
     input logic            commit_done,
     input logic            commit_error,
-    input logic            tl_valid,
-    input logic [     1:0] tl_epoch,
+    input logic [     1:0] epoch,
     input logic            page_start_valid,
     input logic [     1:0] page_start_epoch,
     input logic            page_drop_valid,
@@ -58,22 +57,11 @@ module fi_ctrl_jobs_sva #(
 
   // a page start or drop of an earlier placement epoch matches no job, retires none and gets
   // no reader
-  logic [1:0] epoch_seen;
-  logic [1:0] epoch_now;
-  logic       start_stale;
-  logic       drop_stale;
+  logic start_stale;
+  logic drop_stale;
 
-  always_ff @(posedge aclk) begin
-    if (!aresetn || flush) begin
-      epoch_seen <= 2'd0;
-    end else if (tl_valid) begin
-      epoch_seen <= tl_epoch;
-    end
-  end
-
-  assign epoch_now   = tl_valid ? tl_epoch : epoch_seen;
-  assign start_stale = page_start_valid && !page_drop_valid && page_start_epoch != epoch_now;
-  assign drop_stale  = page_drop_valid && page_drop_epoch != epoch_now;
+  assign start_stale = page_start_valid && !page_drop_valid && page_start_epoch != epoch;
+  assign drop_stale  = page_drop_valid && page_drop_epoch != epoch;
 
   a_stale_page_unmatched :
   assert property (@(posedge aclk) disable iff (!aresetn || flush)

@@ -139,6 +139,7 @@ module fi_ctrl (
 
   // placement hold
   wire place_hold;
+  wire [`FI_EPOCH_W-1:0] epoch;
 
   // register access
   wire wr_valid;
@@ -395,6 +396,7 @@ module fi_ctrl (
       .aresetn         (aresetn),
       .flush           (flush),
       .place_valid     (place_valid),
+      .epoch           (epoch),
       .place_epoch     (place_epoch),
       .place_hold      (place_hold),
       .tl_valid        (tl_valid),
@@ -469,7 +471,7 @@ module fi_ctrl (
       .tl_log2           (tl_event[`FI_TL_LOG2_LSB+:`FI_FFT_LOG2_W]),
       .tl_slot           (tl_event[`FI_TL_SLOT_LSB+:`FI_SLOT_W]),
       .tl_n_prb          (tl_event[`FI_TL_NPRB_LSB+:`FI_PRB_W]),
-      .tl_epoch          (tl_event[`FI_TL_EPOCH_LSB+:`FI_EPOCH_W]),
+      .epoch             (epoch),
       .page_start_valid  (page_start_valid),
       .page_start_page   (page_start_page),
       .page_start_slot   (page_start_slot),

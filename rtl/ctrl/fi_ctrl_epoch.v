@@ -6,6 +6,7 @@ module fi_ctrl_epoch (
     input wire flush,
 
     input  wire                   place_valid,
+    output wire [`FI_EPOCH_W-1:0] epoch,
     output wire [`FI_EPOCH_W-1:0] place_epoch,
     output wire                   place_hold,
 
@@ -167,6 +168,7 @@ module fi_ctrl_epoch (
     end
   end
 
+  assign epoch       = epoch_reg;
   assign place_epoch = reuse_reg;
   assign place_hold  = reuse_live_reg || (gap_reg != {GAP_W{1'b0}});
 

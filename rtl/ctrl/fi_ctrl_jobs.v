@@ -44,7 +44,7 @@ module fi_ctrl_jobs (
     input wire [`FI_FFT_LOG2_W-1:0] tl_log2,
     input wire [    `FI_SLOT_W-1:0] tl_slot,
     input wire [     `FI_PRB_W-1:0] tl_n_prb,
-    input wire [   `FI_EPOCH_W-1:0] tl_epoch,
+    input wire [   `FI_EPOCH_W-1:0] epoch,
     input wire                      page_start_valid,
     input wire [    `FI_PAGE_W-1:0] page_start_page,
     input wire [    `FI_SLOT_W-1:0] page_start_slot,
@@ -181,9 +181,6 @@ module fi_ctrl_jobs (
   reg order_pending_reg;
   reg [TAG_W-1:0] order_tag_reg;
 
-  // placement epoch of the latest timeline event
-  reg [EPOCH_W-1:0] epoch_reg;
-
   // timeline position of the latest started symbol
   reg last_valid_reg;
   reg [SLOT_W-1:0] last_slot_reg;
@@ -244,9 +241,8 @@ module fi_ctrl_jobs (
   // page event of this cycle
   // A page of an event that fi_fft held across a placement carries the old epoch. It is kept out
   // of matching and retiring, so its page gets no reader and is freed once written.
-  wire [EPOCH_W-1:0] current_epoch = tl_valid ? tl_epoch : epoch_reg;
   wire [EPOCH_W-1:0] event_epoch = page_drop_valid ? page_drop_epoch : page_start_epoch;
-  wire event_current = event_epoch == current_epoch;
+  wire event_current = event_epoch == epoch;
   wire event_valid = (page_start_valid || page_drop_valid) && event_current && !flush;
   wire event_drop = page_drop_valid;
   wire [SLOT_W-1:0] event_slot = page_drop_valid ? page_drop_slot : page_start_slot;
@@ -816,15 +812,6 @@ module fi_ctrl_jobs (
         end
         commit_older_reg[new_tag] <= {NJOB{1'b0}};
       end
-    end
-  end
-
-  // latest placement epoch
-  always @(posedge aclk) begin
-    if (!aresetn || flush) begin
-      epoch_reg <= {EPOCH_W{1'b0}};
-    end else if (tl_valid) begin
-      epoch_reg <= tl_epoch;
     end
   end
 

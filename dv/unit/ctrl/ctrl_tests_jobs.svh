@@ -362,6 +362,8 @@ task automatic t_hold_retire_race();
     reset();
     vif.tl_running = 1;
     bus.wr(R_PLACE_CMD, 1);
+    models.epoch = 1;
+    models.page_epoch = 1;
     commit_ok(Desc::hold(5, 14'h3fff), tag_hold, "hold of a past slot");
     d = Desc::pdsch(5, 14'h0004, 14'h0018);
     for (int i = 0; i < DESC_WORDS; i++) bus.wr(R_DESC0 + 4 * i, d[i]);
@@ -395,6 +397,8 @@ task automatic t_hold_retire_race();
                   "job before the retirement retired late");
     end
     expect_read(R_PAGE_FREE, 32'h3ffff, "every page free");
+    models.epoch = 0;
+    models.page_epoch = 0;
     vif.tl_running = 0;
   end
 endtask
@@ -672,6 +676,8 @@ task automatic t_stale_epoch();
   commit_ok(second, tag_second, "job on symbol 4");
   models.announce(41, 3);
   models.announce(41, 5);
+  place(32'h0, 41, 2);
+  wait_cycles(4);
   models.epoch = 1;
   models.announce(41, 2);
   wait_cycles(8);
@@ -693,6 +699,8 @@ task automatic t_stale_epoch();
   wait_queue_empty();
   check_job(tag_first, first, O_DONE, "job on symbol 3");
   check_job(tag_second, second, O_DONE, "job on symbol 4");
+  bus.wr(R_CTRL, 1);
+  wait_cycles(30);
   models.epoch = 0;
   models.page_epoch = 0;
   vif.tl_running = 0;
