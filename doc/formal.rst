@@ -42,13 +42,13 @@ Proofs
      - prove
      - a reader is served only on a real page that the writer does not hold, a reader alone on its page is served at once, a waiting reader is served within two cycles (round robin), each word returns exactly two cycles after its request and equals the word last written at that address
    * - fi_ctrl_jobs invariants
-     - 2 jobs, 6 symbols, 6 pages, 3 entries of up to 2 RS estimates, 4-bit slot numbers
+     - 2 jobs, 6 symbols, 6 pages, 3 entries of up to 2 RS estimates, 4-bit slot numbers, 2-bit epochs
      - prove
      - a page is claimed only with a reader count of zero, page_free implies a count of zero, a job enters a free tag, the tags in use are exactly the committed jobs without a record, every record belongs to a job in the table
    * - fi_ctrl_jobs bounded
      - as above
      - BMC, 10
-     - reader counts never wrap either way, a page is not claimed while a unit still reads it, every work item names written pages that hold its own slot and symbol, data symbols of a job in order and each once, the last flag, RS estimates and SSB jobs once each, a job that ends as done has sent all its data symbols
+     - reader counts never wrap either way, a page is not claimed while a unit still reads it, every work item names written pages of the current epoch that hold its own slot and symbol, data symbols of a job in order and each once, the last flag, RS estimates and SSB jobs once each, a job that ends as done has sent all its data symbols, and a page start or drop of an earlier epoch matches no job, retires none and gets no reader, so that its page is free once written
    * - fi_ctrl_jobs order
      - as above
      - BMC, 12
@@ -66,19 +66,21 @@ Proofs
      - prove
      - with units that take and finish work at least every other cycle, a ready data symbol is sent within six cycles and a ready RS estimate within three
 
-The cover tasks reach: a full FIFO or slice passing the tracked word (depth 14 and 10), every reader of the ring served after the longest wait and a tracked word returned (depth 12), and two data symbols of one job and data symbols of both jobs dispatched (depth 24).
+The cover tasks reach: a full FIFO or slice passing the tracked word (depth 14 and 10), every reader of the ring served after the longest wait and a tracked word returned (depth 12), a page start and a page drop of an earlier epoch, one after the first event of the new placement and one with the slot and symbol of a queued job, and a placement that wraps the epoch (depth 12), and two data symbols of one job and data symbols of both jobs dispatched (depth 24).
 
 Environment of the fi_ctrl harnesses
 ------------------------------------
 
-fi_ctrl_jobs is driven as fi_ctrl drives it, with its page table and the event, release and record blocks inside it. Descriptors arrive as fi_ctrl_check passes them (RS symbols ascending inside the slot, single-port jobs without symbol pairs, four SSB symbols, a nonzero HOLD mask), with one commit outstanding at a time. fi_fft announces the symbols of the timeline one after another, claims the lowest free page or drops the symbol when none is free, and writes at most two pages at a time in the order it claimed them. The timeline is placed again only with no job active and no commit outstanding. Every page start and drop carries the epoch of the latest timeline event, so the harness never presents a page of an earlier epoch. That case is asserted by the fi_ctrl checker in simulation. fi_ls, fi_eq and fi_ssb take work items and finish them in order, two at most at a time (one for fi_ssb). HOLD releases come only for active HOLD jobs. Flush, reset, ready signals and completion times are free.
+fi_ctrl_jobs is driven as fi_ctrl drives it, with its page table and the event, release and record blocks inside it. Descriptors arrive as fi_ctrl_check passes them (RS symbols ascending inside the slot, single-port jobs without symbol pairs, four SSB symbols, a nonzero HOLD mask), with one commit outstanding at a time. fi_fft announces the symbols of the timeline one after another, claims the lowest free page, or drops the symbol when none is free or its window has passed, and writes at most two pages at a time in the order it claimed them. The timeline is placed again only with no job active and no commit outstanding.
+
+The placement epoch is free within the placement rule. Every placement advances the epoch, and every timeline event carries the current one. A page start or drop carries the epoch of its event, which is either the current epoch, once an event of the current placement has been seen, or an earlier epoch that is still live. An earlier epoch becomes live when a placement leaves it and stays live until the harness settles it or fi_fft starts or drops a page of a later epoch, because fi_fft serves its events in order. A placement is taken only when the epoch it would reuse is not live and no page that is not free carries it, which is the hold of fi_ctrl seen from fi_ctrl_jobs. Pages of an earlier epoch therefore arrive with any slot and symbol, before and after the first event of the new placement. fi_ls, fi_eq and fi_ssb take work items and finish them in order, two at most at a time (one for fi_ssb). HOLD releases come only for active HOLD jobs. Flush, reset, ready signals and completion times are free.
 
 fi_ctrl_dispatch is checked against a model of the job table that keeps the bookkeeping of fi_ctrl_jobs: jobs are committed to free tags, their symbols start, drop and are written in any order, the trigger follows the first RS page, the age matrix is kept as fi_ctrl_jobs keeps it, and a triggered job ends only once its work is back.
 
 Results
 -------
 
-Every task passes, and every formal checker of dv/sva builds in Verilator. The table gives the time of each task in one run of ``make formal`` with two tasks at a time on a loaded machine, 644 s in all. The times depend on the load of the machine.
+Every task passes, and every formal checker of dv/sva builds in Verilator. The table gives the time of each task in one run of ``make formal`` with two tasks at a time on a loaded machine, 249 s in all. The times depend on the load of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -91,67 +93,71 @@ Every task passes, and every formal checker of dv/sva builds in Verilator. The t
    * - fi_fifo flop
      - prove
      - pass
-     - 62 s
+     - 32 s
    * - fi_fifo ram
      - prove
      - pass
-     - 172 s
+     - 49 s
    * - fi_fifo flop cover
      - cover, 14
      - pass
-     - 3 s
+     - 0 s
    * - fi_fifo ram cover
      - cover, 14
      - pass
-     - 17 s
+     - 4 s
    * - fi_reg_slice
      - prove
      - pass
-     - 1 s
+     - 0 s
    * - fi_reg_slice cover
      - cover, 10
      - pass
-     - 2 s
+     - 1 s
    * - fi_fft_ring
      - prove
      - pass
-     - 66 s
+     - 19 s
    * - fi_fft_ring cover
      - cover, 12
      - pass
-     - 11 s
+     - 4 s
    * - fi_ctrl_jobs invariants
      - prove
      - pass
-     - 80 s
+     - 28 s
    * - fi_ctrl_jobs bounded
      - BMC, 10
      - pass
-     - 144 s
+     - 76 s
    * - fi_ctrl_jobs order
      - BMC, 12
      - pass
-     - 54 s
+     - 23 s
    * - fi_ctrl_jobs progress
      - BMC, 10
      - pass
-     - 44 s
+     - 23 s
+   * - fi_ctrl_jobs cover
+     - cover, 12
+     - pass
+     - 29 s
    * - fi_ctrl_dispatch order
      - BMC, 20
      - pass
-     - 309 s
+     - 102 s
    * - fi_ctrl_dispatch progress
      - prove
      - pass
-     - 253 s
+     - 13 s
    * - fi_ctrl_dispatch cover
      - cover, 24
      - pass
-     - 17 s
+     - 10 s
 
 The concurrent forms of the properties run in every simulation that compiles them. test_ctrl compiles the fi_ctrl checkers, and the top-level testbench compiles every file of dv/sva.
 
 Limits
 ------
 
-The fi_ctrl proofs are bounded except for the invariants and the dispatch progress, and the job table is cut down to two jobs. The bounded depth of fi_ctrl_jobs reaches reservations, fi_ls and fi_ssb work items, claims, releases, drops and flushes, but no fi_eq work item, so data-symbol order is proved on fi_ctrl_dispatch against the model of the job table instead. Slot renumbering that repeats a slot number while its jobs are active, timeline placement with jobs in the queue, and the register path of fi_ctrl are outside the harnesses. The page ring is proved with 4-word pages, and the memory-backed FIFO with its data checked on eight bits, because every bit takes the same path. The remaining fi_fft paths, the arithmetic units and the fi_eq and fi_tinterp queues are covered by simulation only. The check that every page release belongs to a reader that was counted on that page (dv/sva/fi_ctrl_reader_sva.sv) runs in simulation only.
+The fi_ctrl proofs are bounded except for the invariants and the dispatch progress, and the job table is cut down to two jobs. The bounded depth of fi_ctrl_jobs reaches reservations, fi_ls and fi_ssb work items, claims, releases, drops and flushes, but no fi_eq work item, so data-symbol order is proved on fi_ctrl_dispatch against the model of the job table instead. Slot renumbering that repeats a slot number while its jobs are active, timeline placement with jobs in the queue, and the register path of fi_ctrl are outside the harnesses. The placement hold (fi_ctrl_epoch and the placement path of fi_ctrl_regs) is not proved. Its decision and the bound on the inputs that fi_loops queues out of its sight are asserted in simulation by the bound checkers of fi_ctrl_epoch and fi_irx, and the fi_ctrl_jobs harness assumes the hold. fi_ctrl_dispatch takes no epoch, so its harness has none. The page ring is proved with 4-word pages, and the memory-backed FIFO with its data checked on eight bits, because every bit takes the same path. The remaining fi_fft paths, the arithmetic units and the fi_eq and fi_tinterp queues are covered by simulation only. The check that every page release belongs to a reader that was counted on that page (dv/sva/fi_ctrl_reader_sva.sv) runs in simulation only.

@@ -31,6 +31,9 @@ module fi_ctrl_jobs_formal (
     input logic [`FI_FFT_LOG2_W-1:0] tl_log2,
     input logic [     `FI_PRB_W-1:0] tl_n_prb,
     input logic                      window,
+    input logic                      miss,
+    input logic [   `FI_EPOCH_W-1:0] window_epoch,
+    input logic [                3:0] settle,
     input logic [    `FI_SLOT_W-1:0] start_slot,
     input logic [     `FI_SYM_W-1:0] start_sym,
     input logic                      write_finish,
@@ -55,6 +58,7 @@ module fi_ctrl_jobs_formal (
   localparam int ENTRY_W = `FI_ENTRY_W;
   localparam int TYPE_W = `FI_TYPE_W;
   localparam int RCNT_W = `FI_RCNT_W;
+  localparam int EPOCH_W = `FI_EPOCH_W;
   localparam int FFT_DEPTH = 2;
   localparam int UNIT_DEPTH = 2;
   localparam int RECORD_WAIT = NJOB;
@@ -185,16 +189,6 @@ module fi_ctrl_jobs_formal (
     end
   end
 
-  // placement with jobs in the queue needs a flush first
-  always @(*) begin
-    assume (start_sym < NSYM);
-    if (!flush) begin
-      assume (!place || ((dut.valid_reg & ~dut.ending_reg) == '0 && !commit_pending_reg &&
-                         !commit_req));
-    end
-
-  end
-
   logic [NPAGE-1:0] page_free;
   logic any_free;
   logic [PAGE_W-1:0] lowest_free;
@@ -220,8 +214,8 @@ module fi_ctrl_jobs_formal (
   logic [PAGE_W-1:0] page_written_page;
 
   assign window_fire = window && run && fft_count_reg < 2'(FFT_DEPTH);
-  assign page_start_valid = window_fire && any_free;
-  assign page_drop_valid = window_fire && !any_free;
+  assign page_start_valid = window_fire && any_free && !miss;
+  assign page_drop_valid = window_fire && (!any_free || miss);
   assign page_written_valid = write_finish && run && fft_count_reg != '0;
   assign page_written_page = fft_page_reg[0];
 
@@ -245,6 +239,58 @@ module fi_ctrl_jobs_formal (
       end
       fft_count_reg <= fft_count_reg + 2'(page_start_valid) - 2'(page_written_valid);
     end
+  end
+
+  // Placement epochs: a placement advances the epoch, and events of earlier placements that
+  // fi_fft still holds may start or drop pages after it, in event order. An earlier epoch stays
+  // live until the environment settles it or a window of a later epoch passes, and a placement
+  // is taken only when neither a live event nor a page in use carries the epoch it would reuse.
+  logic [EPOCH_W-1:0] epoch_reg;
+  logic [EPOCH_W-1:0] kept_reg;
+  logic [3:0] live_reg;
+  logic [EPOCH_W-1:0] current;
+  logic [EPOCH_W-1:0] page_epoch_reg[NPAGE];
+  logic reuse_busy;
+
+  assign current = epoch_reg;
+
+  always @(*) begin
+    reuse_busy = live_reg[epoch_reg+1'b1];
+    for (int p = 0; p < NPAGE; p++) begin
+      if (!page_free[p] && page_epoch_reg[p] == epoch_reg + 1'b1) reuse_busy = 1'b1;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      epoch_reg <= '0;
+      kept_reg  <= '0;
+      live_reg  <= '0;
+    end else begin
+      if (tl_pulse) kept_reg <= epoch_reg;
+      for (int e = 0; e < 4; e++) begin
+        if (settle[e] || (window_fire && EPOCH_W'(epoch_reg - EPOCH_W'(e)) >
+                                    EPOCH_W'(epoch_reg - window_epoch))) begin
+          live_reg[e] <= 1'b0;
+        end
+      end
+      if (place) begin
+        epoch_reg <= epoch_reg + 1'b1;
+        live_reg[epoch_reg] <= 1'b1;
+      end
+    end
+  end
+
+  // placement with jobs in the queue needs a flush first
+  always @(*) begin
+    assume (start_sym < NSYM);
+    if (!flush) begin
+      assume (!place || ((dut.valid_reg & ~dut.ending_reg) == '0 && !commit_pending_reg &&
+                         !commit_req && !reuse_busy));
+    end
+    // a page of the current placement follows its event
+    if (window_epoch == epoch_reg) assume (kept_reg == epoch_reg || tl_pulse);
+    else assume (live_reg[window_epoch]);
   end
 
   // unit work-item queues
@@ -421,18 +467,18 @@ module fi_ctrl_jobs_formal (
       .tl_log2           (tl_log2),
       .tl_slot           (next_slot),
       .tl_n_prb          (tl_n_prb),
-      .tl_epoch          (2'd0),
+      .epoch             (epoch_reg),
       .page_start_valid  (page_start_valid),
       .page_start_page   (lowest_free),
       .page_start_slot   (next_slot),
       .page_start_sym    (next_sym),
-      .page_start_epoch  (2'd0),
+      .page_start_epoch  (window_epoch),
       .page_written_valid(page_written_valid),
       .page_written_page (page_written_page),
       .page_drop_valid   (page_drop_valid),
       .page_drop_slot    (next_slot),
       .page_drop_sym     (next_sym),
-      .page_drop_epoch   (2'd0),
+      .page_drop_epoch   (window_epoch),
       .ssb_done_valid    (ssb_done_valid),
       .ssb_done_tag      (ssb_done_tag),
       .ls_done_valid     (ls_done_valid),
@@ -487,6 +533,7 @@ module fi_ctrl_jobs_formal (
   // page contents as seen by the readers
   logic [NPAGE-1:0] page_owned_reg;
   logic [NPAGE-1:0] page_done_reg;
+  logic [NPAGE-1:0] page_stale_reg;
   logic [SLOT_W-1:0] page_slot_reg[NPAGE];
   logic [SYM_W-1:0] page_sym_reg[NPAGE];
 
@@ -499,15 +546,20 @@ module fi_ctrl_jobs_formal (
       if (page_start_valid) begin
         page_owned_reg[lowest_free] <= 1'b1;
         page_done_reg[lowest_free]  <= 1'b0;
+        page_stale_reg[lowest_free] <= window_epoch != current;
         page_slot_reg[lowest_free]  <= next_slot;
         page_sym_reg[lowest_free]   <= next_sym;
       end
     end
   end
 
+  always @(posedge aclk) begin
+    if (page_start_valid) page_epoch_reg[lowest_free] <= window_epoch;
+  end
+
   function automatic logic page_holds(input logic [PAGE_W-1:0] page, input logic [SLOT_W-1:0] slot,
                                       input logic [SYM_W-1:0] sym);
-    return page < NPAGE && page_owned_reg[page] && page_done_reg[page] &&
+    return page < NPAGE && page_owned_reg[page] && page_done_reg[page] && !page_stale_reg[page] &&
         page_slot_reg[page] == slot && page_sym_reg[page] == sym;
   endfunction
 
@@ -605,6 +657,12 @@ module fi_ctrl_jobs_formal (
     end
   end
 
+  logic stale_start_reg;
+
+  always @(posedge aclk) begin
+    stale_start_reg <= run && page_start_valid && window_epoch != current;
+  end
+
   // waits for the progress checks
   logic [NJOB*4-1:0] record_wait;
   logic [2:0] grant_wait;
@@ -651,6 +709,14 @@ module fi_ctrl_jobs_formal (
         ) && page_holds(
             ssb_req_pages[3*PAGE_W+:PAGE_W], ssb_req_slot, ssb_req_first + SYM_W'(3)
         ));
+      end
+
+      // a page start or drop of an earlier epoch matches no job, retires none and gets no reader
+      if ((page_start_valid || page_drop_valid) && window_epoch != current) begin
+        a_stale_unmatched : assert (dut.counted == '0 && dut.retire_late == '0);
+      end
+      if (stale_start_reg) begin
+        a_stale_unread : assert (start_amount == '0);
       end
 
       // jobs enter free tags and leave through one record
@@ -704,8 +770,11 @@ module fi_ctrl_jobs_formal (
       for (int t = 0; t < NJOB; t++) earlier_reg[t] <= '0;
     end else begin
       trig_prev_reg <= dut.trig_reg & dut.valid_reg;
+      // a freed tag leaves every trigger record, so a job committed later into it is younger
       for (int t = 0; t < NJOB; t++) begin
-        if (trig_rise[t]) earlier_reg[t] <= trig_prev_reg | (trig_rise & committed_before_reg[t]);
+        if (trig_rise[t])
+          earlier_reg[t] <= (trig_prev_reg | (trig_rise & committed_before_reg[t])) & dut.valid_reg;
+        else earlier_reg[t] <= earlier_reg[t] & dut.valid_reg;
         if (!dut.valid_reg[t]) earlier_reg[t] <= '0;
       end
     end
@@ -731,14 +800,39 @@ module fi_ctrl_jobs_formal (
     end
   end
 
-  // counts never wrap
+  // counts never wrap, and a page of an earlier epoch is never read and free once written
   for (genvar p = 0; p < NPAGE; p++) begin : g_page
     always @(posedge aclk) begin
       if (live && run) begin
+        if (page_owned_reg[p] && page_stale_reg[p]) begin
+          a_stale_no_reader : assert (count_in[p] == '0 && !in_use[p]);
+          a_stale_free : assert (!page_done_reg[p] || page_free[p]);
+        end
         a_count_under : assert (count_in[p] >= count_out[p]);
         a_count_over : assert (count_in[p] - count_out[p] < (1 << RCNT_W) - 1);
         a_free_zero : assert (!page_free[p] || page_count[RCNT_W*p+:RCNT_W] == '0);
       end
+    end
+  end
+
+  // stale pages reach the properties above, also with the slot and symbol of a queued job
+  logic job_symbol;
+
+  always @(*) begin
+    job_symbol = 1'b0;
+    for (int t = 0; t < NJOB; t++) begin
+      if (alive_reg[t] && job_slot_reg[t] == next_slot) job_symbol = 1'b1;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (live && run) begin
+      c_stale_start : cover (page_start_valid && window_epoch != current);
+      c_stale_drop : cover (page_drop_valid && window_epoch != current);
+      c_stale_after_event :
+      cover (page_start_valid && window_epoch != epoch_reg && kept_reg == epoch_reg);
+      c_stale_job : cover (page_start_valid && window_epoch != current && job_symbol);
+      c_wrap : cover (place && epoch_reg == 2'd3);
     end
   end
 

@@ -22,6 +22,7 @@ proofs=(
   "fi_ctrl_jobs:bounded:bmc 10"
   "fi_ctrl_jobs:order:bmc 12"
   "fi_ctrl_jobs:progress:bmc 10"
+  "fi_ctrl_jobs:cover:cover 12"
   "fi_ctrl_dispatch:order:bmc 20"
   "fi_ctrl_dispatch:progress:prove"
   "fi_ctrl_dispatch:cover:cover 24"

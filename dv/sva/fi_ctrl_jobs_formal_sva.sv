@@ -13,6 +13,14 @@ module fi_ctrl_jobs_formal_sva (
     input logic                            page_written_valid,
     input logic [          `FI_PAGE_W-1:0] page_written_page,
     input logic [`FI_NPAGE*`FI_RCNT_W-1:0] page_count,
+    input logic [           `FI_NPAGE-1:0] page_free,
+    input logic                            page_drop_valid,
+    input logic [         `FI_EPOCH_W-1:0] page_start_epoch,
+    input logic [         `FI_EPOCH_W-1:0] page_drop_epoch,
+    input logic [         `FI_EPOCH_W-1:0] epoch,
+    input logic [           `FI_NJOB-1:0] counted,
+    input logic [           `FI_NJOB-1:0] retire_late,
+    input logic [                    5:0] start_amount,
 
     // work items and completions
     input logic                    ls_req_valid,
@@ -98,27 +106,42 @@ module fi_ctrl_jobs_formal_sva (
     return eq_sent_bus[NSYM*tag+:NSYM];
   endfunction
 
-  // symbol held by each page, and whether its last word is written
+  // a page start or drop is current when it carries the epoch of the latest placement
+  logic event_stale;
+  logic start_stale_prev;
+
+  assign event_stale = page_drop_valid ? page_drop_epoch != epoch :
+      page_start_valid && page_start_epoch != epoch;
+
+  always_ff @(posedge aclk) start_stale_prev <= run && page_start_valid && !page_drop_valid && event_stale;
+
+  // symbol held by each page, whether its last word is written and whether it started stale
   logic [ NPAGE-1:0] page_done;
-  logic [SLOT_W-1:0] page_slot [NPAGE];
-  logic [ SYM_W-1:0] page_sym  [NPAGE];
+  logic [ NPAGE-1:0] page_owned;
+  logic [ NPAGE-1:0] page_stale;
+  logic [SLOT_W-1:0] page_slot  [NPAGE];
+  logic [ SYM_W-1:0] page_sym   [NPAGE];
 
   always_ff @(posedge aclk) begin
     if (!run) begin
-      page_done <= '0;
+      page_done  <= '0;
+      page_owned <= '0;
     end else begin
       if (page_written_valid && page_written_page < NPAGE) page_done[page_written_page] <= 1'b1;
       if (page_start_valid && page_start_page < NPAGE) begin
-        page_done[page_start_page] <= 1'b0;
-        page_slot[page_start_page] <= page_start_slot;
-        page_sym[page_start_page]  <= page_start_sym;
+        page_done[page_start_page]  <= 1'b0;
+        page_owned[page_start_page] <= 1'b1;
+        page_stale[page_start_page] <= event_stale;
+        page_slot[page_start_page]  <= page_start_slot;
+        page_sym[page_start_page]   <= page_start_sym;
       end
     end
   end
 
   function automatic logic page_holds(input logic [PAGE_W-1:0] page, input logic [SLOT_W-1:0] slot,
                                       input logic [SYM_W-1:0] sym);
-    return page < NPAGE && page_done[page] && page_slot[page] == slot && page_sym[page] == sym;
+    return page < NPAGE && page_done[page] && !page_stale[page] && page_slot[page] == slot &&
+        page_sym[page] == sym;
   endfunction
 
   // readers of each page among the work items still with a unit
@@ -191,8 +214,10 @@ module fi_ctrl_jobs_formal_sva (
       for (int t = 0; t < NJOB; t++) earlier[t] <= '0;
     end else begin
       trig_prev <= trig_reg & valid_reg;
+      // a freed tag leaves every trigger record, so a job committed later into it is younger
       for (int t = 0; t < NJOB; t++) begin
-        if (trig_rise[t]) earlier[t] <= trig_prev | (trig_rise & committed_before[t]);
+        if (trig_rise[t]) earlier[t] <= (trig_prev | (trig_rise & committed_before[t])) & valid_reg;
+        else earlier[t] <= earlier[t] & valid_reg;
         if (!valid_reg[t]) earlier[t] <= '0;
       end
     end
@@ -229,6 +254,29 @@ module fi_ctrl_jobs_formal_sva (
   assert property (@(posedge aclk) disable iff (!run)
       page_start_valid |-> page_start_page < NPAGE && in_use[page_start_page] == 0)
   else $error("fi_ctrl: page %0d claimed while a unit reads it", page_start_page);
+
+  // a page start or drop of an earlier epoch matches no job, retires none and gets no reader,
+  // and its page is free once written
+  a_stale_unmatched :
+  assert property (@(posedge aclk) disable iff (!run)
+      event_stale |-> counted == '0 && retire_late == '0)
+  else $error("fi_ctrl: page start or drop of an earlier epoch matched a job");
+
+  a_stale_unread :
+  assert property (@(posedge aclk) disable iff (!run) start_stale_prev |-> start_amount == '0)
+  else $error("fi_ctrl: page of an earlier epoch got readers at its start");
+
+  for (genvar p = 0; p < NPAGE; p++) begin : g_stale
+    a_stale_no_reader :
+    assert property (@(posedge aclk) disable iff (!run)
+        page_owned[p] && page_stale[p] |-> page_count[RCNT_W*p+:RCNT_W] == '0 && in_use[p] == 0)
+    else $error("fi_ctrl: page %0d of an earlier epoch has a reader", p);
+
+    a_stale_free :
+    assert property (@(posedge aclk) disable iff (!run)
+        page_owned[p] && page_stale[p] && page_done[p] |-> page_free[p])
+    else $error("fi_ctrl: page %0d of an earlier epoch kept after it was written", p);
+  end
 
   // work items name written pages of their own symbols
   a_ls_page :
@@ -311,6 +359,14 @@ bind fi_ctrl_jobs fi_ctrl_jobs_formal_sva u_fi_ctrl_jobs_formal_sva (
     .page_written_valid(page_written_valid),
     .page_written_page (page_written_page),
     .page_count        (unused_page_count),
+    .page_free         (page_free),
+    .page_drop_valid   (page_drop_valid),
+    .page_start_epoch  (page_start_epoch),
+    .page_drop_epoch   (page_drop_epoch),
+    .epoch             (epoch),
+    .counted           (counted),
+    .retire_late       (retire_late),
+    .start_amount      (start_amount),
     .ls_req_valid      (ls_req_valid),
     .ls_req_ready      (ls_req_ready),
     .ls_req_tag        (ls_req_tag),
