@@ -244,7 +244,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +434.0
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search, fi_cpml, fi_loops, fi_fft, fi_ls and fi_ctrl were measured on the current RTL. The lines of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. The line of fi_eq comes from the revision before its last change, the lower triangle of the MSE stage, which moves a constant into a few registers whose keep flag drops them. It has not been measured since.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search, fi_cpml, fi_loops and fi_fft were measured on the current RTL. The lines of fi_ctrl and fi_ls come from the revision before the placement hold, which adds about 90 flops of epoch tracking and 53 flops of requested placement to fi_ctrl and two ports and a clear of the kept RS symbol to fi_ls. They have not been measured since. The lines of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. The line of fi_eq comes from the revision before its last change, the lower triangle of the MSE stage, which moves a constant into a few registers whose keep flag drops them. It has not been measured since.
 
 fi_eq
 ~~~~~

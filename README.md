@@ -119,7 +119,7 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ctrl | 124,566 | 16,495 | 12,567 | 12 | +248.1 |
 | fi_irx, linked | 3,812,923 | 1,364,980 | 302,825 | 1,827 | +248.1 (+656.0 between units) |
 
-The lines of fi_search, fi_cpml, fi_loops, fi_fft, fi_ls and fi_ctrl were measured on the current RTL. Those of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. fi_eq was measured before its last small change (the lower triangle of the MSE stage) and has not been synthesized since. The link uses the lines of this table. fi_search had 501,338 cells before its redesign.
+The lines of fi_search, fi_cpml, fi_loops and fi_fft were measured on the current RTL. Those of fi_ctrl and fi_ls were measured before the placement hold (about 90 flops of epoch tracking and 53 flops of requested placement in fi_ctrl, two ports and a clear of the kept RS symbol in fi_ls) and have not been synthesized since. Those of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. fi_eq was measured before its last small change (the lower triangle of the MSE stage) and has not been synthesized since. The link uses the lines of this table. fi_search had 501,338 cells before its redesign.
 
 ## Known issues
 
@@ -132,7 +132,8 @@ Features, targets and tests that are not finished, each with its reason.
 - `make mutants` does not meet its target. M26 survives its test and is listed in `dv/mutants/KNOWN_SURVIVING`. It is equivalent (the extra loop turn reads and writes outside both vectors), proved by `dv/mutants/eqy/m26_eqy.sh` run by hand, but both waivers are taken by M06 and M19, so it cannot be waived. Listed survivors are reported and do not fail the run. M06 is proved with SymbiYosys rather than eqy or mcy, and M19 is proved at 257 x 16, the smallest delay line kept in RAM, because the proof at the largest instance (542 x 50) did not finish within an hour.
 - `make cover_top` hits 164 of the 170 cover points. The bins never hit are listed with their reasons in doc/verification.rst.
 - The line coverage of 98.9% counts as excluded the code that only an input refused at commit can reach, each exclusion with the refusing check (96.5% without those, on an earlier revision). Reachable lines still missed include 13 of the 39 entries of the fi_loops span reciprocal table and a few saturation arms (doc/verification.rst).
-- The placement epoch is two bits wide, so an estimate or page delayed across exactly four placements would be taken as current. The span mean of the pilot CFO leaves out the FFT-window offsets at the two ends of the span and the longer cyclic prefix inside it, each about 2% of the residual at most. The fi_ctrl formal harness ties the epoch to zero, so the stale-page rule is checked in simulation only.
+- The placement epoch is two bits wide, and fi_ctrl holds a placement while anything of the epoch it would reuse is in the block (doc/registers.rst, Placement hold). For the inputs that fi_loops queues out of its sight, the hold rests on a timing bound (256 quiet cycles) that the bound checker of fi_irx asserts in simulation and no proof covers. A placement on a timeline far in the past can therefore wait until fi_loops has caught up. The hold itself is checked in simulation only. The fi_ctrl_jobs harness proves the stale-page rule with a free epoch.
+- The span mean of the pilot CFO leaves out the FFT-window offsets at the two ends of the span and the longer cyclic prefix inside it, each about 2% of the residual at most.
 - The RS estimates get a fixed gain per FFT size (doc/numerics_chest.rst), so a symbol with nearly all its energy in less than about one PRB could saturate them.
 - The implementation loss at N = 4096 is measured on one seed (two counted slots a point). At ranks 3 and 4 a few nearly singular elements can move one slot's figure by up to 0.07 dB, so the per-slot check depends on the seed.
 - fi_ls items shorter than the measurements of the item before them leave its front end idle up to 480 cycles at a boundary (design review CR3), because the next item's slope needs the sequencer that the measurements hold. Items of about 40 PRBs and more stream with at most 64 idle cycles. A held report port stalls the next item's measurements.
