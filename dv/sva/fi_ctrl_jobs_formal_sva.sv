@@ -18,9 +18,9 @@ module fi_ctrl_jobs_formal_sva (
     input logic [         `FI_EPOCH_W-1:0] page_start_epoch,
     input logic [         `FI_EPOCH_W-1:0] page_drop_epoch,
     input logic [         `FI_EPOCH_W-1:0] epoch,
-    input logic [           `FI_NJOB-1:0] counted,
-    input logic [           `FI_NJOB-1:0] retire_late,
-    input logic [                    5:0] start_amount,
+    input logic [            `FI_NJOB-1:0] counted,
+    input logic [            `FI_NJOB-1:0] retire_late,
+    input logic [                     5:0] start_amount,
 
     // work items and completions
     input logic                    ls_req_valid,
@@ -113,7 +113,8 @@ module fi_ctrl_jobs_formal_sva (
   assign event_stale = page_drop_valid ? page_drop_epoch != epoch :
       page_start_valid && page_start_epoch != epoch;
 
-  always_ff @(posedge aclk) start_stale_prev <= run && page_start_valid && !page_drop_valid && event_stale;
+  always_ff @(posedge aclk)
+    start_stale_prev <= run && page_start_valid && !page_drop_valid && event_stale;
 
   // symbol held by each page, whether its last word is written and whether it started stale
   logic [ NPAGE-1:0] page_done;
