@@ -299,7 +299,7 @@ register       bits     field    reset  meaning
 PLACE_INDEX    [31:0]   INDEX    0      sample index of the first CP sample
 PLACE_POS      [3:0]    SYMBOL   0      symbol number of that symbol
 PLACE_POS      [31:16]  SLOT     0      slot number of that symbol
-PLACE_CMD      0        GO       0      writing 1 pulses ``place_valid``
+PLACE_CMD      0        GO       0      writing 1 requests a placement
 RENUM          [15:0]   SLOT     0      new number of the next slot
 RENUM          31       PENDING  0      RO, set by a write, cleared at the
                                         next ``tl_boundary``
@@ -307,15 +307,20 @@ NCO_LOAD       [31:0]   WORD     0      writing pulses ``fw_nco_valid``
 SRCH_WINDOW    [23:0]   LENGTH   0      ``srch_window``
 =============  =======  =======  =====  ======================================
 
-A write to ``PLACE_CMD`` with bit 0 set pulses ``place_valid`` for one cycle
-with the values of ``PLACE_INDEX`` and ``PLACE_POS``. A write to ``RENUM``
+A write to ``PLACE_CMD`` with bit 0 set requests a placement with the values
+that ``PLACE_INDEX`` and ``PLACE_POS`` hold at that write. The request pulses
+``place_valid`` for one cycle with these values, in the cycle after the write
+is executed when the placement need not wait, and otherwise when the wait
+described under `Placement hold`_ ends. A write to ``RENUM``
 pulses ``renum_valid`` for one cycle with the written slot number, and
 fi_loops numbers the slot after the next boundary with it. A write to
 ``NCO_LOAD`` pulses ``fw_nco_valid`` with the written word. The pulses are
 driven in the cycle after the write is executed.
 
 TL_POS (0x0194, RO) holds the symbol of the latest ``tl_event`` in [3:0],
-``tl_running`` in bit 4 and the slot of that event in [31:16]. SV_INDEX
+``tl_running`` in bit 4, PLACE_PENDING in bit 5 and the slot of that event in
+[31:16]. PLACE_PENDING reads 1 while a placement requested through
+``PLACE_CMD`` waits in fi_ctrl. SV_INDEX
 (0x0198, RO) is ``sv_index``, the index of the latest vector that fi_ingress
 has produced (the vector output with the highest index so far).
 
@@ -620,25 +625,27 @@ fi_fft has announced ``page_start_valid`` or ``page_drop_valid`` for it (or
 for a later symbol) since the timeline was last placed.
 
 Page starts and drops carry the placement epoch of their timeline event
-(``page_start_epoch``, ``page_drop_epoch``). fi_ctrl keeps the epoch of the
-latest ``tl_event``. The kept epoch is cleared by reset and flush and takes
-the epoch field of every ``tl_event`` at the end of its cycle. A page start
-or drop is current when its epoch equals the epoch of a ``tl_event`` in the
-same cycle, or the kept epoch when there is none. Only a current page start
-or drop starts a symbol, is matched to jobs and retires jobs as LATE. A page
-start or drop of an earlier epoch, from an event that fi_fft still held when
-the timeline was placed again, does none of these, even where a job has the
-same slot and symbol. Its page gets no reader, so it is free again once
-written, and a commit in its cycle is decided as if it were absent. A drop
-of an earlier epoch still counts in ``CNT_PAGE_DROP`` and gives a PAGE_DROP
-error record. Epochs are compared as 2-bit values.
+(``page_start_epoch``, ``page_drop_epoch``). A page start or drop is current
+when its epoch equals the epoch copy of fi_ctrl, which reset and flush clear
+and every ``place_valid`` advances (see `Placement hold`_). Only a current
+page start or drop starts a symbol, is matched to jobs and retires jobs as
+LATE. A page start or drop of an earlier epoch, from an event that fi_fft
+still held when the timeline was placed again, does none of these, even where
+a job has the same slot and symbol or the new placement has not announced an
+event yet. Its page gets no reader, so it is free again once written, and a
+commit in its cycle is decided as if it were absent. A drop of an earlier
+epoch still counts in ``CNT_PAGE_DROP`` and gives a PAGE_DROP error record.
+Epochs are compared as 2-bit values.
 
 When fi_fft starts a current page, every accepted job of that slot adds one
 reader to the page for each unit that will read it: fi_ls for an RS symbol,
 fi_eq for a data symbol (also when the symbol is an RS symbol too), fi_ssb for an
 SSB symbol and one hold reference for a HOLD job. A job accepted under a
-HOLD adds its readers to the held pages at commit. Each reader is released
-when its work item is done, and the HOLD reference at ``HOLD_RELEASE``.
+HOLD adds its readers to the held pages at commit. A claimed symbol that has
+started without a current page start (its only page came from an earlier
+epoch) has no held page, and a job accepted under the HOLD counts it as
+dropped. Each reader is released when its work item is done, and the HOLD
+reference at ``HOLD_RELEASE``.
 
 A job's estimate entries (one per RS estimate) are reserved when its first RS
 page is written or dropped. Jobs are reserved in that order, and jobs
@@ -717,6 +724,62 @@ release. Reader counts are 4 bits and saturate. With 16 jobs a count cannot
 reach 15 unless many jobs of one slot share a symbol, and an assertion
 checks that no count saturates or goes below zero.
 
+Placement hold
+--------------
+
+fi_ctrl keeps a copy of the placement epoch. Reset and flush clear it, and
+every ``place_valid`` pulse advances it, so it equals the epoch of fi_loops
+whenever fi_loops has no placement waiting. With the copy at E, the next
+placement would reuse epoch E + 1 modulo 4. fi_ctrl keeps one live bit per
+epoch value and holds a requested placement while the bit of E + 1 is set.
+The bit of an epoch is set while any of the items below is in the block.
+
+=============  ===============================================================
+item           tracked from and until
+=============  ===============================================================
+fi_fft event   the ``tl_event`` of that epoch, until its page start or page
+               drop
+fi_cpml event  the ``tl_event`` of that epoch, until its ``est_valid``
+page           a page start of that epoch, until ``page_free`` of the page is
+               high again, which covers writing, readers and HOLD references
+loop input     an ``est_valid``, ``pil_cfo_valid`` or ``fpt_valid`` of that
+               epoch, until 256 consecutive cycles have passed without
+               ``tl_valid``, ``place_valid``, ``est_valid``, ``pil_cfo_valid``
+               and ``fpt_valid``
+=============  ===============================================================
+
+The events are counted per epoch, because fi_fft turns every event into
+exactly one page start or drop and fi_cpml turns every event into exactly one
+estimate, late ones included, and neither event queue overflows. fi_ls pulses
+``pil_cfo_valid`` and ``fpt_valid`` of an RS item before it reports the item
+done, and the pages of the item keep their fi_ls reader until that report.
+An fi_ls RS item is therefore covered by its pages until its outputs have
+reached fi_loops. fi_loops holds up to two inputs of each kind in its queues
+and serves them between events. A window of 256 quiet cycles covers a
+placement that fi_loops has still to take, one event of at most 64 cycles and
+six inputs of at most eight cycles each, so its queues are empty at the end of
+such a window. In normal operation a window passes after every estimate,
+because events are a symbol apart. While fi_loops catches up on a timeline
+placed in the past, its events follow each other within tens of cycles, and a
+placement that would reuse the epoch of a recent loop input waits until the
+timeline has caught up.
+
+A placement also waits until the previous ``place_valid`` is at least 16
+cycles old. fi_loops takes every pulse well within that time, so two
+placements never merge into one epoch step. The live bits and the wait
+decision are registered, so a placement that waited is pulsed three cycles
+after the first cycle in which the event counts, the input flags and
+``page_free`` show nothing of the reused epoch. While it waits, a further GO
+write replaces its index, symbol and slot, and a flush or reset clears it. The
+started-symbol record of the job table is cleared by the ``place_valid``
+pulse, not by the write.
+
+fi_ctrl passes the epoch that a placement starts to fi_ls with
+``place_valid``. fi_ls drops the RS symbol that it keeps for the Doppler and
+pilot CFO correlation when that symbol carries this epoch, because the kept
+symbol is state and not an item on its way, and four placements later its
+epoch alone would no longer tell it from a symbol of the current placement.
+
 Flush
 -----
 
@@ -724,8 +787,9 @@ Writing ``CTRL.FLUSH`` raises ``flush`` in the cycle after the write is
 executed. ``flush`` stays high for at least 4 cycles and until ``ssb_idle``
 and ``eq_idle`` are both high. During the flush, work items are withdrawn,
 page counts, page states, entries, reservations and the started-symbol
-record are cleared and every job in the queue ends with outcome FLUSHED. Its
-status records are queued after the flush ends. Reports already in the
+record are cleared, a waiting placement is dropped and every job in the
+queue ends with outcome FLUSHED. Its status records are queued after the
+flush ends. Reports already in the
 record FIFO are still sent, the record on m_meas is finished, and report
 ports are held off (ready low) while the flush lasts.
 ``EVT_STATUS.FLUSH_DONE`` is set when ``flush`` falls. Because no read
