@@ -5,7 +5,7 @@ set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root" || exit 1
 build=build/eq
-jobs=${EQ_JOBS:-4}
+jobs=${EQ_JOBS:-${JOBS:-4}}
 mkdir -p "$build"
 passed=0
 failed=0
@@ -22,7 +22,7 @@ python3 dv/unit/eq/gen_cases.py "$build/cases" >"$build/gen.log" 2>&1 &
 gen_pid=$!
 
 # the design is large, so C++ is compiled without optimization to keep the build short
-verilator --cc --exe --build --main --timing --assert -j 8 \
+verilator --cc --exe --build --main --timing --assert -j "$jobs" \
   -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS "VM_PARALLEL_BUILDS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -f rtl/lib/lib.f -f rtl/lib/macros/macros.f -f rtl/eq/eq.f \
