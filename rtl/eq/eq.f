@@ -4,6 +4,7 @@ rtl/eq/fi_eq_dline.v
 rtl/eq/fi_eq_vpipe.v
 rtl/eq/fi_eq_shsat.v
 rtl/eq/fi_eq_bnorm.v
+rtl/eq/fi_eq_bnorm_fold.v
 rtl/eq/fi_eq_cdot.v
 rtl/eq/fi_eq_piv.v
 rtl/eq/fi_eq_log2.v

@@ -47,10 +47,10 @@ module fi_eq (
   localparam MANT_W = `FI_EQ_MANT_W;
   localparam EXP_W = `FI_EQ_EXP_W;
   localparam META_W = `FI_EQMETA_W;
-  localparam SUM_W = 36;
+  localparam SUM_W = `FI_EQ_SUM_W;
   localparam Y_W = `FI_NANT * `FI_CPLX_W;
   localparam H_W = `FI_NLINK * `FI_CPLX_W;
-  localparam X_W = 6 * 2 * 32;
+  localparam X_W = `FI_EQ_NOFF * `FI_EQ_X_CPLX_W;
 
   wire work_resetn;
 
@@ -230,22 +230,22 @@ module fi_eq (
   );
 
   // solve
-  wire                   ldl_valid;
-  wire [   4*MANT_W-1:0] ldl_recip;
-  wire [    4*EXP_W-1:0] ldl_exp;
-  wire [            3:0] ldl_clamp;
-  wire [        X_W-1:0] ldl_x;
-  wire [16*2*MANT_W-1:0] q_data;
-  wire [      EXP_W-1:0] q_exp;
-  wire [      EXP_W-1:0] a_exp;
-  wire [     META_W-1:0] solve_meta;
+  wire                                ldl_valid;
+  wire [       `FI_NLAYER*MANT_W-1:0] ldl_recip;
+  wire [        `FI_NLAYER*EXP_W-1:0] ldl_exp;
+  wire [              `FI_NLAYER-1:0] ldl_clamp;
+  wire [                     X_W-1:0] ldl_x;
+  wire [    `FI_NLINK*`FI_CPLX_W-1:0] q_data;
+  wire [                   EXP_W-1:0] q_exp;
+  wire [                   EXP_W-1:0] a_exp;
+  wire [                  META_W-1:0] solve_meta;
 
-  wire                   bq_valid;
-  wire [ 10*2*SUM_W-1:0] bq_b;
-  wire [ 16*2*SUM_W-1:0] bq_q;
-  wire [     META_W-1:0] bq_meta;
-  wire [      EXP_W-1:0] bq_qbase;
-  wire [    3*EXP_W-1:0] bq_lam;
+  wire                                bq_valid;
+  wire [`FI_EQ_NTRI*`FI_EQ_DOT_W-1:0] bq_b;
+  wire [  `FI_NLINK*`FI_EQ_DOT_W-1:0] bq_q;
+  wire [                  META_W-1:0] bq_meta;
+  wire [                   EXP_W-1:0] bq_qbase;
+  wire [            `FI_EQ_LAM_W-1:0] bq_lam;
 
   fi_eq_gram u_gram (
       .aclk     (aclk),
@@ -282,13 +282,13 @@ module fi_eq (
       .out_meta (solve_meta)
   );
 
-  wire                   w_valid;
-  wire [16*2*MANT_W-1:0] w_data;
-  wire [    4*EXP_W-1:0] w_exp;
-  wire [    4*SUM_W-1:0] w_mse;
-  wire [    4*EXP_W-1:0] w_mexp;
-  wire [            3:0] w_clamp;
-  wire [     META_W-1:0] w_meta;
+  wire                            w_valid;
+  wire [`FI_NLINK*`FI_CPLX_W-1:0] w_data;
+  wire [    `FI_NLAYER*EXP_W-1:0] w_exp;
+  wire [    `FI_NLAYER*SUM_W-1:0] w_mse;
+  wire [    `FI_NLAYER*EXP_W-1:0] w_mexp;
+  wire [          `FI_NLAYER-1:0] w_clamp;
+  wire [              META_W-1:0] w_meta;
 
   fi_eq_wgt u_wgt (
       .aclk     (aclk),

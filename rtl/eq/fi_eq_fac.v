@@ -286,6 +286,22 @@ module fi_eq_fac (
     floor_9_reg <= (trace_floor > qfloor_8_reg) ? trace_floor : qfloor_8_reg;
   end
 
+  // row 3 of R goes to the core one cycle after the rest
+  reg  [3*2*MANT_W-1:0] row3_10_reg;
+  wire [3*2*MANT_W-1:0] ldl_off;
+
+  always @(posedge aclk) begin
+    row3_10_reg <= {
+      off_9_reg[5*2*MANT_W+:2*MANT_W],
+      off_9_reg[4*2*MANT_W+:2*MANT_W],
+      off_9_reg[2*2*MANT_W+:2*MANT_W]
+    };
+  end
+
+  assign ldl_off = valid_9_reg ? {
+    off_9_reg[3*2*MANT_W+:2*MANT_W], off_9_reg[1*2*MANT_W+:2*MANT_W], off_9_reg[0*2*MANT_W+:2*MANT_W]
+  } : row3_10_reg;
+
   // factorization
   wire                       ldl_valid;
   wire        [4*MANT_W-1:0] ldl_recip;
@@ -302,7 +318,7 @@ module fi_eq_fac (
       .in_valid (valid_9_reg),
       .in_four  (1'b1),
       .in_diag  (diag_9_reg),
-      .in_off   (off_9_reg),
+      .in_off   (ldl_off),
       .in_floor (floor_9_reg),
       .out_valid(ldl_valid),
       .out_recip(ldl_recip),

@@ -13,6 +13,18 @@
 `define FI_EQMETA_PAIR 5
 `define FI_EQMETA_W 6
 
+// arithmetic of the solve
+`define FI_EQ_SUM_W 36
+`define FI_EQ_DOT_W (2 * `FI_EQ_SUM_W)
+`define FI_EQ_X_W 32
+`define FI_EQ_X_CPLX_W (2 * `FI_EQ_X_W)
+`define FI_EQ_S_W 34
+`define FI_EQ_NOFF 6
+`define FI_EQ_NTRI (`FI_NLAYER + `FI_EQ_NOFF)
+`define FI_EQ_BEAT_OFF 3
+`define FI_EQ_LAM_W (3 * `FI_EQ_EXP_W)
+`define FI_EQ_MSE_HALF_W (2 * (`FI_EQ_SUM_W + `FI_EQ_EXP_W))
+
 // element tags
 `define FI_EQT_SC_LSB 0
 `define FI_EQT_SYM_LSB 12

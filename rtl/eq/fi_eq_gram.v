@@ -1,25 +1,25 @@
 `include "fi_eq_fields.vh"
 
 module fi_eq_gram (
-    input  wire                   aclk,
-    input  wire                   aresetn,
-    input  wire                   in_valid,
-    input  wire [`FI_EQTOK_W-1:0] in_tok,
-    input  wire [`FI_EQFAC_W-1:0] fac_data,
-    output wire                   fac_pop,
-    output wire                   out_valid,
-    output wire [    10*2*36-1:0] out_b,
-    output wire [    16*2*36-1:0] out_q,
-    output wire [            5:0] out_meta,
-    output wire [         12-1:0] out_qbase,
-    output wire [       3*12-1:0] out_lam
+    input  wire                                aclk,
+    input  wire                                aresetn,
+    input  wire                                in_valid,
+    input  wire [             `FI_EQTOK_W-1:0] in_tok,
+    input  wire [             `FI_EQFAC_W-1:0] fac_data,
+    output wire                                fac_pop,
+    output wire                                out_valid,
+    output wire [`FI_EQ_NTRI*`FI_EQ_DOT_W-1:0] out_b,
+    output wire [  `FI_NLINK*`FI_EQ_DOT_W-1:0] out_q,
+    output wire [            `FI_EQMETA_W-1:0] out_meta,
+    output wire [            `FI_EQ_EXP_W-1:0] out_qbase,
+    output wire [            `FI_EQ_LAM_W-1:0] out_lam
 );
 
-  localparam MANT_W = 16;
-  localparam EXP_W = 12;
-  localparam CPLX_W = 32;
-  localparam SUM_W = 36;
-  localparam DOT_W = 2 * SUM_W;
+  localparam MANT_W = `FI_EQ_MANT_W;
+  localparam EXP_W = `FI_EQ_EXP_W;
+  localparam CPLX_W = `FI_CPLX_W;
+  localparam SUM_W = `FI_EQ_SUM_W;
+  localparam DOT_W = `FI_EQ_DOT_W;
   localparam META_W = `FI_EQMETA_W;
   localparam H_W = `FI_NLINK * CPLX_W;
   localparam TPACK_W = `FI_EQFAC_T_W;

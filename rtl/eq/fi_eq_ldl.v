@@ -1,23 +1,26 @@
+`include "fi_eq_fields.vh"
+
 module fi_eq_ldl (
-    input  wire                   aclk,
-    input  wire                   aresetn,
-    input  wire                   in_valid,
-    input  wire                   in_four,
-    input  wire        [4*16-1:0] in_diag,
-    input  wire        [6*32-1:0] in_off,
-    input  wire signed [    33:0] in_floor,
-    output wire                   out_valid,
-    output wire        [4*16-1:0] out_recip,
-    output wire        [4*12-1:0] out_exp,
-    output wire        [     3:0] out_clamp,
-    output wire        [6*64-1:0] out_x
+    input  wire                                          aclk,
+    input  wire                                          aresetn,
+    input  wire                                          in_valid,
+    input  wire                                          in_four,
+    input  wire        [   `FI_NLAYER*`FI_EQ_MANT_W-1:0] in_diag,
+    input  wire        [ `FI_EQ_BEAT_OFF*`FI_CPLX_W-1:0] in_off,
+    input  wire signed [                 `FI_EQ_S_W-1:0] in_floor,
+    output wire                                          out_valid,
+    output wire        [   `FI_NLAYER*`FI_EQ_MANT_W-1:0] out_recip,
+    output wire        [    `FI_NLAYER*`FI_EQ_EXP_W-1:0] out_exp,
+    output wire        [                 `FI_NLAYER-1:0] out_clamp,
+    output wire        [`FI_EQ_NOFF*`FI_EQ_X_CPLX_W-1:0] out_x
 );
 
-  localparam S_W = 34;
-  localparam X_W = 32;
+  localparam S_W = `FI_EQ_S_W;
+  localparam X_W = `FI_EQ_X_W;
   localparam FRAC = 16;
-  localparam MANT_W = 16;
-  localparam EXP_W = 12;
+  localparam MANT_W = `FI_EQ_MANT_W;
+  localparam EXP_W = `FI_EQ_EXP_W;
+  localparam CPLX_W = `FI_CPLX_W;
   localparam STEP_LAT = 13;
   localparam PIV_LAT = 7;
   localparam NSTEP = 3;
@@ -34,33 +37,32 @@ module fi_eq_ldl (
     end
   endfunction
 
-  // Rows 0 to 2 enter first and row 3 one cycle later. A matrix of two
-  // layers has no second beat, its row 3 being the unit row.
+  // The first beat brings the diagonal and the lower terms (1,0) (2,0) (2,1),
+  // the second beat the terms (3,0) (3,1) (3,2). A matrix of two layers has
+  // no second beat, its row 3 being the unit row.
   reg [BEAT_W-1:0] beat_first;
   reg [BEAT_W-1:0] beat_row3;
-  reg [BEAT_W-1:0] row3_reg;
+  reg [MANT_W-1:0] diag3_reg;
   reg              second_reg;
 
-  always @(*) begin
+  always @(*) begin : beat_loop
+    integer slot;
     beat_first = {BEAT_W{1'b0}};
-    beat_first[0*S_W+:S_W] = widen(in_diag[0*MANT_W+:MANT_W]);
-    beat_first[1*S_W+:S_W] = widen(in_diag[1*MANT_W+:MANT_W]);
-    beat_first[2*S_W+:S_W] = widen(in_diag[2*MANT_W+:MANT_W]);
-    beat_first[O_LSB+0*2*S_W+:2*S_W] = {widen(in_off[0*32+16+:16]), widen(in_off[0*32+:16])};
-    beat_first[O_LSB+1*2*S_W+:2*S_W] = {widen(in_off[1*32+16+:16]), widen(in_off[1*32+:16])};
-    beat_first[O_LSB+2*2*S_W+:2*S_W] = {widen(in_off[3*32+16+:16]), widen(in_off[3*32+:16])};
-  end
-
-  always @(*) begin
-    beat_row3 = {BEAT_W{1'b0}};
-    beat_row3[2*S_W+:S_W] = widen(in_diag[3*MANT_W+:MANT_W]);
-    beat_row3[O_LSB+0*2*S_W+:2*S_W] = {widen(in_off[2*32+16+:16]), widen(in_off[2*32+:16])};
-    beat_row3[O_LSB+1*2*S_W+:2*S_W] = {widen(in_off[4*32+16+:16]), widen(in_off[4*32+:16])};
-    beat_row3[O_LSB+2*2*S_W+:2*S_W] = {widen(in_off[5*32+16+:16]), widen(in_off[5*32+:16])};
+    beat_row3  = {BEAT_W{1'b0}};
+    for (slot = 0; slot < 3; slot = slot + 1) begin
+      beat_first[slot*S_W+:S_W] = widen(in_diag[slot*MANT_W+:MANT_W]);
+      beat_first[O_LSB+slot*2*S_W+:2*S_W] = {
+        widen(in_off[slot*CPLX_W+MANT_W+:MANT_W]), widen(in_off[slot*CPLX_W+:MANT_W])
+      };
+      beat_row3[O_LSB+slot*2*S_W+:2*S_W] = {
+        widen(in_off[slot*CPLX_W+MANT_W+:MANT_W]), widen(in_off[slot*CPLX_W+:MANT_W])
+      };
+    end
+    beat_row3[2*S_W+:S_W] = widen(diag3_reg);
   end
 
   always @(posedge aclk) begin
-    row3_reg <= beat_row3;
+    diag3_reg <= in_diag[3*MANT_W+:MANT_W];
   end
 
   always @(posedge aclk) begin
@@ -79,7 +81,7 @@ module fi_eq_ldl (
 
   assign step_valid[0]  = in_valid;
   assign step_second[0] = second_reg;
-  assign step_beat[0]   = second_reg ? row3_reg : beat_first;
+  assign step_beat[0]   = second_reg ? beat_row3 : beat_first;
   assign step_floor[0]  = in_floor;
 
   genvar n;

@@ -1,43 +1,41 @@
+`include "fi_eq_fields.vh"
+
 module fi_eq_load (
-    input  wire             aclk,
-    input  wire             aresetn,
-    input  wire             in_valid,
-    input  wire [10*72-1:0] in_b,
-    input  wire [16*72-1:0] in_q,
-    input  wire [      5:0] in_meta,
-    input  wire [     11:0] in_qbase,
-    input  wire [ 3*12-1:0] in_lam,
-    output wire             out_valid,
-    output wire [ 4*16-1:0] out_recip,
-    output wire [ 4*12-1:0] out_exp,
-    output wire [      3:0] out_clamp,
-    output wire [ 6*64-1:0] out_x,
-    output wire [16*32-1:0] out_q,
-    output wire [     11:0] out_qexp,
-    output wire [     11:0] out_aexp,
-    output wire [      5:0] out_meta
+    input  wire                                   aclk,
+    input  wire                                   aresetn,
+    input  wire                                   in_valid,
+    input  wire [   `FI_EQ_NTRI*`FI_EQ_DOT_W-1:0] in_b,
+    input  wire [     `FI_NLINK*`FI_EQ_DOT_W-1:0] in_q,
+    input  wire [               `FI_EQMETA_W-1:0] in_meta,
+    input  wire [               `FI_EQ_EXP_W-1:0] in_qbase,
+    input  wire [               `FI_EQ_LAM_W-1:0] in_lam,
+    output wire                                   out_valid,
+    output wire [   `FI_NLAYER*`FI_EQ_MANT_W-1:0] out_recip,
+    output wire [    `FI_NLAYER*`FI_EQ_EXP_W-1:0] out_exp,
+    output wire [                 `FI_NLAYER-1:0] out_clamp,
+    output wire [`FI_EQ_NOFF*`FI_EQ_X_CPLX_W-1:0] out_x,
+    output wire [       `FI_NLINK*`FI_CPLX_W-1:0] out_q,
+    output wire [               `FI_EQ_EXP_W-1:0] out_qexp,
+    output wire [               `FI_EQ_EXP_W-1:0] out_aexp,
+    output wire [               `FI_EQMETA_W-1:0] out_meta
 );
 
-  localparam MANT_W = 16;
-  localparam EXP_W = 12;
-  localparam CPLX_W = 32;
-  localparam SUM_W = 36;
-  localparam NORM_LAT = 2;
+  localparam MANT_W = `FI_EQ_MANT_W;
+  localparam EXP_W = `FI_EQ_EXP_W;
+  localparam CPLX_W = `FI_CPLX_W;
+  localparam SUM_W = `FI_EQ_SUM_W;
+  localparam DOT_W = `FI_EQ_DOT_W;
+  localparam META_W = `FI_EQMETA_W;
+  localparam S_W = `FI_EQ_S_W;
+  localparam LANES = `FI_EQ_BEAT_OFF;
+  localparam Q_W = `FI_NLINK * CPLX_W;
+  localparam NORM_LAT = 3;
   localparam LDL_LAT = 47;
-  localparam LOAD_LAT = 5;
-  localparam A_LAT = LOAD_LAT + NORM_LAT;
-  localparam SIDE_LAT = LDL_LAT + LOAD_LAT - 1;
+  localparam A_LAT = 7;
+  localparam SIDE_LAT = A_LAT + LDL_LAT - NORM_LAT;
   localparam FLOOR_SHIFT = 4;
   localparam [MANT_W-1:0] UNIT_DIAG = 16'h4000;
-  localparam SIDE_W = 16 * CPLX_W + 2 * EXP_W + 6;
-
-  function automatic integer off_index;
-    input integer row;
-    input integer col;
-    begin
-      off_index = row - 1 + ((col == 0) ? 0 : col + 1);
-    end
-  endfunction
+  localparam SIDE_W = Q_W + 2 * EXP_W + META_W;
 
   function automatic [7:0] bit_length;
     input [SUM_W-1:0] value;
@@ -57,6 +55,7 @@ module fi_eq_load (
 
   genvar l;
   genvar j;
+  genvar n;
 
   // gram entries in row order
   wire [SUM_W-1:0] b_re[0:3][0:3];
@@ -66,8 +65,8 @@ module fi_eq_load (
     for (l = 0; l < 4; l = l + 1) begin : g_brow
       for (j = 0; j < 4; j = j + 1) begin : g_bcol
         if (j <= l) begin : g_lower
-          assign b_re[l][j] = in_b[(l*(l+1)/2+j)*2*SUM_W+:SUM_W];
-          assign b_im[l][j] = in_b[(l*(l+1)/2+j)*2*SUM_W+SUM_W+:SUM_W];
+          assign b_re[l][j] = in_b[(l*(l+1)/2+j)*DOT_W+:SUM_W];
+          assign b_im[l][j] = in_b[(l*(l+1)/2+j)*DOT_W+SUM_W+:SUM_W];
         end else begin : g_upper
           assign b_re[l][j] = {SUM_W{1'b0}};
           assign b_im[l][j] = {SUM_W{1'b0}};
@@ -79,15 +78,13 @@ module fi_eq_load (
   wire [2:0] rank_1;
   wire zf_1;
   wire [3:0] active_1;
-  wire [16*2*SUM_W-1:0] q_sum;
-  wire [EXP_W+6-1:0] side_1;
-  wire [3*EXP_W-1:0] side_2;
+  wire [EXP_W+META_W-1:0] side_1;
+  wire [`FI_EQ_LAM_W-1:0] side_2;
 
-  assign q_sum  = in_q;
   assign side_1 = {in_meta, in_qbase};
   assign side_2 = in_lam;
-  assign rank_1 = in_meta[2:0];
-  assign zf_1   = in_meta[3];
+  assign rank_1 = in_meta[`FI_EQMETA_RANK_LSB+:`FI_EQMETA_RANK_W];
+  assign zf_1   = in_meta[`FI_EQMETA_ZF];
 
   generate
     for (l = 0; l < 4; l = l + 1) begin : g_active
@@ -95,19 +92,37 @@ module fi_eq_load (
     end
   endgenerate
 
-  // Q normalization
-  wire [16*CPLX_W-1:0] q_norm;
-  wire signed [7:0] q_delta;
+  // A 4x4 solve brings the terms of row 3 of A one cycle after the rest, as
+  // the LDL core takes them. B and Q hold for that cycle.
+  reg second_1_reg;
+  reg second_2_reg;
 
-  fi_eq_bnorm #(
-      .N    (32),
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      second_1_reg <= 1'b0;
+      second_2_reg <= 1'b0;
+    end else begin
+      second_1_reg <= in_valid && active_1[2];
+      second_2_reg <= second_1_reg;
+    end
+  end
+
+  // Q normalization
+  wire [Q_W-1:0] q_4;
+  wire signed [7:0] q_delta_4;
+
+  fi_eq_bnorm_fold #(
+      .N    (2 * `FI_NLINK),
       .W    (SUM_W),
       .TRUNC(0)
   ) u_qnorm (
       .aclk     (aclk),
-      .in_data  (q_sum),
-      .out_data (q_norm),
-      .out_delta(q_delta)
+      .aresetn  (aresetn),
+      .in_valid (in_valid),
+      .in_four  (active_1[2]),
+      .in_data  (in_q),
+      .out_data (q_4),
+      .out_delta(q_delta_4)
   );
 
   // bit length of the active entries of B
@@ -129,25 +144,48 @@ module fi_eq_load (
     end
   end
 
-  reg [SUM_W-1:0] b_re_2_reg[0:3][0:3];
-  reg [SUM_W-1:0] b_im_2_reg[0:3][0:3];
   reg [7:0] b_bits_2_reg;
   reg [3:0] active_2_reg;
   reg zf_2_reg;
 
-  always @(posedge aclk) begin : b_14_loop
-    integer a;
-    integer c;
-    for (a = 0; a < 4; a = a + 1) begin
-      for (c = 0; c < 4; c = c + 1) begin
-        b_re_2_reg[a][c] <= b_re[a][c];
-        b_im_2_reg[a][c] <= b_im[a][c];
-      end
-    end
+  always @(posedge aclk) begin
     b_bits_2_reg <= bit_length(magnitude_or);
     active_2_reg <= active_1;
     zf_2_reg     <= zf_1;
   end
+
+  // The diagonal lanes carry the whole diagonal with the first cycle, because
+  // the floor of the first pivot needs its trace. The lower lanes carry
+  // (1,0) (2,0) (2,1) and then (3,0) (3,1) (3,2), zero where inactive.
+  reg [SUM_W-1:0] diag_2_reg[0:3];
+  reg [SUM_W-1:0] off_re_2_reg[0:LANES-1];
+  reg [SUM_W-1:0] off_im_2_reg[0:LANES-1];
+
+  always @(posedge aclk) begin : diag_2_loop
+    integer a;
+    for (a = 0; a < 4; a = a + 1) begin
+      diag_2_reg[a] <= b_re[a][a];
+    end
+  end
+
+  generate
+    for (n = 0; n < LANES; n = n + 1) begin : g_lane_in
+
+      localparam integer ROW = (n == 0) ? 1 : 2;
+      localparam integer COL = (n == 2) ? 1 : 0;
+
+      always @(posedge aclk) begin
+        if (second_1_reg) begin
+          off_re_2_reg[n] <= (active_2_reg[3] && active_2_reg[n]) ? b_re[3][n] : {SUM_W{1'b0}};
+          off_im_2_reg[n] <= (active_2_reg[3] && active_2_reg[n]) ? b_im[3][n] : {SUM_W{1'b0}};
+        end else begin
+          off_re_2_reg[n] <= (active_1[ROW] && active_1[COL]) ? b_re[ROW][COL] : {SUM_W{1'b0}};
+          off_im_2_reg[n] <= (active_1[ROW] && active_1[COL]) ? b_im[ROW][COL] : {SUM_W{1'b0}};
+        end
+      end
+
+    end
+  endgenerate
 
   // scale of A, the larger of the entries and the loading
   wire signed [EXP_W-1:0] lam_top_2;
@@ -164,24 +202,27 @@ module fi_eq_load (
       {4'd0, b_bits_2_reg}
   );
 
-  reg [SUM_W-1:0] b_re_3_reg[0:3][0:3];
-  reg [SUM_W-1:0] b_im_3_reg[0:3][0:3];
+  reg [SUM_W-1:0] diag_3_reg[0:3];
+  reg [SUM_W-1:0] off_re_3_reg[0:LANES-1];
+  reg [SUM_W-1:0] off_im_3_reg[0:LANES-1];
   reg signed [EXP_W-1:0] shift_3_reg;
   reg signed [EXP_W-1:0] lam_exp_3_reg;
   reg signed [EXP_W-1:0] aexp_3_reg;
   reg [3:0] active_3_reg;
   reg zf_3_reg;
 
-  always @(posedge aclk) begin : b_15_loop
+  always @(posedge aclk) begin : lane_3_loop
     integer a;
-    integer c;
     for (a = 0; a < 4; a = a + 1) begin
-      for (c = 0; c < 4; c = c + 1) begin
-        b_re_3_reg[a][c] <= b_re_2_reg[a][c];
-        b_im_3_reg[a][c] <= b_im_2_reg[a][c];
-      end
+      diag_3_reg[a] <= diag_2_reg[a];
     end
-    shift_3_reg   <= 12'sd14 - top;
+    for (a = 0; a < LANES; a = a + 1) begin
+      off_re_3_reg[a] <= off_re_2_reg[a];
+      off_im_3_reg[a] <= off_im_2_reg[a];
+    end
+    if (!second_2_reg) begin
+      shift_3_reg <= 12'sd14 - top;
+    end
     lam_exp_3_reg <= lam_base_2 - top;
     aexp_3_reg    <= aexp_base_2 + top;
     active_3_reg  <= active_2_reg;
@@ -191,59 +232,63 @@ module fi_eq_load (
   // B rounded to the scale of A, loading decoded
   localparam AL_W = 20;
 
-  reg signed [AL_W-1:0] al_re_4_reg[0:3][0:3];
-  reg signed [AL_W-1:0] al_im_4_reg[0:3][0:3];
+  reg signed [AL_W-1:0] al_diag_4_reg[0:3];
+  reg signed [AL_W-1:0] al_re_4_reg[0:LANES-1];
+  reg signed [AL_W-1:0] al_im_4_reg[0:LANES-1];
   reg signed [AL_W:0] lam_4_reg;
   reg [3:0] active_4_reg;
 
   generate
-    for (l = 0; l < 4; l = l + 1) begin : g_arow
-      for (j = 0; j <= l; j = j + 1) begin : g_acol
+    for (l = 0; l < 4; l = l + 1) begin : g_diag_align
 
-        wire signed [AL_W-1:0] al_re;
-        wire signed [AL_W-1:0] al_im;
+      wire signed [AL_W-1:0] al_diag;
 
-        fi_eq_shsat #(
-            .IN_W (SUM_W),
-            .OUT_W(AL_W),
-            .SH_W (EXP_W)
-        ) u_re (
-            .in_data (b_re_3_reg[l][j]),
-            .shift   (shift_3_reg),
-            .out_data(al_re)
-        );
+      fi_eq_shsat #(
+          .IN_W (SUM_W),
+          .OUT_W(AL_W),
+          .SH_W (EXP_W)
+      ) u_diag (
+          .in_data (diag_3_reg[l]),
+          .shift   (shift_3_reg),
+          .out_data(al_diag)
+      );
 
-        always @(posedge aclk) begin
-          al_re_4_reg[l][j] <= al_re;
-        end
-
-        if (j != l) begin : g_im
-
-          fi_eq_shsat #(
-              .IN_W (SUM_W),
-              .OUT_W(AL_W),
-              .SH_W (EXP_W)
-          ) u_im (
-              .in_data (b_im_3_reg[l][j]),
-              .shift   (shift_3_reg),
-              .out_data(al_im)
-          );
-
-          always @(posedge aclk) begin
-            al_im_4_reg[l][j] <= al_im;
-          end
-
-        end else begin : g_real
-
-          assign al_im = {AL_W{1'b0}};
-
-          /* verilator lint_off UNUSEDSIGNAL */  // the diagonal is real
-          wire unused_im;
-          /* verilator lint_on UNUSEDSIGNAL */
-          assign unused_im = ^b_im_3_reg[l][j] ^ ^al_im;
-
-        end
+      always @(posedge aclk) begin
+        al_diag_4_reg[l] <= al_diag;
       end
+
+    end
+
+    for (n = 0; n < LANES; n = n + 1) begin : g_off_align
+
+      wire signed [AL_W-1:0] al_re;
+      wire signed [AL_W-1:0] al_im;
+
+      fi_eq_shsat #(
+          .IN_W (SUM_W),
+          .OUT_W(AL_W),
+          .SH_W (EXP_W)
+      ) u_re (
+          .in_data (off_re_3_reg[n]),
+          .shift   (shift_3_reg),
+          .out_data(al_re)
+      );
+
+      fi_eq_shsat #(
+          .IN_W (SUM_W),
+          .OUT_W(AL_W),
+          .SH_W (EXP_W)
+      ) u_im (
+          .in_data (off_im_3_reg[n]),
+          .shift   (shift_3_reg),
+          .out_data(al_im)
+      );
+
+      always @(posedge aclk) begin
+        al_re_4_reg[n] <= al_re;
+        al_im_4_reg[n] <= al_im;
+      end
+
     end
   endgenerate
 
@@ -259,8 +304,8 @@ module fi_eq_load (
   end
 
   // A entries, loaded and saturated
-  reg [  MANT_W-1:0] a_diag_5_reg [0:3];
-  reg [2*MANT_W-1:0] a_off_5_reg  [0:5];
+  reg [  MANT_W-1:0] a_diag_5_reg [      0:3];
+  reg [2*MANT_W-1:0] a_off_5_reg  [0:LANES-1];
   reg [         3:0] active_5_reg;
 
   function automatic [MANT_W-1:0] sat16;
@@ -276,41 +321,34 @@ module fi_eq_load (
     end
   endfunction
 
-  always @(posedge aclk) begin : a_17_loop
+  always @(posedge aclk) begin : a_5_loop
     integer a;
-    integer c;
     for (a = 0; a < 4; a = a + 1) begin
       if (!active_4_reg[a]) begin
         a_diag_5_reg[a] <= UNIT_DIAG;
       end else begin
-        a_diag_5_reg[a] <= sat16({al_re_4_reg[a][a][AL_W-1], al_re_4_reg[a][a]} + lam_4_reg);
+        a_diag_5_reg[a] <= sat16({al_diag_4_reg[a][AL_W-1], al_diag_4_reg[a]} + lam_4_reg);
       end
-      for (c = 0; c < a; c = c + 1) begin
-        if (active_4_reg[a] && active_4_reg[c]) begin
-          a_off_5_reg[off_index(
-              a, c
-          )] <= {
-            sat16({al_im_4_reg[a][c][AL_W-1], al_im_4_reg[a][c]}),
-            sat16({al_re_4_reg[a][c][AL_W-1], al_re_4_reg[a][c]})
-          };
-        end else begin
-          a_off_5_reg[off_index(a, c)] <= {(2 * MANT_W) {1'b0}};
-        end
-      end
+    end
+    for (a = 0; a < LANES; a = a + 1) begin
+      a_off_5_reg[a] <= {
+        sat16({al_im_4_reg[a][AL_W-1], al_im_4_reg[a]}),
+        sat16({al_re_4_reg[a][AL_W-1], al_re_4_reg[a]})
+      };
     end
     active_5_reg <= active_4_reg;
   end
 
   // trace of the active diagonal and the floor
   reg [4*MANT_W-1:0] a_diag_6_reg;
-  reg [6*CPLX_W-1:0] a_off_6_reg;
+  reg [LANES*CPLX_W-1:0] a_off_6_reg;
   reg signed [MANT_W:0] pair_6_reg[0:1];
   reg [4*MANT_W-1:0] a_diag_7_reg;
-  reg [6*CPLX_W-1:0] a_off_7_reg;
+  reg [LANES*CPLX_W-1:0] a_off_7_reg;
   reg signed [MANT_W+1:0] trace_7_reg;
   reg [4*MANT_W-1:0] a_diag_8_reg;
-  reg [6*CPLX_W-1:0] a_off_8_reg;
-  reg signed [33:0] floor_8_reg;
+  reg [LANES*CPLX_W-1:0] a_off_8_reg;
+  reg signed [S_W-1:0] floor_8_reg;
 
   reg signed [MANT_W-1:0] trace_term[0:3];
 
@@ -321,12 +359,12 @@ module fi_eq_load (
     end
   end
 
-  always @(posedge aclk) begin : a_18_loop
+  always @(posedge aclk) begin : a_6_loop
     integer a;
     for (a = 0; a < 4; a = a + 1) begin
       a_diag_6_reg[a*MANT_W+:MANT_W] <= a_diag_5_reg[a];
     end
-    for (a = 0; a < 6; a = a + 1) begin
+    for (a = 0; a < LANES; a = a + 1) begin
       a_off_6_reg[a*CPLX_W+:CPLX_W] <= a_off_5_reg[a];
     end
     pair_6_reg[0] <= {trace_term[0][MANT_W-1], trace_term[0]} + {trace_term[1][MANT_W-1], trace_term[1]};
@@ -340,37 +378,31 @@ module fi_eq_load (
       floor_8_reg <= 34'sd1;
     end else begin
       floor_8_reg <=
-          $signed({{(34 - MANT_W - 2 - FLOOR_SHIFT) {1'b0}}, trace_7_reg, {FLOOR_SHIFT{1'b0}}});
+          $signed({{(S_W - MANT_W - 2 - FLOOR_SHIFT) {1'b0}}, trace_7_reg, {FLOOR_SHIFT{1'b0}}});
     end
   end
 
   // Q and exponents wait for the factorization
-  reg [16*CPLX_W-1:0] q_4_reg;
-  reg signed [EXP_W-1:0] qexp_4_reg;
   reg signed [EXP_W-1:0] aexp_4_reg;
-  reg [5:0] meta_4_reg;
-  wire [5:0] meta_3;
-  wire signed [EXP_W-1:0] qexp_3;
-  wire [EXP_W+6-1:0] side_3;
+  wire [META_W-1:0] meta_4;
+  wire signed [EXP_W-1:0] qexp_4;
+  wire [EXP_W+META_W-1:0] side_4;
 
   fi_eq_dline #(
-      .W(EXP_W + 6),
+      .W(EXP_W + META_W),
       .N(NORM_LAT)
-  ) u_side15 (
+  ) u_side14 (
       .aclk    (aclk),
       .aresetn (aresetn),
       .in_data (side_1),
-      .out_data(side_3)
+      .out_data(side_4)
   );
 
-  assign meta_3 = side_3[EXP_W+:6];
-  assign qexp_3 = side_3[0+:EXP_W] + {{(EXP_W - 8) {q_delta[7]}}, q_delta};
+  assign meta_4 = side_4[EXP_W+:META_W];
+  assign qexp_4 = side_4[0+:EXP_W] + {{(EXP_W - 8) {q_delta_4[7]}}, q_delta_4};
 
   always @(posedge aclk) begin
-    q_4_reg    <= q_norm;
-    qexp_4_reg <= qexp_3;
     aexp_4_reg <= aexp_3_reg;
-    meta_4_reg <= meta_3;
   end
 
   // valid chain
@@ -418,7 +450,7 @@ module fi_eq_load (
   ) u_side_ldl (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data ({meta_4_reg, aexp_4_reg, qexp_4_reg, q_4_reg}),
+      .in_data ({meta_4, aexp_4_reg, qexp_4, q_4}),
       .out_data({out_meta, out_aexp, out_qexp, out_q})
   );
 

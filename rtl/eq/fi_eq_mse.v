@@ -1,19 +1,25 @@
+`include "fi_eq_fields.vh"
+
 module fi_eq_mse (
-    input  wire                 aclk,
-    input  wire                 aresetn,
-    input  wire [    13*16-1:0] in_n,
-    input  wire [         11:0] in_nexp,
-    input  wire [     4*16-1:0] in_recip,
-    input  wire [     4*12-1:0] in_exp,
-    input  wire [          3:0] in_active,
-    output wire [4*36+4*12-1:0] out_mse
+    input  wire                                   aclk,
+    input  wire                                   aresetn,
+    input  wire                                   in_valid,
+    input  wire                                   in_four,
+    input  wire [2*`FI_EQ_NOFF*`FI_EQ_MANT_W-1:0] in_n,
+    input  wire [               `FI_EQ_EXP_W-1:0] in_nexp,
+    input  wire [   `FI_NLAYER*`FI_EQ_MANT_W-1:0] in_recip,
+    input  wire [    `FI_NLAYER*`FI_EQ_EXP_W-1:0] in_exp,
+    input  wire [                 `FI_NLAYER-1:0] in_active,
+    output wire                                   out_second,
+    output wire [          `FI_EQ_MSE_HALF_W-1:0] out_half
 );
 
-  localparam MANT_W = 16;
-  localparam EXP_W = 12;
-  localparam SUM_W = 36;
+  localparam MANT_W = `FI_EQ_MANT_W;
+  localparam EXP_W = `FI_EQ_EXP_W;
+  localparam SUM_W = `FI_EQ_SUM_W;
   localparam TERM_W = 34;
   localparam SH_W = 12;
+  localparam LANES = 3;
 
   function automatic [7:0] bit_length;
     input [SUM_W-1:0] value;
@@ -31,45 +37,58 @@ module fi_eq_mse (
     end
   endfunction
 
-  genvar i;
-  genvar k;
+  genvar n;
 
-  wire [13*MANT_W-1:0] n_norm;
+  // The rows of a 4x4 solve take two cycles, rows 0 and 3 in the first and
+  // rows 1 and 2 in the second, so that the three lanes of N terms serve
+  // both. A 2x2 solve takes rows 0 and 1 in one cycle. Slot A holds row 0,
+  // then row 1, and slot B row 3 or row 1, then row 2. Lane 2 belongs to
+  // slot A in the first cycle and to slot B in the second.
+  reg [10:2] second_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      second_reg <= 9'd0;
+    end else begin
+      second_reg <= {second_reg[9:2], in_valid && in_four};
+    end
+  end
+
   wire signed [EXP_W-1:0] nexp_2;
   wire [4*MANT_W-1:0] recip_2;
   wire [4*EXP_W-1:0] rexp_2;
   wire [3:0] active_2;
 
-  assign n_norm   = in_n;
   assign nexp_2   = in_nexp;
   assign recip_2  = in_recip;
   assign rexp_2   = in_exp;
   assign active_2 = in_active;
 
-  // squared terms of N
-  reg [2*MANT_W-1:0] nsq_re_3_reg[0:5];
-  reg [2*MANT_W-1:0] nsq_im_3_reg[0:5];
-  reg [2*MANT_W:0] nsq_4_reg[0:5];
-  reg [MANT_W-1:0] nsq_mant_5_reg[0:5];
-  reg signed [EXP_W-1:0] nsq_exp_5_reg[0:5];
-  reg nsq_zero_5_reg[0:5];
+  // squared terms of N, (1,0) (2,0) (3,0) and then (2,1) (3,1) (3,2)
+  reg [2*MANT_W-1:0] nsq_re_3_reg[0:LANES-1];
+  reg [2*MANT_W-1:0] nsq_im_3_reg[0:LANES-1];
+  reg [2*MANT_W:0] nsq_4_reg[0:LANES-1];
+  reg [MANT_W-1:0] nsq_mant_5_reg[0:LANES-1];
+  reg signed [EXP_W-1:0] nsq_exp_5_reg[0:LANES-1];
+  reg nsq_zero_5_reg[0:LANES-1];
 
-  always @(posedge aclk) begin : nsq_re_loop
-    integer a;
-    for (a = 0; a < 6; a = a + 1) begin
-      nsq_re_3_reg[a] <= $signed(
-          n_norm[(1+2*a)*MANT_W+:MANT_W]
-      ) * $signed(
-          n_norm[(1+2*a)*MANT_W+:MANT_W]
-      );
-      nsq_im_3_reg[a] <= $signed(
-          n_norm[(2+2*a)*MANT_W+:MANT_W]
-      ) * $signed(
-          n_norm[(2+2*a)*MANT_W+:MANT_W]
-      );
-      nsq_4_reg[a] <= {1'b0, nsq_re_3_reg[a]} + {1'b0, nsq_im_3_reg[a]};
+  generate
+    for (n = 0; n < LANES; n = n + 1) begin : g_square
+
+      wire signed [MANT_W-1:0] n_re;
+      wire signed [MANT_W-1:0] n_im;
+
+      assign n_re = second_reg[2] ? in_n[2*(n+LANES)*MANT_W+:MANT_W] : in_n[2*n*MANT_W+:MANT_W];
+      assign n_im = second_reg[2] ? in_n[(2*(n+LANES)+1)*MANT_W+:MANT_W] : in_n[(2*n+1)*MANT_W+:MANT_W];
+
+      always @(posedge aclk) begin
+        nsq_re_3_reg[n] <= n_re * n_re;
+        nsq_im_3_reg[n] <= n_im * n_im;
+        nsq_4_reg[n]    <= {1'b0, nsq_re_3_reg[n]} + {1'b0, nsq_im_3_reg[n]};
+      end
+
     end
-  end
+  endgenerate
 
   wire [EXP_W-1:0] nexp_4;
 
@@ -83,14 +102,14 @@ module fi_eq_mse (
       .out_data(nexp_4)
   );
 
-  reg [7:0] nsq_bits[0:5];
+  reg [7:0] nsq_bits[0:LANES-1];
   /* verilator lint_off UNUSEDSIGNAL */  // only 16 bits below the top are kept
-  reg [2*MANT_W:0] nsq_down[0:5];
+  reg [2*MANT_W:0] nsq_down[0:LANES-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin : nsq_bits_loop
     integer a;
-    for (a = 0; a < 6; a = a + 1) begin
+    for (a = 0; a < LANES; a = a + 1) begin
       nsq_bits[a] = bit_length({{(SUM_W - 2 * MANT_W - 1) {1'b0}}, nsq_4_reg[a]});
       nsq_down[a] = nsq_4_reg[a] >> (nsq_bits[a] - 8'd16);
     end
@@ -98,7 +117,7 @@ module fi_eq_mse (
 
   always @(posedge aclk) begin : nsq_mant_loop
     integer a;
-    for (a = 0; a < 6; a = a + 1) begin
+    for (a = 0; a < LANES; a = a + 1) begin
       if (nsq_bits[a] >= 8'd16) begin
         nsq_mant_5_reg[a] <= nsq_down[a][MANT_W-1:0];
       end else begin
@@ -124,113 +143,150 @@ module fi_eq_mse (
   );
 
   // stage 6: terms, stage 7: largest exponent, stage 8: aligned, 9 and 10: sums
-  reg [2*MANT_W-1:0] mterm_6_reg[0:3][0:3];
-  reg signed [EXP_W-1:0] mexp_6_reg[0:3][0:3];
-  reg mkeep_6_reg[0:3][0:3];
+  reg [2*MANT_W-1:0] mterm_6_reg[0:LANES-1];
+  reg signed [EXP_W-1:0] mexp_6_reg[0:LANES-1];
+  reg mkeep_6_reg[0:LANES-1];
+  reg [2*MANT_W-1:0] dterm_6_reg[0:1];
+  reg signed [EXP_W-1:0] dexp_6_reg[0:1];
 
-  always @(posedge aclk) begin : mterm_loop
-    integer a;
-    integer b;
-    for (a = 0; a < 4; a = a + 1) begin
-      for (b = 0; b < 4; b = b + 1) begin
-        if (b > a) begin
-          mterm_6_reg[a][b] <= nsq_mant_5_reg[b-1+((a==0)?0 : a+1)] * recip_5[b*MANT_W+:MANT_W];
-          mexp_6_reg[a][b] <= nsq_exp_5_reg[b-1+((a==0)?0 : a+1)] + $signed(rexp_5[b*EXP_W+:EXP_W]);
-          mkeep_6_reg[a][b] <= active_5[b] && !nsq_zero_5_reg[b-1+((a==0)?0 : a+1)];
-        end else begin
-          // the lower triangle repeats the diagonal term and is dropped by its keep flag
-          mterm_6_reg[a][b] <= {recip_5[a*MANT_W+:MANT_W], {MANT_W{1'b0}}};
-          mexp_6_reg[a][b]  <= $signed(rexp_5[a*EXP_W+:EXP_W]) - 12'sd16;
-          mkeep_6_reg[a][b] <= (b == a);
-        end
+  generate
+    for (n = 0; n < LANES; n = n + 1) begin : g_term
+
+      localparam [1:0] K_FIRST = n + 1;
+      localparam [1:0] K_SECOND = (n == 2) ? 3 : n + 2;
+
+      wire [1:0] k;
+
+      assign k = second_reg[5] ? K_SECOND : K_FIRST;
+
+      always @(posedge aclk) begin
+        mterm_6_reg[n] <= nsq_mant_5_reg[n] * recip_5[k*MANT_W+:MANT_W];
+        mexp_6_reg[n]  <= nsq_exp_5_reg[n] + $signed(rexp_5[k*EXP_W+:EXP_W]);
+        mkeep_6_reg[n] <= active_5[k] && !nsq_zero_5_reg[n];
       end
+
+    end
+  endgenerate
+
+  wire [1:0] row_a;
+  wire [1:0] row_b;
+
+  assign row_a = second_reg[5] ? 2'd1 : 2'd0;
+  assign row_b = second_reg[5] ? 2'd2 : (active_5[2] ? 2'd3 : 2'd1);
+
+  always @(posedge aclk) begin
+    dterm_6_reg[0] <= {recip_5[row_a*MANT_W+:MANT_W], {MANT_W{1'b0}}};
+    dterm_6_reg[1] <= {recip_5[row_b*MANT_W+:MANT_W], {MANT_W{1'b0}}};
+    dexp_6_reg[0]  <= $signed(rexp_5[row_a*EXP_W+:EXP_W]) - 12'sd16;
+    dexp_6_reg[1]  <= $signed(rexp_5[row_b*EXP_W+:EXP_W]) - 12'sd16;
+  end
+
+  // lane 2 counted in one slot only
+  wire keep_a2;
+  wire keep_b2;
+
+  assign keep_a2 = mkeep_6_reg[2] && !second_reg[6];
+  assign keep_b2 = mkeep_6_reg[2] && second_reg[6];
+
+  reg signed [EXP_W-1:0] vmax_next[0:1];
+
+  always @(*) begin
+    vmax_next[0] = dexp_6_reg[0];
+    if (mkeep_6_reg[0] && (mexp_6_reg[0] > vmax_next[0])) begin
+      vmax_next[0] = mexp_6_reg[0];
+    end
+    if (mkeep_6_reg[1] && (mexp_6_reg[1] > vmax_next[0])) begin
+      vmax_next[0] = mexp_6_reg[1];
+    end
+    if (keep_a2 && (mexp_6_reg[2] > vmax_next[0])) begin
+      vmax_next[0] = mexp_6_reg[2];
+    end
+    vmax_next[1] = dexp_6_reg[1];
+    if (keep_b2 && (mexp_6_reg[2] > vmax_next[1])) begin
+      vmax_next[1] = mexp_6_reg[2];
     end
   end
 
-  reg signed [EXP_W-1:0] vmax_next[0:3];
-
-  always @(*) begin : vmax_next_loop
-    integer a;
-    integer b;
-    for (a = 0; a < 4; a = a + 1) begin
-      vmax_next[a] = mexp_6_reg[a][a];
-      for (b = a + 1; b < 4; b = b + 1) begin
-        if (mkeep_6_reg[a][b] && (mexp_6_reg[a][b] > vmax_next[a])) begin
-          vmax_next[a] = mexp_6_reg[a][b];
-        end
-      end
-    end
-  end
-
-  reg [2*MANT_W-1:0] mterm_7_reg[0:3][0:3];
-  reg signed [SH_W-1:0] mshift_7_reg[0:3][0:3];
-  reg mkeep_7_reg[0:3][0:3];
-  reg signed [EXP_W-1:0] vmax_7_reg[0:3];
+  reg [2*MANT_W-1:0] mterm_7_reg[0:LANES-1];
+  reg signed [SH_W-1:0] mshift_7_reg[0:LANES-1];
+  reg mkeep_7_reg[0:LANES-1];
+  reg [2*MANT_W-1:0] dterm_7_reg[0:1];
+  reg signed [SH_W-1:0] dshift_7_reg[0:1];
+  reg signed [EXP_W-1:0] vmax_7_reg[0:1];
 
   always @(posedge aclk) begin : vmax_loop
     integer a;
-    integer b;
-    for (a = 0; a < 4; a = a + 1) begin
-      vmax_7_reg[a] <= vmax_next[a];
-      for (b = 0; b < 4; b = b + 1) begin
-        mterm_7_reg[a][b]  <= mterm_6_reg[a][b];
-        mshift_7_reg[a][b] <= mexp_6_reg[a][b] - vmax_next[a];
-        mkeep_7_reg[a][b]  <= mkeep_6_reg[a][b];
-      end
+    for (a = 0; a < 2; a = a + 1) begin
+      vmax_7_reg[a]   <= vmax_next[a];
+      dterm_7_reg[a]  <= dterm_6_reg[a];
+      dshift_7_reg[a] <= dexp_6_reg[a] - vmax_next[a];
     end
+    for (a = 0; a < LANES; a = a + 1) begin
+      mterm_7_reg[a] <= mterm_6_reg[a];
+      mkeep_7_reg[a] <= mkeep_6_reg[a];
+    end
+    mshift_7_reg[0] <= mexp_6_reg[0] - vmax_next[0];
+    mshift_7_reg[1] <= mexp_6_reg[1] - vmax_next[0];
+    mshift_7_reg[2] <= mexp_6_reg[2] - (second_reg[6] ? vmax_next[1] : vmax_next[0]);
   end
 
-  wire [4*4*TERM_W-1:0] mterm_aligned;
+  wire [LANES*TERM_W-1:0] mterm_aligned;
+  wire [2*TERM_W-1:0] dterm_aligned;
 
   generate
-    for (i = 0; i < 4; i = i + 1) begin : g_mrow
-      for (k = 0; k < 4; k = k + 1) begin : g_mterm
-        fi_eq_shsat #(
-            .IN_W (2 * MANT_W + 1),
-            .OUT_W(TERM_W),
-            .SH_W (SH_W)
-        ) u_align (
-            .in_data ({1'b0, mterm_7_reg[i][k]}),
-            .shift   (mshift_7_reg[i][k]),
-            .out_data(mterm_aligned[(i*4+k)*TERM_W+:TERM_W])
-        );
-      end
+    for (n = 0; n < LANES; n = n + 1) begin : g_malign
+      fi_eq_shsat #(
+          .IN_W (2 * MANT_W + 1),
+          .OUT_W(TERM_W),
+          .SH_W (SH_W)
+      ) u_align (
+          .in_data ({1'b0, mterm_7_reg[n]}),
+          .shift   (mshift_7_reg[n]),
+          .out_data(mterm_aligned[n*TERM_W+:TERM_W])
+      );
+    end
+
+    for (n = 0; n < 2; n = n + 1) begin : g_dalign
+      fi_eq_shsat #(
+          .IN_W (2 * MANT_W + 1),
+          .OUT_W(TERM_W),
+          .SH_W (SH_W)
+      ) u_align (
+          .in_data ({1'b0, dterm_7_reg[n]}),
+          .shift   (dshift_7_reg[n]),
+          .out_data(dterm_aligned[n*TERM_W+:TERM_W])
+      );
     end
   endgenerate
 
-  reg [TERM_W-1:0] mterm_8_reg[0:3][0:3];
-  reg signed [EXP_W-1:0] vmax_8_reg[0:3];
-  reg [TERM_W:0] mpair_9_reg[0:3][0:1];
-  reg signed [EXP_W-1:0] vmax_9_reg[0:3];
-  reg [SUM_W-1:0] mse_10_reg[0:3];
-  reg signed [EXP_W-1:0] vmax_10_reg[0:3];
+  reg [TERM_W-1:0] mterm_8_reg[0:LANES-1];
+  reg [TERM_W-1:0] dterm_8_reg[0:1];
+  reg signed [EXP_W-1:0] vmax_8_reg[0:1];
+  reg [TERM_W:0] mpair_9_reg[0:2];
+  reg signed [EXP_W-1:0] vmax_9_reg[0:1];
+  reg [SUM_W-1:0] mse_10_reg[0:1];
+  reg signed [EXP_W-1:0] vmax_10_reg[0:1];
 
-  always @(posedge aclk) begin : mterm_loop_2
+  always @(posedge aclk) begin : mterm_loop
     integer a;
-    integer b;
-    for (a = 0; a < 4; a = a + 1) begin
-      for (b = 0; b < 4; b = b + 1) begin
-        mterm_8_reg[a][b] <= mkeep_7_reg[a][b] ? mterm_aligned[(a*4+b)*TERM_W+:TERM_W] : {TERM_W{1'b0}};
-      end
-      vmax_8_reg[a]     <= vmax_7_reg[a];
-      mpair_9_reg[a][0] <= {1'b0, mterm_8_reg[a][0]} + {1'b0, mterm_8_reg[a][1]};
-      mpair_9_reg[a][1] <= {1'b0, mterm_8_reg[a][2]} + {1'b0, mterm_8_reg[a][3]};
-      vmax_9_reg[a]     <= vmax_8_reg[a];
-      mse_10_reg[a]     <= {1'b0, mpair_9_reg[a][0]} + {1'b0, mpair_9_reg[a][1]};
-      vmax_10_reg[a]    <= vmax_9_reg[a];
+    for (a = 0; a < LANES; a = a + 1) begin
+      mterm_8_reg[a] <= mkeep_7_reg[a] ? mterm_aligned[a*TERM_W+:TERM_W] : {TERM_W{1'b0}};
     end
+    for (a = 0; a < 2; a = a + 1) begin
+      dterm_8_reg[a] <= dterm_aligned[a*TERM_W+:TERM_W];
+      vmax_8_reg[a]  <= vmax_7_reg[a];
+      vmax_9_reg[a]  <= vmax_8_reg[a];
+      vmax_10_reg[a] <= vmax_9_reg[a];
+    end
+    mpair_9_reg[0] <= {1'b0, dterm_8_reg[0]} + {1'b0, mterm_8_reg[0]};
+    mpair_9_reg[1] <= {1'b0, mterm_8_reg[1]} + (second_reg[8] ? {(TERM_W + 1) {1'b0}} : {1'b0, mterm_8_reg[2]});
+    mpair_9_reg[2] <= {1'b0, dterm_8_reg[1]} + (second_reg[8] ? {1'b0, mterm_8_reg[2]} : {(TERM_W + 1) {1'b0}});
+    mse_10_reg[0] <= {1'b0, mpair_9_reg[0]} + {1'b0, mpair_9_reg[1]};
+    mse_10_reg[1] <= {1'b0, mpair_9_reg[2]};
   end
 
-  // sums and their exponents
-  wire [4*SUM_W+4*EXP_W-1:0] mse_pack_10;
-
-  generate
-    for (i = 0; i < 4; i = i + 1) begin : g_mpack
-      assign mse_pack_10[i*SUM_W+:SUM_W] = mse_10_reg[i];
-      assign mse_pack_10[4*SUM_W+i*EXP_W+:EXP_W] = vmax_10_reg[i];
-    end
-  endgenerate
-
-  assign out_mse = mse_pack_10;
+  // sums and their exponents, slot A then slot B
+  assign out_half   = {vmax_10_reg[1], vmax_10_reg[0], mse_10_reg[1], mse_10_reg[0]};
+  assign out_second = second_reg[10];
 
 endmodule

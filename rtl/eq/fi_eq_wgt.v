@@ -1,31 +1,34 @@
+`include "fi_eq_fields.vh"
+
 module fi_eq_wgt (
-    input  wire             aclk,
-    input  wire             aresetn,
-    input  wire             in_valid,
-    input  wire [ 4*16-1:0] in_recip,
-    input  wire [ 4*12-1:0] in_exp,
-    input  wire [      3:0] in_clamp,
-    input  wire [ 6*64-1:0] in_x,
-    input  wire [16*32-1:0] in_q,
-    input  wire [     11:0] in_qexp,
-    input  wire [     11:0] in_aexp,
-    input  wire [      5:0] in_meta,
-    output wire             out_valid,
-    output wire [16*32-1:0] out_w,
-    output wire [ 4*12-1:0] out_wexp,
-    output wire [ 4*36-1:0] out_mse,
-    output wire [ 4*12-1:0] out_mexp,
-    output wire [      3:0] out_clamp,
-    output wire [      5:0] out_meta
+    input  wire                                   aclk,
+    input  wire                                   aresetn,
+    input  wire                                   in_valid,
+    input  wire [   `FI_NLAYER*`FI_EQ_MANT_W-1:0] in_recip,
+    input  wire [    `FI_NLAYER*`FI_EQ_EXP_W-1:0] in_exp,
+    input  wire [                 `FI_NLAYER-1:0] in_clamp,
+    input  wire [`FI_EQ_NOFF*`FI_EQ_X_CPLX_W-1:0] in_x,
+    input  wire [       `FI_NLINK*`FI_CPLX_W-1:0] in_q,
+    input  wire [               `FI_EQ_EXP_W-1:0] in_qexp,
+    input  wire [               `FI_EQ_EXP_W-1:0] in_aexp,
+    input  wire [               `FI_EQMETA_W-1:0] in_meta,
+    output wire                                   out_valid,
+    output wire [       `FI_NLINK*`FI_CPLX_W-1:0] out_w,
+    output wire [    `FI_NLAYER*`FI_EQ_EXP_W-1:0] out_wexp,
+    output wire [    `FI_NLAYER*`FI_EQ_SUM_W-1:0] out_mse,
+    output wire [    `FI_NLAYER*`FI_EQ_EXP_W-1:0] out_mexp,
+    output wire [                 `FI_NLAYER-1:0] out_clamp,
+    output wire [               `FI_EQMETA_W-1:0] out_meta
 );
 
-  localparam MANT_W = 16;
-  localparam EXP_W = 12;
-  localparam CPLX_W = 32;
-  localparam X_W = 32;
-  localparam SUM_W = 36;
-  localparam DOT_W = 2 * SUM_W;
-  localparam META_W = 6;
+  localparam MANT_W = `FI_EQ_MANT_W;
+  localparam EXP_W = `FI_EQ_EXP_W;
+  localparam CPLX_W = `FI_CPLX_W;
+  localparam X_W = `FI_EQ_X_W;
+  localparam SUM_W = `FI_EQ_SUM_W;
+  localparam DOT_W = `FI_EQ_DOT_W;
+  localparam META_W = `FI_EQMETA_W;
+  localparam HALF_W = `FI_EQ_MSE_HALF_W;
   localparam NORM_LAT = 2;
   localparam MSE_LAT = 8;
   localparam PROD_LAT = 4;
@@ -52,16 +55,16 @@ module fi_eq_wgt (
   genvar j;
 
   // stage 1: the solve, held for both halves
-  reg                 start_1_reg;
-  reg                 second_1_reg;
-  reg [     6*64-1:0] x_1_reg;
-  reg [16*CPLX_W-1:0] q_1_reg;
-  reg [ 4*MANT_W-1:0] recip_1_reg;
-  reg [  4*EXP_W-1:0] rexp_1_reg;
-  reg [          3:0] clamp_1_reg;
-  reg [    EXP_W-1:0] qexp_1_reg;
-  reg [    EXP_W-1:0] aexp_1_reg;
-  reg [   META_W-1:0] meta_1_reg;
+  reg                                   start_1_reg;
+  reg                                   second_1_reg;
+  reg [`FI_EQ_NOFF*`FI_EQ_X_CPLX_W-1:0] x_1_reg;
+  reg [                  16*CPLX_W-1:0] q_1_reg;
+  reg [                   4*MANT_W-1:0] recip_1_reg;
+  reg [                    4*EXP_W-1:0] rexp_1_reg;
+  reg [                            3:0] clamp_1_reg;
+  reg [                      EXP_W-1:0] qexp_1_reg;
+  reg [                      EXP_W-1:0] aexp_1_reg;
+  reg [                     META_W-1:0] meta_1_reg;
 
   always @(posedge aclk) begin
     if (in_valid) begin
@@ -428,32 +431,36 @@ module fi_eq_wgt (
     end
   endgenerate
 
-  // mean square error, diag(A^-1)
-  wire [4*SUM_W+4*EXP_W-1:0] mse_pack;
+  // mean square error, diag(A^-1), two rows a cycle
+  wire              mse_second;
+  wire [HALF_W-1:0] mse_half;
 
   fi_eq_mse u_mse (
-      .aclk     (aclk),
-      .aresetn  (aresetn),
-      .in_n     (n_norm),
-      .in_nexp  (nexp_v),
-      .in_recip (recip_v),
-      .in_exp   (rexp_v),
-      .in_active(active_v),
-      .out_mse  (mse_pack)
+      .aclk      (aclk),
+      .aresetn   (aresetn),
+      .in_valid  (start_v),
+      .in_four   (active_v[2]),
+      .in_n      (n_norm[MANT_W+:2*`FI_EQ_NOFF*MANT_W]),
+      .in_nexp   (nexp_v),
+      .in_recip  (recip_v),
+      .in_exp    (rexp_v),
+      .in_active (active_v),
+      .out_second(mse_second),
+      .out_half  (mse_half)
   );
 
-  // side fields to the end
-  localparam SIDE_END_W = 4 * SUM_W + 4 * EXP_W;
-  wire [SIDE_END_W-1:0] side_end;
+  // the halves wait for the weights in a line of half width
+  wire              end_second;
+  wire [HALF_W-1:0] end_half;
 
   fi_eq_dline #(
-      .W(SIDE_END_W),
-      .N(LAT - V_AT - MSE_LAT)
+      .W(1 + HALF_W),
+      .N(LAT - 1 - V_AT - MSE_LAT)
   ) u_side_end (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data (mse_pack),
-      .out_data(side_end)
+      .in_data ({mse_second, mse_half}),
+      .out_data({end_second, end_half})
   );
 
   localparam TAIL_W = 4 + META_W + EXP_W;
@@ -525,6 +532,36 @@ module fi_eq_wgt (
       .out_data(wrow_end)
   );
 
+  // The first half holds rows 0 and 3 of a 4x4 solve and rows 0 and 1 of a
+  // 2x2 solve, whose rows 2 and 3 leave as zero.
+  reg [HALF_W-1:0] end_first_reg;
+  reg [SUM_W-1:0] mse_row[0:3];
+  reg signed [EXP_W-1:0] vmax_row[0:3];
+
+  always @(posedge aclk) begin
+    end_first_reg <= end_half;
+  end
+
+  always @(*) begin
+    mse_row[0]  = end_first_reg[0+:SUM_W];
+    vmax_row[0] = end_first_reg[2*SUM_W+:EXP_W];
+    if (end_second) begin
+      mse_row[1]  = end_half[0+:SUM_W];
+      mse_row[2]  = end_half[SUM_W+:SUM_W];
+      mse_row[3]  = end_first_reg[SUM_W+:SUM_W];
+      vmax_row[1] = end_half[2*SUM_W+:EXP_W];
+      vmax_row[2] = end_half[2*SUM_W+EXP_W+:EXP_W];
+      vmax_row[3] = end_first_reg[2*SUM_W+EXP_W+:EXP_W];
+    end else begin
+      mse_row[1]  = end_first_reg[SUM_W+:SUM_W];
+      mse_row[2]  = {SUM_W{1'b0}};
+      mse_row[3]  = {SUM_W{1'b0}};
+      vmax_row[1] = end_first_reg[2*SUM_W+EXP_W+:EXP_W];
+      vmax_row[2] = {EXP_W{1'b0}};
+      vmax_row[3] = {EXP_W{1'b0}};
+    end
+  end
+
   // weight record
   reg [16*CPLX_W-1:0] w_out_reg;
   reg [4*EXP_W-1:0] wexp_out_reg;
@@ -540,9 +577,9 @@ module fi_eq_wgt (
       wexp_out_reg[a*EXP_W+:EXP_W] <= $signed(
           wrow_end[a*EXP_W+:EXP_W]
       ) + {{(EXP_W - 8) {w_delta[a*8+7]}}, w_delta[a*8+:8]};
-      mexp_out_reg[a*EXP_W+:EXP_W] <= $signed(side_end[4*SUM_W+a*EXP_W+:EXP_W]) - aexp_end;
+      mse_out_reg[a*SUM_W+:SUM_W] <= mse_row[a];
+      mexp_out_reg[a*EXP_W+:EXP_W] <= vmax_row[a] - aexp_end;
     end
-    mse_out_reg   <= side_end[0+:4*SUM_W];
     clamp_out_reg <= meta_end[META_W+:4];
     meta_out_reg  <= meta_end[0+:META_W];
   end
