@@ -5,13 +5,14 @@ module fi_eq_bnorm_fold #(
     parameter W     = 34,
     parameter TRUNC = 0
 ) (
-    input  wire                              aclk,
-    input  wire                              aresetn,
-    input  wire                              in_valid,
-    input  wire                              in_four,
-    input  wire        [            N*W-1:0] in_data,
-    output wire        [N*`FI_EQ_MANT_W-1:0] out_data,
-    output wire signed [                7:0] out_delta
+    input  wire                                aclk,
+    input  wire                                aresetn,
+    input  wire                                in_first,
+    input  wire                                in_second,
+    input  wire        [              N*W-1:0] in_data,
+    output wire        [N*`FI_EQ_MANT_W/2-1:0] out_half,
+    output wire        [  N*`FI_EQ_MANT_W-1:0] out_data,
+    output wire signed [                  7:0] out_delta
 );
 
   localparam MANT_W = `FI_EQ_MANT_W;
@@ -42,20 +43,17 @@ module fi_eq_bnorm_fold #(
   endfunction
 
   // The upper half of the set is shifted in the cycle after the lower half,
-  // so in_data must hold for that cycle. Without a second cycle the upper
-  // half must be zero, and it leaves as zero.
-  reg second_1_reg;
+  // marked by in_second, and in_data must hold for that cycle. Without a
+  // second cycle the upper half must be zero, and it leaves as zero.
   reg second_2_reg;
   reg second_3_reg;
 
   always @(posedge aclk) begin
     if (!aresetn) begin
-      second_1_reg <= 1'b0;
       second_2_reg <= 1'b0;
       second_3_reg <= 1'b0;
     end else begin
-      second_1_reg <= in_valid && in_four;
-      second_2_reg <= second_1_reg;
+      second_2_reg <= in_second;
       second_3_reg <= second_2_reg;
     end
   end
@@ -74,8 +72,8 @@ module fi_eq_bnorm_fold #(
   end
 
   always @(posedge aclk) begin
-    half_1_reg <= second_1_reg ? in_data[HALF*W+:HALF*W] : in_data[0+:HALF*W];
-    if (!second_1_reg) begin
+    half_1_reg <= in_second ? in_data[HALF*W+:HALF*W] : in_data[0+:HALF*W];
+    if (in_first) begin
       lrs_1_reg <= lead_zeros(magnitude_or);
     end
   end
@@ -125,15 +123,14 @@ module fi_eq_bnorm_fold #(
   end
 
   // stage 3: both halves
-  reg        [HALF*MANT_W-1:0] low_3_reg;
-  reg signed [            7:0] delta_3_reg;
+  reg [HALF*MANT_W-1:0] low_3_reg;
 
   always @(posedge aclk) begin
-    low_3_reg   <= half_2_reg;
-    delta_3_reg <= delta_2_reg;
+    low_3_reg <= half_2_reg;
   end
 
+  assign out_half  = half_2_reg;
   assign out_data  = {second_3_reg ? half_2_reg : {(HALF * MANT_W) {1'b0}}, low_3_reg};
-  assign out_delta = delta_3_reg;
+  assign out_delta = delta_2_reg;
 
 endmodule

@@ -106,10 +106,12 @@ module fi_eq_gram (
   wire g_valid;
   wire start_g;
   wire second_g;
+  wire second_gn;
   wire start_p;
   wire second_p;
   wire start_p_out;
   wire second_p_out;
+  wire four_bq;
   wire second_bq;
   wire start_bq_out;
   wire second_bq_out;
@@ -142,11 +144,20 @@ module fi_eq_gram (
   );
 
   fi_eq_vpipe #(
-      .N(P_AT - G_AT)
+      .N(GATHER_LAT)
+  ) u_second_gn (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (second_g),
+      .out_valid(second_gn)
+  );
+
+  fi_eq_vpipe #(
+      .N(NORM_LAT)
   ) u_second_p (
       .aclk     (aclk),
       .aresetn  (aresetn),
-      .in_valid (second_1_reg),
+      .in_valid (second_gn),
       .out_valid(second_p)
   );
 
@@ -169,11 +180,20 @@ module fi_eq_gram (
   );
 
   fi_eq_vpipe #(
-      .N(BQ_AT - G_AT)
+      .N(BQ_AT - P_AT - 1)
+  ) u_four_bq (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (second_p),
+      .out_valid(four_bq)
+  );
+
+  fi_eq_vpipe #(
+      .N(1)
   ) u_second_bq (
       .aclk     (aclk),
       .aresetn  (aresetn),
-      .in_valid (second_1_reg),
+      .in_valid (four_bq),
       .out_valid(second_bq)
   );
 
@@ -233,7 +253,6 @@ module fi_eq_gram (
   endgenerate
 
   wire [16*DOT_W-1:0] g_whole;
-  wire [16*DOT_W-1:0] g_sum;
 
   fi_eq_gather #(
       .W(8 * DOT_W)
@@ -247,25 +266,25 @@ module fi_eq_gram (
       .out_data (g_whole)
   );
 
-  generate
-    for (k = 0; k < 4; k = k + 1) begin : g_gmap
-      for (l = 0; l < 4; l = l + 1) begin : g_gmap_col
-        assign g_sum[(k*4+l)*DOT_W+:DOT_W] = g_whole[((l/2)*8+k*2+(l%2))*DOT_W+:DOT_W];
-      end
-    end
-  endgenerate
-
-  wire [16*CPLX_W-1:0] g_norm;
+  // G normalized two layers a cycle
+  wire [8*CPLX_W-1:0] g_norm_half;
+  /* verilator lint_off UNUSEDSIGNAL */  // G waits in halves
+  wire [16*CPLX_W-1:0] g_norm_whole;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [7:0] g_delta;
 
-  fi_eq_bnorm #(
+  fi_eq_bnorm_fold #(
       .N    (32),
       .W    (SUM_W),
       .TRUNC(0)
   ) u_gnorm (
       .aclk     (aclk),
-      .in_data  (g_sum),
-      .out_data (g_norm),
+      .aresetn  (aresetn),
+      .in_first (g_valid),
+      .in_second(second_gn),
+      .in_data  (g_whole),
+      .out_half (g_norm_half),
+      .out_data (g_norm_whole),
       .out_delta(g_delta)
   );
 
@@ -323,7 +342,7 @@ module fi_eq_gram (
 
         wire [CPLX_W-1:0] g_entry;
 
-        assign g_entry = second_p ? g_norm[(k*4+l+2)*CPLX_W+:CPLX_W] : g_norm[(k*4+l)*CPLX_W+:CPLX_W];
+        assign g_entry = g_norm_half[(k*2+l)*CPLX_W+:CPLX_W];
 
         reg signed [2*MANT_W:0] pm_re_reg;
         reg signed [2*MANT_W:0] pm_im_reg;
@@ -400,18 +419,33 @@ module fi_eq_gram (
     end
   endgenerate
 
-  // G and T wait for P
-  wire [16*CPLX_W-1:0] g_bq;
-  wire [  TPACK_W-1:0] tpack_bq;
+  // G waits for P in halves, layers 0 and 1 one cycle ahead of layers 2 and 3
+  wire [8*CPLX_W-1:0] g_wait_half;
+  reg  [8*CPLX_W-1:0] g_last_reg;
+  wire [ TPACK_W-1:0] tpack_bq;
 
   fi_eq_dline #(
-      .W(16 * CPLX_W + TPACK_W),
-      .N(BQ_AT - P_AT)
+      .W(8 * CPLX_W),
+      .N(BQ_AT - P_AT - 1)
   ) u_g_wait (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data ({tpack_p, g_norm}),
-      .out_data({tpack_bq, g_bq})
+      .in_data (g_norm_half),
+      .out_data(g_wait_half)
+  );
+
+  always @(posedge aclk) begin
+    g_last_reg <= g_wait_half;
+  end
+
+  fi_eq_dline #(
+      .W(TPACK_W),
+      .N(BQ_AT - P_AT)
+  ) u_t_wait (
+      .aclk    (aclk),
+      .aresetn (aresetn),
+      .in_data (tpack_p),
+      .out_data(tpack_bq)
   );
 
   wire [CPLX_W-1:0] t_bq[0:3][0:3];
@@ -496,8 +530,13 @@ module fi_eq_gram (
       for (k = 0; k < 4; k = k + 1) begin : g_term
         assign p_col[k*CPLX_W+:CPLX_W] = second_bq ? p_bq[(k*4+J1)*CPLX_W+:CPLX_W] :
             p_bq[(k*4+J0)*CPLX_W+:CPLX_W];
-        assign g_col[k*CPLX_W+:CPLX_W] = second_bq ? g_bq[(k*4+L1)*CPLX_W+:CPLX_W] :
-            g_bq[(k*4+L0)*CPLX_W+:CPLX_W];
+        if (L0 < 2) begin : g_first_low
+          assign g_col[k*CPLX_W+:CPLX_W] = second_bq ? g_last_reg[(k*2+L1-2)*CPLX_W+:CPLX_W] :
+              g_last_reg[(k*2+L0)*CPLX_W+:CPLX_W];
+        end else begin : g_first_high
+          assign g_col[k*CPLX_W+:CPLX_W] = second_bq ? g_last_reg[(k*2+L1-2)*CPLX_W+:CPLX_W] :
+              (four_bq ? g_wait_half[k*2*CPLX_W+:CPLX_W] : {CPLX_W{1'b0}});
+        end
       end
 
       fi_eq_cdot #(

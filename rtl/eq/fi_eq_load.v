@@ -29,10 +29,10 @@ module fi_eq_load (
   localparam S_W = `FI_EQ_S_W;
   localparam LANES = `FI_EQ_BEAT_OFF;
   localparam Q_W = `FI_NLINK * CPLX_W;
-  localparam NORM_LAT = 3;
+  localparam NORM_LAT = 2;
   localparam LDL_LAT = 47;
   localparam A_LAT = 7;
-  localparam SIDE_LAT = A_LAT + LDL_LAT - NORM_LAT;
+  localparam SIDE_LAT = A_LAT + LDL_LAT - NORM_LAT - 1;
   localparam FLOOR_SHIFT = 4;
   localparam [MANT_W-1:0] UNIT_DIAG = 16'h4000;
   localparam SIDE_W = Q_W + 2 * EXP_W + META_W;
@@ -109,7 +109,10 @@ module fi_eq_load (
 
   // Q normalization
   wire [Q_W-1:0] q_4;
-  wire signed [7:0] q_delta_4;
+  wire signed [7:0] q_delta;
+  /* verilator lint_off UNUSEDSIGNAL */  // Q leaves whole
+  wire [Q_W/2-1:0] q_half;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   fi_eq_bnorm_fold #(
       .N    (2 * `FI_NLINK),
@@ -118,11 +121,12 @@ module fi_eq_load (
   ) u_qnorm (
       .aclk     (aclk),
       .aresetn  (aresetn),
-      .in_valid (in_valid),
-      .in_four  (active_1[2]),
+      .in_first (in_valid),
+      .in_second(second_1_reg),
       .in_data  (in_q),
+      .out_half (q_half),
       .out_data (q_4),
-      .out_delta(q_delta_4)
+      .out_delta(q_delta)
   );
 
   // bit length of the active entries of B
@@ -383,26 +387,30 @@ module fi_eq_load (
   end
 
   // Q and exponents wait for the factorization
+  reg signed [EXP_W-1:0] qexp_4_reg;
   reg signed [EXP_W-1:0] aexp_4_reg;
-  wire [META_W-1:0] meta_4;
-  wire signed [EXP_W-1:0] qexp_4;
-  wire [EXP_W+META_W-1:0] side_4;
+  reg [META_W-1:0] meta_4_reg;
+  wire [META_W-1:0] meta_3;
+  wire signed [EXP_W-1:0] qexp_3;
+  wire [EXP_W+META_W-1:0] side_3;
 
   fi_eq_dline #(
       .W(EXP_W + META_W),
       .N(NORM_LAT)
-  ) u_side14 (
+  ) u_side15 (
       .aclk    (aclk),
       .aresetn (aresetn),
       .in_data (side_1),
-      .out_data(side_4)
+      .out_data(side_3)
   );
 
-  assign meta_4 = side_4[EXP_W+:META_W];
-  assign qexp_4 = side_4[0+:EXP_W] + {{(EXP_W - 8) {q_delta_4[7]}}, q_delta_4};
+  assign meta_3 = side_3[EXP_W+:META_W];
+  assign qexp_3 = side_3[0+:EXP_W] + {{(EXP_W - 8) {q_delta[7]}}, q_delta};
 
   always @(posedge aclk) begin
+    qexp_4_reg <= qexp_3;
     aexp_4_reg <= aexp_3_reg;
+    meta_4_reg <= meta_3;
   end
 
   // valid chain
@@ -450,7 +458,7 @@ module fi_eq_load (
   ) u_side_ldl (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data ({meta_4, aexp_4_reg, qexp_4, q_4}),
+      .in_data ({meta_4_reg, aexp_4_reg, qexp_4_reg, q_4}),
       .out_data({out_meta, out_aexp, out_qexp, out_q})
   );
 
