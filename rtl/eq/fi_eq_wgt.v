@@ -93,6 +93,7 @@ module fi_eq_wgt (
   wire start_v;
   wire v_valid;
   wire start_u;
+  wire second_vn;
   wire second_u;
   wire start_u_out;
   wire second_u_out;
@@ -117,11 +118,20 @@ module fi_eq_wgt (
   );
 
   fi_eq_vpipe #(
-      .N(U_AT - 1)
-  ) u_second_u (
+      .N(U_AT - 1 - NORM_LAT)
+  ) u_second_vn (
       .aclk     (aclk),
       .aresetn  (aresetn),
       .in_valid (second_1_reg),
+      .out_valid(second_vn)
+  );
+
+  fi_eq_vpipe #(
+      .N(NORM_LAT)
+  ) u_second_u (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (second_vn),
       .out_valid(second_u)
   );
 
@@ -202,22 +212,28 @@ module fi_eq_wgt (
       .out_v    (v_whole)
   );
 
-  // rows normalized
-  wire [16*CPLX_W-1:0] v_norm;
-  wire [4*8-1:0] v_delta;
+  // rows normalized, rows 0 and 1 in the first cycle and rows 2 and 3 in the second
+  wire [8*CPLX_W-1:0] v_norm_half;
+  wire [2*8-1:0] v_delta_half;
 
   generate
-    for (i = 0; i < 4; i = i + 1) begin : g_vnorm
+    for (i = 0; i < 2; i = i + 1) begin : g_vnorm
+
+      wire [4*DOT_W-1:0] v_row;
+
+      assign v_row = second_vn ? v_whole[(i+2)*4*DOT_W+:4*DOT_W] : v_whole[i*4*DOT_W+:4*DOT_W];
+
       fi_eq_bnorm #(
           .N    (8),
           .W    (SUM_W),
           .TRUNC(0)
       ) u_norm (
           .aclk     (aclk),
-          .in_data  (v_whole[i*4*DOT_W+:4*DOT_W]),
-          .out_data (v_norm[i*4*CPLX_W+:4*CPLX_W]),
-          .out_delta(v_delta[i*8+:8])
+          .in_data  (v_row),
+          .out_data (v_norm_half[i*4*CPLX_W+:4*CPLX_W]),
+          .out_delta(v_delta_half[i*8+:8])
       );
+
     end
   endgenerate
 
@@ -254,8 +270,7 @@ module fi_eq_wgt (
 
         wire [CPLX_W-1:0] v_entry;
 
-        assign v_entry = second_u ? v_norm[((i+2)*4+j)*CPLX_W+:CPLX_W] :
-            v_norm[(i*4+j)*CPLX_W+:CPLX_W];
+        assign v_entry = v_norm_half[(i*4+j)*CPLX_W+:CPLX_W];
 
         reg signed [2*MANT_W:0] um_re_reg;
         reg signed [2*MANT_W:0] um_im_reg;
@@ -316,17 +331,42 @@ module fi_eq_wgt (
       .out_data (u_whole)
   );
 
-  // row exponents of U
+  // Row exponents of U. Rows 2 and 3 come one cycle after rows 0 and 1 and
+  // skip the first stage. Every row holds its exponent for two cycles, as the
+  // weight products of a 4x4 solve take it in both. A 2x2 solve gives rows 2
+  // and 3 the delta of a zero row.
+  localparam signed [7:0] ZERO_DELTA = -8'sd15;
+
   reg signed [EXP_W-1:0] uexp_reg[0:3][0:W_AT-U_AT-2];
+  reg after_u_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      after_u_reg <= 1'b0;
+    end else begin
+      after_u_reg <= second_u;
+    end
+  end
 
   always @(posedge aclk) begin : uexp_loop
     integer a;
     integer d;
+    for (a = 0; a < 2; a = a + 1) begin
+      if (!second_u) begin
+        uexp_reg[a][0] <= {{(EXP_W - 8) {v_delta_half[a*8+7]}}, v_delta_half[a*8+:8]} +
+            $signed(rexp_u[a*EXP_W+:EXP_W]) + 12'sd15;
+      end
+      uexp_reg[a][1] <= uexp_reg[a][0];
+      if (second_u) begin
+        uexp_reg[a+2][1] <= {{(EXP_W - 8) {v_delta_half[a*8+7]}}, v_delta_half[a*8+:8]} +
+            $signed(rexp_u[(a+2)*EXP_W+:EXP_W]) + 12'sd15;
+      end else if (!after_u_reg) begin
+        uexp_reg[a+2][1] <= {{(EXP_W - 8) {ZERO_DELTA[7]}}, ZERO_DELTA} +
+            $signed(rexp_u[(a+2)*EXP_W+:EXP_W]) + 12'sd15;
+      end
+    end
     for (a = 0; a < 4; a = a + 1) begin
-      uexp_reg[a][0] <= {{(EXP_W - 8) {v_delta[a*8+7]}}, v_delta[a*8+:8]} + $signed(
-          rexp_u[a*EXP_W+:EXP_W]
-      ) + 12'sd15;
-      for (d = 1; d < W_AT - U_AT - 1; d = d + 1) begin
+      for (d = 2; d < W_AT - U_AT - 1; d = d + 1) begin
         uexp_reg[a][d] <= uexp_reg[a][d-1];
       end
     end
@@ -388,10 +428,11 @@ module fi_eq_wgt (
     end
   end
 
-  // W = N^H U
-  wire [16*DOT_W-1:0] w_whole;
-  wire [ 4*EXP_W-1:0] uexp_w;
-  wire [ 4*EXP_W-1:0] emax_w;
+  // W = N^H U, rows normalized
+  wire [16*CPLX_W-1:0] w_norm;
+  wire [      4*8-1:0] w_delta;
+  wire [  4*EXP_W-1:0] uexp_w;
+  wire [  4*EXP_W-1:0] emax_w;
 
   generate
     for (i = 0; i < 4; i = i + 1) begin : g_wexp
@@ -409,27 +450,9 @@ module fi_eq_wgt (
       .in_active(active_w),
       .in_uexp  (uexp_w),
       .in_emax  (emax_w),
-      .out_w    (w_whole)
+      .out_w    (w_norm),
+      .out_delta(w_delta)
   );
-
-  // weight rows normalized
-  wire [16*CPLX_W-1:0] w_norm;
-  wire [4*8-1:0] w_delta;
-
-  generate
-    for (i = 0; i < 4; i = i + 1) begin : g_wnorm
-      fi_eq_bnorm #(
-          .N    (8),
-          .W    (SUM_W),
-          .TRUNC(0)
-      ) u_norm (
-          .aclk     (aclk),
-          .in_data  (w_whole[i*4*DOT_W+:4*DOT_W]),
-          .out_data (w_norm[i*4*CPLX_W+:4*CPLX_W]),
-          .out_delta(w_delta[i*8+:8])
-      );
-    end
-  endgenerate
 
   // mean square error, diag(A^-1), two rows a cycle
   wire              mse_second;

@@ -1,20 +1,24 @@
+`include "fi_eq_fields.vh"
+
 module fi_eq_wsum (
-    input  wire             aclk,
-    input  wire             aresetn,
-    input  wire             in_valid,
-    input  wire [16*32-1:0] in_u,
-    input  wire [13*16-1:0] in_n,
-    input  wire [      3:0] in_active,
-    input  wire [ 4*12-1:0] in_uexp,
-    input  wire [ 4*12-1:0] in_emax,
-    output wire [16*72-1:0] out_w
+    input  wire                                       aclk,
+    input  wire                                       aresetn,
+    input  wire                                       in_valid,
+    input  wire [           `FI_NLINK*`FI_CPLX_W-1:0] in_u,
+    input  wire [(2*`FI_EQ_NOFF+1)*`FI_EQ_MANT_W-1:0] in_n,
+    input  wire [                     `FI_NLAYER-1:0] in_active,
+    input  wire [        `FI_NLAYER*`FI_EQ_EXP_W-1:0] in_uexp,
+    input  wire [        `FI_NLAYER*`FI_EQ_EXP_W-1:0] in_emax,
+    output wire [           `FI_NLINK*`FI_CPLX_W-1:0] out_w,
+    output wire [                   `FI_NLAYER*8-1:0] out_delta
 );
 
-  localparam MANT_W = 16;
-  localparam EXP_W = 12;
-  localparam CPLX_W = 32;
-  localparam SUM_W = 36;
-  localparam DOT_W = 2 * SUM_W;
+  localparam MANT_W = `FI_EQ_MANT_W;
+  localparam EXP_W = `FI_EQ_EXP_W;
+  localparam CPLX_W = `FI_CPLX_W;
+  localparam SUM_W = `FI_EQ_SUM_W;
+  localparam DOT_W = `FI_EQ_DOT_W;
+  localparam NORM_LAT = 2;
   localparam TERM_W = 34;
   localparam SH_W = 12;
   localparam WSUM_LAT = 5;
@@ -245,42 +249,99 @@ module fi_eq_wsum (
       .out_valid(second_w_late)
   );
 
-  reg [4*2*DOT_W-1:0] w_first_reg;
-  reg                 w_take_reg;
-  reg [ 16*DOT_W-1:0] w_whole_reg;
+  // Rows are normalized as they come, each a set of its own, and gathered
+  // after. A 2x2 solve gives rows 2 and 3 zero with the delta of a zero row.
+  localparam signed [7:0] ZERO_DELTA = -8'sd15;
+
+  wire [4*DOT_W-1:0] set_a;
+  wire [4*DOT_W-1:0] set_b;
+
+  generate
+    for (j = 0; j < 4; j = j + 1) begin : g_set
+      assign set_a[j*DOT_W+:DOT_W] = w_part[j*2*DOT_W+:DOT_W];
+      assign set_b[j*DOT_W+:DOT_W] = w_part[j*2*DOT_W+DOT_W+:DOT_W];
+    end
+  endgenerate
+
+  wire [4*CPLX_W-1:0] norm_a;
+  wire [4*CPLX_W-1:0] norm_b;
+  wire [7:0] delta_a;
+  wire [7:0] delta_b;
+
+  fi_eq_bnorm #(
+      .N    (8),
+      .W    (SUM_W),
+      .TRUNC(0)
+  ) u_norm_a (
+      .aclk     (aclk),
+      .in_data  (set_a),
+      .out_data (norm_a),
+      .out_delta(delta_a)
+  );
+
+  fi_eq_bnorm #(
+      .N    (8),
+      .W    (SUM_W),
+      .TRUNC(0)
+  ) u_norm_b (
+      .aclk     (aclk),
+      .in_data  (set_b),
+      .out_data (norm_b),
+      .out_delta(delta_b)
+  );
+
+  wire take_n;
+  wire second_n;
+
+  fi_eq_vpipe #(
+      .N(NORM_LAT + 1)
+  ) u_take_n (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (start_w_out),
+      .out_valid(take_n)
+  );
+
+  fi_eq_vpipe #(
+      .N(NORM_LAT)
+  ) u_second_n (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (second_w_out),
+      .out_valid(second_n)
+  );
+
+  reg [ 8*CPLX_W-1:0] w_first_reg;
+  reg [       16-1:0] delta_first_reg;
+  reg [16*CPLX_W-1:0] w_whole_reg;
+  reg [      4*8-1:0] delta_whole_reg;
 
   always @(posedge aclk) begin
-    if (start_w_out) begin
-      w_first_reg <= w_part;
-    end
+    w_first_reg     <= {norm_b, norm_a};
+    delta_first_reg <= {delta_b, delta_a};
   end
 
-  always @(posedge aclk) begin : w_whole_loop
-    integer c;
-    if (w_take_reg) begin
-      for (c = 0; c < 4; c = c + 1) begin
-        w_whole_reg[(0*4+c)*DOT_W+:DOT_W] <= w_first_reg[(c*2+0)*DOT_W+:DOT_W];
-        if (second_w_out) begin
-          w_whole_reg[(1*4+c)*DOT_W+:DOT_W] <= w_part[(c*2+0)*DOT_W+:DOT_W];
-          w_whole_reg[(2*4+c)*DOT_W+:DOT_W] <= w_part[(c*2+1)*DOT_W+:DOT_W];
-          w_whole_reg[(3*4+c)*DOT_W+:DOT_W] <= w_first_reg[(c*2+1)*DOT_W+:DOT_W];
-        end else begin
-          w_whole_reg[(1*4+c)*DOT_W+:DOT_W] <= w_first_reg[(c*2+1)*DOT_W+:DOT_W];
-          w_whole_reg[(2*4+c)*DOT_W+:DOT_W] <= {DOT_W{1'b0}};
-          w_whole_reg[(3*4+c)*DOT_W+:DOT_W] <= {DOT_W{1'b0}};
-        end
+  always @(posedge aclk) begin
+    if (take_n) begin
+      w_whole_reg[0+:4*CPLX_W] <= w_first_reg[0+:4*CPLX_W];
+      delta_whole_reg[0+:8] <= delta_first_reg[0+:8];
+      if (second_n) begin
+        w_whole_reg[4*CPLX_W+:4*CPLX_W] <= norm_a;
+        w_whole_reg[8*CPLX_W+:4*CPLX_W] <= norm_b;
+        w_whole_reg[12*CPLX_W+:4*CPLX_W] <= w_first_reg[4*CPLX_W+:4*CPLX_W];
+        delta_whole_reg[8+:8] <= delta_a;
+        delta_whole_reg[16+:8] <= delta_b;
+        delta_whole_reg[24+:8] <= delta_first_reg[8+:8];
+      end else begin
+        w_whole_reg[4*CPLX_W+:4*CPLX_W] <= w_first_reg[4*CPLX_W+:4*CPLX_W];
+        w_whole_reg[8*CPLX_W+:8*CPLX_W] <= {(8 * CPLX_W) {1'b0}};
+        delta_whole_reg[8+:8] <= delta_first_reg[8+:8];
+        delta_whole_reg[16+:16] <= {ZERO_DELTA, ZERO_DELTA};
       end
     end
   end
 
-  always @(posedge aclk) begin
-    if (!aresetn) begin
-      w_take_reg <= 1'b0;
-    end else begin
-      w_take_reg <= start_w_out;
-    end
-  end
-
-  assign out_w = w_whole_reg;
+  assign out_w     = w_whole_reg;
+  assign out_delta = delta_whole_reg;
 
 endmodule
