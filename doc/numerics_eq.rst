@@ -161,7 +161,7 @@ When flush rises, an offered beat on m_eq stays until it is taken, and the reque
 Buffering and throughput
 ------------------------
 
-The solver is folded over two cycles. Its Gram, factorization and weight units each carry the products of half a 4x4 solve. A 4x4 solve (ranks 3 and 4) takes layers 0 and 1 in its first cycle and layers 2 and 3 in its second, and a 2x2 solve (ranks 1 and 2) takes one cycle. The LDL core takes rows 0 to 2 of its matrix in the first cycle and row 3 in the second. The A of a 2x2 solve has the unit row 3, so the core fills in that row without a second cycle. A new solve can start in the cycle after a 2x2 solve and in the second cycle after a 4x4 solve, so at ranks 3 and 4 an element is accepted at most every other cycle, or two elements every three cycles with per-pair weights. The bundle covariance is factored by a core of the same kind and is taken at most every other cycle.
+The solver is folded over two cycles. Its Gram, factorization and weight units each carry the products of half a 4x4 solve, and so do the block normalizations of G, Q and the rows of V and W, the loading of A and the MSE stage. A 4x4 solve (ranks 3 and 4) takes layers 0 and 1 in its first cycle and layers 2 and 3 in its second, and a 2x2 solve (ranks 1 and 2) takes one cycle. A set normalized over two cycles takes its shift from the whole set. The LDL core takes the diagonal and the lower terms of rows 1 and 2 in the first cycle and the lower terms of row 3 in the second. The A of a 2x2 solve has the unit row 3, so the core fills in that row without a second cycle. The MSE stage forms rows 0 and 3 in the first cycle and rows 1 and 2 in the second, and rows 0 and 1 for a 2x2 solve. A new solve can start in the cycle after a 2x2 solve and in the second cycle after a 4x4 solve, so at ranks 3 and 4 an element is accepted at most every other cycle, or two elements every three cycles with per-pair weights. The bundle covariance is factored by a core of the same kind and is taken at most every other cycle.
 
 The equalized elements wait in a queue of 256 elements, each up to four beats, so that at rank 4 the solver runs up to 1,024 beats ahead of m_eq. fi_eq keeps up to 128 fi_tinterp rows and 32 page words outstanding and limits its requests to that buffer space. The covariance of a bundle is factored as its first row arrives, at most 16 bundles ahead of the solver. The first beat of a work item leaves about 185 cycles after its first channel row arrives, about 60 of them for the factorization of its first bundle. When work is queued, the requests run up to 128 rows ahead, which hides that factorization, and m_eq stays busy across symbols. The unit testbench fails a throughput case that sends fewer than 0.99 beats a cycle over two full-carrier symbols with m_eq always ready.
 
