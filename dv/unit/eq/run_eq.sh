@@ -27,7 +27,7 @@ verilator --cc --exe --build --main --timing --assert -j "$jobs" \
   -MAKEFLAGS "VM_PARALLEL_BUILDS=1 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -f rtl/lib/lib.f -f rtl/lib/macros/macros.f -f rtl/eq/eq.f \
   dv/sva/fi_fifo_sva.sv dv/sva/fi_recip_sva.sv dv/sva/fi_ram_1r1w_sva.sv dv/sva/fi_reg_slice_sva.sv \
-  dv/sva/fi_eq_sva.sv dv/sva/fi_eq_ctl_sva.sv dv/sva/fi_eq_front_sva.sv \
+  dv/sva/fi_eq_sva.sv dv/sva/fi_eq_ctl_sva.sv dv/sva/fi_eq_front_sva.sv dv/sva/fi_eq_bnorm_fold_sva.sv \
   dv/sva/fi_eq_apply_sva.sv dv/sva/fi_eq_out_sva.sv \
   dv/unit/eq/tb_eq.sv --top-module tb_eq -Mdir "$build/obj" >"$build/build.log" 2>&1
 build_code=$?
