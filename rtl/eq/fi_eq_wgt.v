@@ -1,31 +1,34 @@
+`include "fi_eq_fields.vh"
+
 module fi_eq_wgt (
-    input  wire             aclk,
-    input  wire             aresetn,
-    input  wire             in_valid,
-    input  wire [ 4*16-1:0] in_recip,
-    input  wire [ 4*12-1:0] in_exp,
-    input  wire [      3:0] in_clamp,
-    input  wire [ 6*64-1:0] in_x,
-    input  wire [16*32-1:0] in_q,
-    input  wire [     11:0] in_qexp,
-    input  wire [     11:0] in_aexp,
-    input  wire [      5:0] in_meta,
-    output wire             out_valid,
-    output wire [16*32-1:0] out_w,
-    output wire [ 4*12-1:0] out_wexp,
-    output wire [ 4*36-1:0] out_mse,
-    output wire [ 4*12-1:0] out_mexp,
-    output wire [      3:0] out_clamp,
-    output wire [      5:0] out_meta
+    input  wire                                   aclk,
+    input  wire                                   aresetn,
+    input  wire                                   in_valid,
+    input  wire [   `FI_NLAYER*`FI_EQ_MANT_W-1:0] in_recip,
+    input  wire [    `FI_NLAYER*`FI_EQ_EXP_W-1:0] in_exp,
+    input  wire [                 `FI_NLAYER-1:0] in_clamp,
+    input  wire [`FI_EQ_NOFF*`FI_EQ_X_CPLX_W-1:0] in_x,
+    input  wire [       `FI_NLINK*`FI_CPLX_W-1:0] in_q,
+    input  wire [               `FI_EQ_EXP_W-1:0] in_qexp,
+    input  wire [               `FI_EQ_EXP_W-1:0] in_aexp,
+    input  wire [               `FI_EQMETA_W-1:0] in_meta,
+    output wire                                   out_valid,
+    output wire [       `FI_NLINK*`FI_CPLX_W-1:0] out_w,
+    output wire [    `FI_NLAYER*`FI_EQ_EXP_W-1:0] out_wexp,
+    output wire [    `FI_NLAYER*`FI_EQ_SUM_W-1:0] out_mse,
+    output wire [    `FI_NLAYER*`FI_EQ_EXP_W-1:0] out_mexp,
+    output wire [                 `FI_NLAYER-1:0] out_clamp,
+    output wire [               `FI_EQMETA_W-1:0] out_meta
 );
 
-  localparam MANT_W = 16;
-  localparam EXP_W = 12;
-  localparam CPLX_W = 32;
-  localparam X_W = 32;
-  localparam SUM_W = 36;
-  localparam DOT_W = 2 * SUM_W;
-  localparam META_W = 6;
+  localparam MANT_W = `FI_EQ_MANT_W;
+  localparam EXP_W = `FI_EQ_EXP_W;
+  localparam CPLX_W = `FI_CPLX_W;
+  localparam X_W = `FI_EQ_X_W;
+  localparam SUM_W = `FI_EQ_SUM_W;
+  localparam DOT_W = `FI_EQ_DOT_W;
+  localparam META_W = `FI_EQMETA_W;
+  localparam HALF_W = `FI_EQ_MSE_HALF_W;
   localparam NORM_LAT = 2;
   localparam MSE_LAT = 8;
   localparam PROD_LAT = 4;
@@ -52,16 +55,16 @@ module fi_eq_wgt (
   genvar j;
 
   // stage 1: the solve, held for both halves
-  reg                 start_1_reg;
-  reg                 second_1_reg;
-  reg [     6*64-1:0] x_1_reg;
-  reg [16*CPLX_W-1:0] q_1_reg;
-  reg [ 4*MANT_W-1:0] recip_1_reg;
-  reg [  4*EXP_W-1:0] rexp_1_reg;
-  reg [          3:0] clamp_1_reg;
-  reg [    EXP_W-1:0] qexp_1_reg;
-  reg [    EXP_W-1:0] aexp_1_reg;
-  reg [   META_W-1:0] meta_1_reg;
+  reg                                   start_1_reg;
+  reg                                   second_1_reg;
+  reg [`FI_EQ_NOFF*`FI_EQ_X_CPLX_W-1:0] x_1_reg;
+  reg [                  16*CPLX_W-1:0] q_1_reg;
+  reg [                   4*MANT_W-1:0] recip_1_reg;
+  reg [                    4*EXP_W-1:0] rexp_1_reg;
+  reg [                            3:0] clamp_1_reg;
+  reg [                      EXP_W-1:0] qexp_1_reg;
+  reg [                      EXP_W-1:0] aexp_1_reg;
+  reg [                     META_W-1:0] meta_1_reg;
 
   always @(posedge aclk) begin
     if (in_valid) begin
@@ -90,6 +93,7 @@ module fi_eq_wgt (
   wire start_v;
   wire v_valid;
   wire start_u;
+  wire second_vn;
   wire second_u;
   wire start_u_out;
   wire second_u_out;
@@ -114,11 +118,20 @@ module fi_eq_wgt (
   );
 
   fi_eq_vpipe #(
-      .N(U_AT - 1)
-  ) u_second_u (
+      .N(U_AT - 1 - NORM_LAT)
+  ) u_second_vn (
       .aclk     (aclk),
       .aresetn  (aresetn),
       .in_valid (second_1_reg),
+      .out_valid(second_vn)
+  );
+
+  fi_eq_vpipe #(
+      .N(NORM_LAT)
+  ) u_second_u (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .in_valid (second_vn),
       .out_valid(second_u)
   );
 
@@ -199,22 +212,28 @@ module fi_eq_wgt (
       .out_v    (v_whole)
   );
 
-  // rows normalized
-  wire [16*CPLX_W-1:0] v_norm;
-  wire [4*8-1:0] v_delta;
+  // rows normalized, rows 0 and 1 in the first cycle and rows 2 and 3 in the second
+  wire [8*CPLX_W-1:0] v_norm_half;
+  wire [2*8-1:0] v_delta_half;
 
   generate
-    for (i = 0; i < 4; i = i + 1) begin : g_vnorm
+    for (i = 0; i < 2; i = i + 1) begin : g_vnorm
+
+      wire [4*DOT_W-1:0] v_row;
+
+      assign v_row = second_vn ? v_whole[(i+2)*4*DOT_W+:4*DOT_W] : v_whole[i*4*DOT_W+:4*DOT_W];
+
       fi_eq_bnorm #(
           .N    (8),
           .W    (SUM_W),
           .TRUNC(0)
       ) u_norm (
           .aclk     (aclk),
-          .in_data  (v_whole[i*4*DOT_W+:4*DOT_W]),
-          .out_data (v_norm[i*4*CPLX_W+:4*CPLX_W]),
-          .out_delta(v_delta[i*8+:8])
+          .in_data  (v_row),
+          .out_data (v_norm_half[i*4*CPLX_W+:4*CPLX_W]),
+          .out_delta(v_delta_half[i*8+:8])
       );
+
     end
   endgenerate
 
@@ -251,8 +270,7 @@ module fi_eq_wgt (
 
         wire [CPLX_W-1:0] v_entry;
 
-        assign v_entry = second_u ? v_norm[((i+2)*4+j)*CPLX_W+:CPLX_W] :
-            v_norm[(i*4+j)*CPLX_W+:CPLX_W];
+        assign v_entry = v_norm_half[(i*4+j)*CPLX_W+:CPLX_W];
 
         reg signed [2*MANT_W:0] um_re_reg;
         reg signed [2*MANT_W:0] um_im_reg;
@@ -313,17 +331,42 @@ module fi_eq_wgt (
       .out_data (u_whole)
   );
 
-  // row exponents of U
+  // Row exponents of U. Rows 2 and 3 come one cycle after rows 0 and 1 and
+  // skip the first stage. Every row holds its exponent for two cycles, as the
+  // weight products of a 4x4 solve take it in both. A 2x2 solve gives rows 2
+  // and 3 the delta of a zero row.
+  localparam signed [7:0] ZERO_DELTA = -8'sd15;
+
   reg signed [EXP_W-1:0] uexp_reg[0:3][0:W_AT-U_AT-2];
+  reg after_u_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      after_u_reg <= 1'b0;
+    end else begin
+      after_u_reg <= second_u;
+    end
+  end
 
   always @(posedge aclk) begin : uexp_loop
     integer a;
     integer d;
+    for (a = 0; a < 2; a = a + 1) begin
+      if (!second_u) begin
+        uexp_reg[a][0] <= {{(EXP_W - 8) {v_delta_half[a*8+7]}}, v_delta_half[a*8+:8]} +
+            $signed(rexp_u[a*EXP_W+:EXP_W]) + 12'sd15;
+      end
+      uexp_reg[a][1] <= uexp_reg[a][0];
+      if (second_u) begin
+        uexp_reg[a+2][1] <= {{(EXP_W - 8) {v_delta_half[a*8+7]}}, v_delta_half[a*8+:8]} +
+            $signed(rexp_u[(a+2)*EXP_W+:EXP_W]) + 12'sd15;
+      end else if (!after_u_reg) begin
+        uexp_reg[a+2][1] <= {{(EXP_W - 8) {ZERO_DELTA[7]}}, ZERO_DELTA} +
+            $signed(rexp_u[(a+2)*EXP_W+:EXP_W]) + 12'sd15;
+      end
+    end
     for (a = 0; a < 4; a = a + 1) begin
-      uexp_reg[a][0] <= {{(EXP_W - 8) {v_delta[a*8+7]}}, v_delta[a*8+:8]} + $signed(
-          rexp_u[a*EXP_W+:EXP_W]
-      ) + 12'sd15;
-      for (d = 1; d < W_AT - U_AT - 1; d = d + 1) begin
+      for (d = 2; d < W_AT - U_AT - 1; d = d + 1) begin
         uexp_reg[a][d] <= uexp_reg[a][d-1];
       end
     end
@@ -385,10 +428,11 @@ module fi_eq_wgt (
     end
   end
 
-  // W = N^H U
-  wire [16*DOT_W-1:0] w_whole;
-  wire [ 4*EXP_W-1:0] uexp_w;
-  wire [ 4*EXP_W-1:0] emax_w;
+  // W = N^H U, rows normalized
+  wire [16*CPLX_W-1:0] w_norm;
+  wire [      4*8-1:0] w_delta;
+  wire [  4*EXP_W-1:0] uexp_w;
+  wire [  4*EXP_W-1:0] emax_w;
 
   generate
     for (i = 0; i < 4; i = i + 1) begin : g_wexp
@@ -406,54 +450,40 @@ module fi_eq_wgt (
       .in_active(active_w),
       .in_uexp  (uexp_w),
       .in_emax  (emax_w),
-      .out_w    (w_whole)
+      .out_w    (w_norm),
+      .out_delta(w_delta)
   );
 
-  // weight rows normalized
-  wire [16*CPLX_W-1:0] w_norm;
-  wire [4*8-1:0] w_delta;
-
-  generate
-    for (i = 0; i < 4; i = i + 1) begin : g_wnorm
-      fi_eq_bnorm #(
-          .N    (8),
-          .W    (SUM_W),
-          .TRUNC(0)
-      ) u_norm (
-          .aclk     (aclk),
-          .in_data  (w_whole[i*4*DOT_W+:4*DOT_W]),
-          .out_data (w_norm[i*4*CPLX_W+:4*CPLX_W]),
-          .out_delta(w_delta[i*8+:8])
-      );
-    end
-  endgenerate
-
-  // mean square error, diag(A^-1)
-  wire [4*SUM_W+4*EXP_W-1:0] mse_pack;
+  // mean square error, diag(A^-1), two rows a cycle
+  wire              mse_second;
+  wire [HALF_W-1:0] mse_half;
 
   fi_eq_mse u_mse (
-      .aclk     (aclk),
-      .aresetn  (aresetn),
-      .in_n     (n_norm),
-      .in_nexp  (nexp_v),
-      .in_recip (recip_v),
-      .in_exp   (rexp_v),
-      .in_active(active_v),
-      .out_mse  (mse_pack)
+      .aclk      (aclk),
+      .aresetn   (aresetn),
+      .in_valid  (start_v),
+      .in_four   (active_v[2]),
+      .in_n      (n_norm[MANT_W+:2*`FI_EQ_NOFF*MANT_W]),
+      .in_nexp   (nexp_v),
+      .in_recip  (recip_v),
+      .in_exp    (rexp_v),
+      .in_active (active_v),
+      .out_second(mse_second),
+      .out_half  (mse_half)
   );
 
-  // side fields to the end
-  localparam SIDE_END_W = 4 * SUM_W + 4 * EXP_W;
-  wire [SIDE_END_W-1:0] side_end;
+  // the halves wait for the weights in a line of half width
+  wire              end_second;
+  wire [HALF_W-1:0] end_half;
 
   fi_eq_dline #(
-      .W(SIDE_END_W),
-      .N(LAT - V_AT - MSE_LAT)
+      .W(1 + HALF_W),
+      .N(LAT - 1 - V_AT - MSE_LAT)
   ) u_side_end (
       .aclk    (aclk),
       .aresetn (aresetn),
-      .in_data (mse_pack),
-      .out_data(side_end)
+      .in_data ({mse_second, mse_half}),
+      .out_data({end_second, end_half})
   );
 
   localparam TAIL_W = 4 + META_W + EXP_W;
@@ -525,6 +555,36 @@ module fi_eq_wgt (
       .out_data(wrow_end)
   );
 
+  // The first half holds rows 0 and 3 of a 4x4 solve and rows 0 and 1 of a
+  // 2x2 solve, whose rows 2 and 3 leave as zero.
+  reg [HALF_W-1:0] end_first_reg;
+  reg [SUM_W-1:0] mse_row[0:3];
+  reg signed [EXP_W-1:0] vmax_row[0:3];
+
+  always @(posedge aclk) begin
+    end_first_reg <= end_half;
+  end
+
+  always @(*) begin
+    mse_row[0]  = end_first_reg[0+:SUM_W];
+    vmax_row[0] = end_first_reg[2*SUM_W+:EXP_W];
+    if (end_second) begin
+      mse_row[1]  = end_half[0+:SUM_W];
+      mse_row[2]  = end_half[SUM_W+:SUM_W];
+      mse_row[3]  = end_first_reg[SUM_W+:SUM_W];
+      vmax_row[1] = end_half[2*SUM_W+:EXP_W];
+      vmax_row[2] = end_half[2*SUM_W+EXP_W+:EXP_W];
+      vmax_row[3] = end_first_reg[2*SUM_W+EXP_W+:EXP_W];
+    end else begin
+      mse_row[1]  = end_first_reg[SUM_W+:SUM_W];
+      mse_row[2]  = {SUM_W{1'b0}};
+      mse_row[3]  = {SUM_W{1'b0}};
+      vmax_row[1] = end_first_reg[2*SUM_W+EXP_W+:EXP_W];
+      vmax_row[2] = {EXP_W{1'b0}};
+      vmax_row[3] = {EXP_W{1'b0}};
+    end
+  end
+
   // weight record
   reg [16*CPLX_W-1:0] w_out_reg;
   reg [4*EXP_W-1:0] wexp_out_reg;
@@ -540,9 +600,9 @@ module fi_eq_wgt (
       wexp_out_reg[a*EXP_W+:EXP_W] <= $signed(
           wrow_end[a*EXP_W+:EXP_W]
       ) + {{(EXP_W - 8) {w_delta[a*8+7]}}, w_delta[a*8+:8]};
-      mexp_out_reg[a*EXP_W+:EXP_W] <= $signed(side_end[4*SUM_W+a*EXP_W+:EXP_W]) - aexp_end;
+      mse_out_reg[a*SUM_W+:SUM_W] <= mse_row[a];
+      mexp_out_reg[a*EXP_W+:EXP_W] <= vmax_row[a] - aexp_end;
     end
-    mse_out_reg   <= side_end[0+:4*SUM_W];
     clamp_out_reg <= meta_end[META_W+:4];
     meta_out_reg  <= meta_end[0+:META_W];
   end
