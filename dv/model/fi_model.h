@@ -48,6 +48,7 @@ struct Page {
   uint8_t clip = 0;
   int tref = 0;
   int epoch = 0;
+  uint32_t first = 0;  // index of the first vector of the FFT window
   bool dropped = false;
   std::vector<Cplx16> word[4];
 };
@@ -72,6 +73,7 @@ struct Job {
   uint32_t cinit[4][3] = {};
   // ssb
   int ssb_first = 0, kssb = 0, nid2 = 0, lmax8 = 0, nid1v = 0, nid1 = 0;
+  bool flushed = false;  // retired by a flush before it output anything whole
 
   void decode(const uint32_t w[24]);
   int estimates() const;
@@ -371,11 +373,17 @@ struct PilotInput {
 };
 
 // firmware step at a vector count: a flush, the base word that fi_loops issues when a flush
-// ends, or a placement of the timeline
+// ends, a pause of the samples, a TL_POS read, the take of a pending placement, or a GO of
+// PLACE_CMD
 struct FwAction {
   int at = 0;
   bool flush = false;
   bool base_word = false;
+  bool pause = false;
+  bool read = false;
+  bool take = false;
+  bool exact = false;  // read with the samples paused, so symbol and slot are known
+  int eq_beats = 0;    // m_eq beats that had left the block by then
   uint32_t index = 0;
   int sym = 0;
   int slot = 0;
@@ -388,6 +396,7 @@ struct Packet {
   int job = 0;
   int tag = 0;
   int sym = 0;
+  int page = -1;
   std::vector<EqBeat> beats;
 };
 
@@ -431,6 +440,22 @@ class Top {
   int ambiguous = 0;
   int unordered = 0;  // pilot inputs with a loop enabled and no order given
   int stale_pages = 0;  // pages of an earlier placement that started after the latest one
+
+  // TL_POS reads and takes of a pending placement, checked once the packets are known
+  struct Probe {
+    bool take = false;
+    int reuse = -1;      // epoch that the pending placement reuses, -1 with none pending
+    bool known = false;  // an event of that epoch still had vectors to come
+    uint32_t at = 0;     // vectors out
+    int eq_beats = 0;
+    bool exact = false;
+    uint32_t pos = 0;    // TL_POS as the model has it
+  };
+  std::vector<Probe> probes;
+  std::vector<std::pair<uint32_t, uint32_t>> tl_reads;  // expected TL_POS and its mask
+  int early_takes = 0;  // taken while work of the reused epoch was still in the block
+  int late_takes = 0;   // taken after the first sample of the placed symbol had passed
+  int untaken = 0;      // still pending when the run ended
 
   void reset();
   void add_job(const uint32_t w[24], int tag);

@@ -83,6 +83,15 @@ void fm_top_desc(int n, int value) {
 
 void fm_top_commit(int tag) { top.add_job(desc, tag); }
 
+// the latest job committed with this tag was retired by a flush before it output anything whole
+void fm_top_flushed(int tag) {
+  for (auto it = top.jobs.rbegin(); it != top.jobs.rend(); ++it)
+    if (it->tag == tag) {
+      it->flushed = true;
+      break;
+    }
+}
+
 void fm_top_coef(int addr, int data) { top.coefs.push_back({addr, (uint32_t)data}); }
 
 void fm_top_run(int vectors) { top.run(vectors); }
@@ -230,6 +239,47 @@ void fm_top_place_at(int vectors, int index, int sym, int slot) {
   a.slot = slot;
   top.actions.push_back(a);
 }
+
+// the samples paused after this many vectors and the block settled before the next step
+void fm_top_pause_at(int vectors) {
+  fim::FwAction a;
+  a.at = vectors;
+  a.pause = true;
+  top.actions.push_back(a);
+}
+
+// the block took the pending placement, with this many m_eq beats out by the read that showed it
+void fm_top_take_at(int vectors, int eq_beats) {
+  fim::FwAction a;
+  a.at = vectors;
+  a.take = true;
+  a.eq_beats = eq_beats;
+  top.actions.push_back(a);
+}
+
+// a TL_POS read, exact when the samples were paused
+void fm_top_read_at(int vectors, int eq_beats, int exact) {
+  fim::FwAction a;
+  a.at = vectors;
+  a.read = true;
+  a.eq_beats = eq_beats;
+  a.exact = exact != 0;
+  top.actions.push_back(a);
+}
+
+int fm_top_nreads() { return (int)top.tl_reads.size(); }
+
+// TL_POS expected at read k: 0 the value, 1 the bits the model knows
+int fm_top_tl_read(int k, int what) {
+  const auto& r = top.tl_reads[k];
+  return (int)(what ? r.second : r.first);
+}
+
+int fm_top_early_takes() { return top.early_takes; }
+
+int fm_top_late_takes() { return top.late_takes; }
+
+int fm_top_untaken() { return top.untaken; }
 
 // an estimate (kind 0) or a pilot input (kind 1) that the block took when this many vectors had
 // left fi_ingress

@@ -85,6 +85,11 @@ void Top::run(int vectors) {
   order_error = 0;
   ambiguous = 0;
   stale_pages = 0;
+  probes.clear();
+  tl_reads.clear();
+  early_takes = 0;
+  late_takes = 0;
+  untaken = 0;
   search.reset(cfg.log2, cfg.scs, ssb_mix);
   for (const FwAction& a : actions)
     if (a.flush && a.quiet) ingress.quiet.push_back({a.quiet_first, a.restart});
@@ -122,6 +127,19 @@ void Top::run(int vectors) {
   std::vector<size_t> waiting, reserved;
   int free_entries = 6;
 
+  // fi_ls drops its kept symbol at every placement, taken here as between the vectors that
+  // completed the pages of two items, the later one counted from the page that let it run
+  std::vector<std::pair<int, uint32_t>> epoch_from;
+  uint32_t kept_at = 0;
+  auto drop_kept = [&](long pi) {
+    uint32_t now = pages[pi].first + (1u << pages[pi].log2);
+    for (size_t k = 1; k < epoch_from.size(); k++) {
+      uint32_t at = epoch_from[k].second;
+      if ((int32_t)(at - kept_at) >= 0 && (int32_t)(at - now) < 0) chest.kept_valid = false;
+    }
+    kept_at = now;
+  };
+
   // jobs that no longer fit the numerology of their slot, from its first event
   auto check_fit = [&](const TlEvent& e) {
     for (size_t j = 0; j < jobs.size(); j++) {
@@ -139,7 +157,8 @@ void Top::run(int vectors) {
   auto advance = [&](long pi) {
     for (size_t j = 0; j < jobs.size(); j++) {
       const Job& job = jobs[j];
-      if (state[j] != 0 || job.type > 2 || job.estimates() == 0 || !fits[j]) continue;
+      if (state[j] != 0 || job.type > 2 || job.estimates() == 0 || !fits[j] || job.flushed)
+        continue;
       if (page_index(job.slot, job.rs_symbol(0)) != pi) continue;
       state[j] = 1;
       waiting.push_back(j);
@@ -170,6 +189,7 @@ void Top::run(int vectors) {
             entries[j][i].failed = true;
             entries[j][i].sym = l;
           } else {
+            drop_kept(pi);
             entries[j][i] = chest.estimate(job, i, pages[q0], p1);
             const Entry& ent = entries[j][i];
 
@@ -233,7 +253,6 @@ void Top::run(int vectors) {
   };
 
   // epoch of the latest event from an output index on, set by placements and flushes
-  std::vector<std::pair<int, uint32_t>> epoch_from;
   auto epoch_at = [&](uint32_t index) {
     int epoch = 0;
     for (auto& x : epoch_from)
@@ -264,6 +283,7 @@ void Top::run(int vectors) {
       p.log2 = e.log2;
       p.n_prb = e.n_prb;
       p.epoch = e.epoch;
+      p.first = w0;
       int thr = front_clip_thr(e.slot);
       if (thr > 0) {
         int count[4] = {0, 0, 0, 0};
@@ -292,15 +312,19 @@ void Top::run(int vectors) {
 
   // the placement event is announced before the first sample after it
   bool placed = false;
+  bool used[4] = {false, false, false, false};  // epochs placed since reset or flush
+  auto take = [&](uint32_t index, int sym, int slot) {
+    front.place();
+    epoch_from.push_back({front.epoch, ingress.out_index});
+    events.push_back(front.next_event(true, index, sym, slot));
+    used[front.epoch] = true;
+    placed = true;
+  };
   auto place = [&]() {
     if (fw_nco) ingress.nco_now(cfg.nco_word);
-    if (place_valid) {
-      front.place();
-      epoch_from.push_back({front.epoch, ingress.out_index});
-      events.push_back(front.next_event(true, place_index, place_sym, place_slot));
-      placed = true;
-    }
+    if (place_valid) take(place_index, place_sym, place_slot);
   };
+
   if (fw_at == 0) place();
   size_t applied = 0;
   size_t next_est = 0;
@@ -308,6 +332,38 @@ void Top::run(int vectors) {
   uint32_t rho = 0x8000;
   int w = cfg.cpml_win;
   size_t next_action = 0;
+
+  // A GO waits while anything of the epoch that it would reuse may still be in the block, and a
+  // later GO replaces it. An epoch not placed since reset or flush has nothing left, so such a
+  // GO is taken at once. Otherwise the test gives the take as the block made it.
+  bool pending = false;
+  FwAction held;
+  size_t since_flush = 0;
+  auto known_work = [&](int epoch) {
+    uint32_t now = ingress.out_index;
+    for (size_t k = since_flush; k < events.size(); k++) {
+      const TlEvent& e = events[k];
+      if (e.epoch != epoch) continue;
+      uint32_t w0 = e.start + (uint32_t)e.cp - (uint32_t)e.backoff;
+      uint32_t est_end = e.start + (uint32_t)(e.cp + w - 1 + (1 << e.log2));
+      bool fft_open = (int32_t)(now - (w0 + (1u << e.log2))) < 0;
+      if (fft_open || (int32_t)(now - est_end) <= 0) return true;
+    }
+    return false;
+  };
+  auto probe = [&](const FwAction& a) {
+    Probe p;
+    p.take = a.take;
+    p.reuse = pending ? (front.epoch + 1) & 3 : -1;
+    p.known = pending && known_work(p.reuse);
+    p.at = ingress.out_index;
+    p.eq_beats = a.eq_beats;
+    p.exact = a.exact;
+    if (placed && !events.empty())
+      p.pos = (uint32_t)(events.back().sym & 15) | ((uint32_t)events.back().slot << 16) | 16u;
+    if (pending) p.pos |= 32u;
+    probes.push_back(p);
+  };
 
   // estimates and pilot inputs in the order the block took them, where the test gives it
   auto serve_seen = [&](int n) {
@@ -347,14 +403,28 @@ void Top::run(int vectors) {
         front.flush();
         epoch_from.push_back({0, ingress.out_index});
         placed = false;
+        pending = false;
+        for (bool& u : used) u = false;
+        since_flush = events.size();
         next_est = events.size();
         applied = estimates.size();
         rho = 0x8000;
+      } else if (a.pause) {
+        // with the samples paused and the block settled, fi_loops has every estimate made so far
+        while (seen.empty() && applied < estimates.size()) front.apply(estimates[applied++]);
+      } else if (a.read) {
+        probe(a);
+      } else if (a.take) {
+        if (!pending) continue;
+        probe(a);
+        if ((int32_t)(ingress.out_index - held.index) > 0) late_takes++;
+        pending = false;
+        take(held.index, held.sym, held.slot);
+      } else if (pending || used[(front.epoch + 1) & 3]) {
+        pending = true;
+        held = a;
       } else {
-        front.place();
-        epoch_from.push_back({front.epoch, ingress.out_index});
-        events.push_back(front.next_event(true, a.index, a.sym, a.slot));
-        placed = true;
+        take(a.index, a.sym, a.slot);
       }
     }
     serve_seen((int)vec.size());
@@ -418,6 +488,7 @@ void Top::run(int vectors) {
     if (!seen.empty()) make_pages(last + 1, false);
   }
   uint32_t end = vec.empty() ? 0 : vec.back().index + 1;
+  if (pending) untaken++;
   ingress.finish();
   serve_seen(INT32_MAX);
 
@@ -438,7 +509,7 @@ void Top::run(int vectors) {
   ssb_tag.clear();
   for (size_t j = 0; j < jobs.size(); j++) {
     const Job& job = jobs[j];
-    if (job.type != 3 || !fits[j]) continue;
+    if (job.type != 3 || !fits[j] || job.flushed) continue;
     const Page* pg[4];
     bool all = true;
     for (int s = 0; s < 4; s++) {
@@ -458,7 +529,7 @@ void Top::run(int vectors) {
   packets.clear();
   for (size_t j = 0; j < jobs.size(); j++) {
     const Job& job = jobs[j];
-    if (job.type > 1 || !fits[j]) continue;
+    if (job.type > 1 || !fits[j] || job.flushed) continue;
     for (int l = 0; l < 14; l++) {
       if (!((job.data_mask >> l) & 1)) continue;
       auto it = page_of.find({job.slot, l});
@@ -475,6 +546,7 @@ void Top::run(int vectors) {
       pk.job = (int)j;
       pk.tag = job.tag;
       pk.sym = l;
+      pk.page = it->second;
       if (failed) {
         pk.beats = equalize(job, l, true, &pages[it->second], true, nullptr, isrs);
       } else {
@@ -483,6 +555,29 @@ void Top::run(int vectors) {
       }
       packets.push_back(pk);
     }
+  }
+
+  // Elements of the reused epoch's data symbols that had not left m_eq. fi_eq holds at most its
+  // queue of 256 elements and what it has in flight, so beyond 512 one of their pages must
+  // still have had its fi_eq reader.
+  for (const Probe& p : probes) {
+    bool must = p.known;
+    if (p.reuse >= 0 && !must) {
+      int64_t left = -(int64_t)p.eq_beats;
+      for (const Packet& pk : packets) {
+        const Page& pg = pages[pk.page];
+        if (pg.epoch != p.reuse || pg.dropped || (int32_t)(pg.first - p.at) >= 0) continue;
+        left += (int64_t)pk.beats.size() / std::max(1, jobs[pk.job].rank);
+      }
+      must = left > 512;
+    }
+    if (p.take) {
+      if (must) early_takes++;
+      continue;
+    }
+    uint32_t mask = p.exact && (p.pos & 16u) ? 0xffff003fu : 0x30u;
+    if (p.reuse >= 0 && !must) mask &= ~32u;
+    tl_reads.push_back({p.pos, mask});
   }
 }
 

@@ -167,6 +167,25 @@ package fi_tb_pkg;
     int sym,
     int slot
   );
+  import "DPI-C" function void fm_top_pause_at(int vectors);
+  import "DPI-C" function void fm_top_take_at(
+    int vectors,
+    int eq_beats
+  );
+  import "DPI-C" function void fm_top_read_at(
+    int vectors,
+    int eq_beats,
+    int exact
+  );
+  import "DPI-C" function int fm_top_nreads();
+  import "DPI-C" function int fm_top_tl_read(
+    int k,
+    int what
+  );
+  import "DPI-C" function int fm_top_early_takes();
+  import "DPI-C" function int fm_top_late_takes();
+  import "DPI-C" function int fm_top_untaken();
+  import "DPI-C" function void fm_top_flushed(int tag);
   import "DPI-C" function void fm_top_seen(
     int vectors,
     int kind

@@ -73,4 +73,11 @@ function automatic void fi_model_run(int vectors);
   fi_log::check(fm_top_unordered() == 0, $sformatf(
                 "%0d pilot inputs reach an enabled loop with no order given to the model",
                 fm_top_unordered()));
+  fi_log::check(fm_top_early_takes() == 0, $sformatf(
+                "%0d placements taken while work of the epoch they reuse was in the block",
+                fm_top_early_takes()));
+  fi_log::check(fm_top_late_takes() == 0, $sformatf(
+                "%0d placements taken after the first sample of their symbol had passed",
+                fm_top_late_takes()));
+  fi_log::check(fm_top_untaken() == 0, "a placement was still pending when the samples ended");
 endfunction
