@@ -292,5 +292,6 @@ package fi_tb_pkg;
   `include "fi_tests_loss.svh"
   `include "fi_tests_dr.svh"
   `include "fi_tests_random.svh"
+  `include "fi_tests_epoch.svh"
   `include "fi_tb_factory.svh"
 endpackage
