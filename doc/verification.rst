@@ -64,6 +64,8 @@ The C++ side is in ``dv/model``.
 
 The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Vectors accepted before a flush can leave fi_ingress while it runs, and those are in no clip count, power window or search step. Which ones they were is not visible at the ports, so ``flush_clip`` reads the sample index of every vector on sv while s_rx tready is low and gives the model the first of them and the first index after the flush. Without these indices the model restarts the clip counts, the power window and the search with the first vector after the flush point. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set. Each input is placed after the vectors that had left fi_ingress by the cycle of its pulse (sv_valid), because fi_loops serves an event ahead of an input whose pulse comes in the cycle of the trigger vector or later, and a vector leaves fi_ingress about ten cycles after s_rx took it. The model then computes pages and channel estimates as the samples arrive. A model run in which a loop is enabled and pilot inputs reach it with no recorded order fails, because the model would otherwise leave them out.
 
+A GO of PLACE_CMD is taken at once when the epoch that it would reuse has not been placed since reset or flush, because nothing of that epoch can be in the block. Any other GO is pending in the model until the test gives it the take, which is the TL_POS read that first shows PLACE_PENDING clear after the GO. A later GO replaces the pending one, and a flush drops it. The epoch tests make every placement, take and flush with the samples paused in the middle of a symbol and the block settled for 2,000 cycles, so the model places each of them at an exact vector and lets fi_loops take every estimate made before it. The model fails a run in which a placement is taken while an event of the reused epoch still has vectors to come, or while more than 512 elements of the data symbols on its pages have not left m_eq, because fi_eq holds at most its queue of 256 elements and the work in flight. A take after the first sample of the placed symbol and a placement still pending at the end of the run fail as well. fi_ls drops the symbol it keeps for the pilot CFO at every placement, and the model takes an fi_ls item as served when the page that lets it run is written.
+
 Running
 -------
 
@@ -155,6 +157,12 @@ Tests
    * - ``replace_jobs``
      - A PDSCH job of slot 3 with its RS in symbol 7, and the timeline placed again in the middle of (3, 6) with that symbol one slot later. The page of the old (3, 7) starts after the placement and must belong to no job, so the job is served from the pages of the new placement: m_eq, the RS and job records against the model, which must have skipped such a page
      - CR5
+   * - ``epoch_wrap``
+     - A PDSCH job of slot 1 keeps its data pages while m_eq is held off, and the timeline is placed again four times with the samples paused, so that the fourth placement would reuse the epoch of those pages. PLACE_PENDING must read 1 while the timeline runs on under the third placement, the fourth placement must be taken only after m_eq is released, and a job on its timeline must be served. A second round holds a TRS job of slot 1 behind a PDSCH job whose Wiener weights keep all four entries until m_eq has taken its data, so fi_ls still reads the TRS pages after the last m_eq beat of the PDSCH job and PLACE_PENDING must still read 1 then. In both rounds m_eq, every record, the front-end registers and every TL_POS read equal the model
+     -
+   * - ``epoch_pending_flush``
+     - The start of ``epoch_wrap`` with a second GO while the fourth placement is pending, after which only the second is taken and serves the job numbered by it. A second round flushes while the placement is pending, after which TL_POS reads neither running nor pending, the held job ends FLUSHED with an aborted packet and a new placement is taken at once
+     -
    * - ``flush_clip``
      - A clipping burst from slot 0 into slot 1 and a flush under traffic inside it. CLIP0 to CLIP3, PWR0 to PWR3 (a 256-vector window), SV_INDEX and NCO_PHASE are compared with the model before the flush, after it and after a search over the SSB of slot 1, and the peak list, the SEARCH record, m_eq of the slot 0 job and its records as well. At least one vector must leave fi_ingress while the flush is high
      - CR6
@@ -472,7 +480,9 @@ In ``.ci/run`` the unit tests under coverage took 201 s with four at a time, the
 Results
 -------
 
-On the last run of every test in ``dv/tb/TESTS``, all pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -52.0 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
+On the last run of every test in ``dv/tb/TESTS`` other than the two epoch tests, all pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -52.0 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
+
+``epoch_wrap`` and ``epoch_pending_flush`` have been run only against the RTL before the placement hold, where they fail as expected. That RTL takes the fourth placement at once, PLACE_PENDING reads 0, and in the TRS round the pilot CFO and first-path timing of the first placement reach fi_loops after the fourth placement and are counted in word 7 of its LOOPS records. m_eq, the RS, EQ and JOB records and the TL_POS reads after each take agree with the model.
 
 Disagreements
 -------------
@@ -482,4 +492,4 @@ Disagreements
 Limits
 ------
 
-The model cannot predict which of two readers of one page wins arbitration or in which order records of different units reach m_meas, so records are compared per type and tag. Cycle-timed outcomes (a commit against a page start, an arm against a boundary) are checked for consistency and then modeled as the block decided them. When a triggered job waits for estimate entries, the order in which fi_ls serves its estimates and those of the jobs behind it depends on how fast fi_eq frees entries, and so on m_eq backpressure. The model cannot predict that order, so directed and random traffic keeps the estimates of two neighbouring slots within the six entries.
+The model cannot predict which of two readers of one page wins arbitration or in which order records of different units reach m_meas, so records are compared per type and tag. Cycle-timed outcomes (a commit against a page start, an arm against a boundary) are checked for consistency and then modeled as the block decided them. When a triggered job waits for estimate entries, the order in which fi_ls serves its estimates and those of the jobs behind it depends on how fast fi_eq frees entries, and so on m_eq backpressure. The model cannot predict that order, so directed and random traffic keeps the estimates of two neighbouring slots within the six entries. ``epoch_wrap`` lets its TRS job wait only where every entry of the job in front is freed by its last data symbol, which follows its last RS symbol, so the order is the same in the block and in the model. Without a recorded order the model leaves pilot inputs out, so in the epoch tests those of the held TRS job arrive after the last event of the third placement and before the take, which clears their drop count.
