@@ -127,15 +127,16 @@ void Top::run(int vectors) {
   std::vector<size_t> waiting, reserved;
   int free_entries = 6;
 
-  // fi_ls drops its kept symbol at every placement, taken here as between the vectors that
-  // completed the pages of two items, the later one counted from the page that let it run
-  std::vector<std::pair<int, uint32_t>> epoch_from;
+  // fi_ls drops its kept symbol when a placement starts the epoch of that symbol again, taken
+  // here as between the vectors that completed the pages of two items, the later one counted
+  // from the page that let it run
+  std::vector<std::pair<int, uint32_t>> epoch_from, placed_at;
   uint32_t kept_at = 0;
   auto drop_kept = [&](long pi) {
     uint32_t now = pages[pi].first + (1u << pages[pi].log2);
-    for (size_t k = 1; k < epoch_from.size(); k++) {
-      uint32_t at = epoch_from[k].second;
-      if ((int32_t)(at - kept_at) >= 0 && (int32_t)(at - now) < 0) chest.kept_valid = false;
+    for (const auto& x : placed_at) {
+      bool between = (int32_t)(x.second - kept_at) >= 0 && (int32_t)(x.second - now) < 0;
+      if (between && x.first == chest.kept_epoch) chest.kept_valid = false;
     }
     kept_at = now;
   };
@@ -316,6 +317,7 @@ void Top::run(int vectors) {
   auto take = [&](uint32_t index, int sym, int slot) {
     front.place();
     epoch_from.push_back({front.epoch, ingress.out_index});
+    placed_at.push_back({front.epoch, ingress.out_index});
     events.push_back(front.next_event(true, index, sym, slot));
     used[front.epoch] = true;
     placed = true;
