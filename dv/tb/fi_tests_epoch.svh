@@ -293,6 +293,8 @@ class fi_test_epoch extends fi_test_pdsch;
     if (round == "flush") begin
       fi_log::check(sb.aborted > 0, "no aborted packet closed the held job");
     end else begin
+      fi_log::info($sformatf("round %s: placement %0d seen taken %0d cycles after the release",
+                             round, taken, take_seen_cycle - release_cycle));
       fi_log::check(take_seen_cycle > release_cycle, $sformatf(
                     "placement %0d taken by cycle %0d, before m_eq was released in cycle %0d",
                     taken, take_seen_cycle, release_cycle));
@@ -304,6 +306,8 @@ class fi_test_epoch extends fi_test_pdsch;
       longint last_beat = -1;
       if (beats > 0 && beats <= env.eq.beats.size())
         last_beat = longint'(env.eq.beats[beats-1].cycle);
+      fi_log::info($sformatf("round ls: PLACE_PENDING last read 1 %0d cycles after the last beat",
+                             last_pending_cycle - last_beat));
       fi_log::check(last_beat >= 0 && last_pending_cycle > last_beat, $sformatf(
                     "PLACE_PENDING last read 1 in cycle %0d, the last beat of the held job in %0d",
                     last_pending_cycle, last_beat));
