@@ -22,7 +22,8 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Stimulus: a PDSCH job of slot 1 with RS in symbols 2, 5, 8 and 11, hold time weights and
    data in symbols 9, 10, 12 and 13 only, so that no data symbol lists the estimates of
    symbols 2 and 5, and behind it a TRS job of four estimates in symbols 3, 4, 6 and 7 that
-   waits for entries (the epoch_wrap TRS round with these two jobs, seed 112).
+   waits for entries (the TRS round of epoch_wrap, seed 112, with these two jobs in place of
+   its own).
    Expected: "An entry is freed when the last data symbol that lists it is done, and when its
    job ends" is unclear for an entry that no data symbol lists. The model keeps such an entry
    until its job ends, so the TRS job is reserved after the PDSCH job ends and fi_ls serves
