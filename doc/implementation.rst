@@ -238,13 +238,13 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 12
      - +248.1
    * - fi_eq
-     - 1,568,986
-     - 232,805
-     - 143,881
+     - 1,500,030
+     - 223,658
+     - 135,119
      - 217
-     - +434.0
+     - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search, fi_cpml, fi_loops, fi_fft, fi_ls and fi_ctrl were measured on the current RTL. The lines of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. The line of fi_eq comes from the revision before its last change, the lower triangle of the MSE stage, which moves a constant into a few registers whose keep flag drops them. It has not been measured since.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search, fi_cpml, fi_loops, fi_fft, fi_ls, fi_ctrl and fi_eq were measured on the current RTL. The lines of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~
@@ -262,35 +262,35 @@ Measured with ``make synth UNIT=fi_eq``. Flattened, fi_eq stopped twice in the f
      - Macros
      - Slack (ps)
    * - u_gram
-     - 437,316
-     - 59,097
-     - 29,387
+     - 425,433
+     - 57,477
+     - 27,563
      - 0
-     - +1,012.8
+     - +1,010.8
    * - u_wgt
-     - 446,514
-     - 58,649
-     - 33,220
+     - 403,131
+     - 52,878
+     - 28,399
      - 0
-     - +862.5
+     - +909.7
    * - u_apply
-     - 220,397
-     - 28,910
+     - 217,817
+     - 28,718
      - 13,368
      - 0
-     - +1,031.0
-   * - u_load
-     - 169,468
-     - 26,635
-     - 24,985
-     - 24
-     - +434.0
+     - +959.2
    * - u_fac
-     - 167,838
-     - 24,799
+     - 169,853
+     - 25,025
      - 25,944
      - 0
-     - +929.4
+     - +974.3
+   * - u_load
+     - 157,156
+     - 24,940
+     - 22,868
+     - 24
+     - +654.8
    * - u_ctl
      - 44,156
      - 10,477
@@ -298,11 +298,11 @@ Measured with ``make synth UNIT=fi_eq``. Flattened, fi_eq stopped twice in the f
      - 55
      - +1,003.2
    * - u_front
-     - 38,821
-     - 5,156
+     - 38,008
+     - 5,063
      - 3,714
      - 0
-     - +935.6
+     - +960.2
    * - u_out
      - 24,439
      - 6,088
@@ -322,7 +322,9 @@ Measured with ``make synth UNIT=fi_eq``. Flattened, fi_eq stopped twice in the f
      - 8
      - +1,752.7
 
-The worst slack of fi_eq (+434.0 ps) is the input path of u_load from in_q[107] to u_qnorm.lrs_1_reg[2], timed in the run of u_load with the input delay of the constraint file. In the link the same path starts at u_gram/out_q[107] and has +866.1 ps. The worst register-to-register path inside a part has +576.6 ps (u_load, g_arow[0].g_acol[0].u_re.shift[2] to al_re_4_reg[3][78]), and the worst path between parts +861.0 ps (the fi_eq input flush to fac_inflight_reg[0]). No endpoint of fi_eq violates.
+On the RTL before the folding, ``make synth UNIT=fi_eq.u_load`` gave 169,468 cells, 26,635 um2 and 24,985 flops with a slack of +434.0 ps, the figures of the earlier fi_eq run.
+
+The worst slack of fi_eq (+654.8 ps) is the input path of u_load from in_q[143] to u_qnorm.lrs_1_reg[2], timed in the run of u_load with the input delay of the constraint file. In the link the same path starts at u_gram/out_q[143] and has +1,089.0 ps. The worst register-to-register path inside a part has +909.7 ps (u_wgt, u_wsum.second_w to u_wsum.g_wcol[3].g_slot[3].ri_reg[31]), and the worst path between parts +826.9 ps (the fi_eq input flush to fac_inflight_reg[0]). No endpoint of fi_eq violates.
 
 Whole design
 ~~~~~~~~~~~~
