@@ -1,27 +1,29 @@
 `include "fi_defs.vh"
 
 module fi_cpml (
-    input  wire                 aclk,
-    input  wire                 aresetn,
-    input  wire                 flush,
-    input  wire                 sv_valid,
-    input  wire [`FI_VEC_W-1:0] sv_data,
-    input  wire [`FI_IDX_W-1:0] sv_index,
-    input  wire                 tl_valid,
+    input  wire                   aclk,
+    input  wire                   aresetn,
+    input  wire                   flush,
+    input  wire                   sv_valid,
+    input  wire [  `FI_VEC_W-1:0] sv_data,
+    input  wire [  `FI_IDX_W-1:0] sv_index,
+    input  wire                   tl_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // only the timing fields are needed here
-    input  wire [ `FI_TL_W-1:0] tl_event,
+    input  wire [   `FI_TL_W-1:0] tl_event,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                 slip_valid,
-    input  wire                 slip_insert,
-    input  wire [          5:0] cfg_cpml_win,
-    input  wire [         15:0] cfg_gate,
-    input  wire                 acq_start,
-    input  wire [          3:0] acq_log2n,
-    output wire                 est_valid,
-    output wire [`FI_EST_W-1:0] est,
-    output wire [         15:0] sco,
-    output wire                 acq_valid,
-    output wire [`FI_ACQ_W-1:0] acq_data
+    input  wire                   slip_valid,
+    input  wire                   slip_insert,
+    input  wire [            5:0] cfg_cpml_win,
+    input  wire [           15:0] cfg_gate,
+    input  wire                   acq_start,
+    input  wire [            3:0] acq_log2n,
+    output wire                   est_valid,
+    output wire [  `FI_EST_W-1:0] est,
+    output wire [           15:0] sco,
+    output wire                   event_lost_valid,
+    output wire [`FI_EPOCH_W-1:0] event_lost_epoch,
+    output wire                   acq_valid,
+    output wire [  `FI_ACQ_W-1:0] acq_data
 );
 
   localparam IDX_W = `FI_IDX_W;
@@ -94,6 +96,28 @@ module fi_cpml (
       queue_data_reg[queue_head_reg^queue_count_reg[0]] <= queue_in;
     end
   end
+
+  // An event that finds both entries taken is dropped. Its epoch is reported so that
+  // fi_ctrl stops counting it.
+  reg                   lost_valid_reg;
+  reg [`FI_EPOCH_W-1:0] lost_epoch_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      lost_valid_reg <= 1'b0;
+    end else begin
+      lost_valid_reg <= tl_valid && (queue_count_reg == 2'd2);
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (tl_valid) begin
+      lost_epoch_reg <= tl_event[`FI_TL_EPOCH_LSB+:`FI_EPOCH_W];
+    end
+  end
+
+  assign event_lost_valid = lost_valid_reg;
+  assign event_lost_epoch = lost_epoch_reg;
 
   // writer context: the cp region plus the window
   localparam W_IDLE = 2'd0;

@@ -26,6 +26,8 @@ module fi_fft_capture (
     output wire [       `FI_SLOT_W-1:0] drop_slot,
     output wire [        `FI_SYM_W-1:0] drop_sym,
     output wire [      `FI_EPOCH_W-1:0] drop_epoch,
+    output wire                         lost_valid,
+    output wire [      `FI_EPOCH_W-1:0] lost_epoch,
     output wire                         wr_valid,
     output wire [        `FI_VEC_W-1:0] wr_data,
     output wire                         frame_valid,
@@ -108,8 +110,8 @@ module fi_fft_capture (
   wire            head_valid;
   wire [EV_W-1:0] head;
   wire            head_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // overflow is flagged by the checker
   wire            events_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [     1:0] events_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -127,6 +129,25 @@ module fi_fft_capture (
       .m_data (head),
       .count  (events_count)
   );
+
+  // An event that finds both entries taken is dropped. Its epoch is reported so that
+  // fi_ctrl stops counting it.
+  reg               lost_valid_reg;
+  reg [EPOCH_W-1:0] lost_epoch_reg;
+
+  always @(posedge aclk) begin
+    if (!clear_n) begin
+      lost_valid_reg <= 1'b0;
+    end else begin
+      lost_valid_reg <= ann_valid_reg && !events_ready;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (ann_valid_reg) begin
+      lost_epoch_reg <= ann_entry[EV_EPOCH_LSB+:EPOCH_W];
+    end
+  end
 
   // sample input
   reg                 in_valid_reg;
@@ -271,6 +292,9 @@ module fi_fft_capture (
   assign drop_slot = event_reg[EV_SLOT_LSB+:SLOT_W];
   assign drop_sym = event_reg[EV_SYM_LSB+:SYM_W];
   assign drop_epoch = event_reg[EV_EPOCH_LSB+:EPOCH_W];
+
+  assign lost_valid = lost_valid_reg;
+  assign lost_epoch = lost_epoch_reg;
   assign wr_valid = wr_valid_reg;
   assign wr_data = wr_data_reg;
   assign frame_valid = claim_valid_reg;

@@ -136,6 +136,8 @@ module tb_front_flush;
       .est_valid   (est_valid),
       .est         (est),
       .sco         (),
+      .event_lost_valid(),
+      .event_lost_epoch(),
       .acq_valid   (acq_valid),
       .acq_data    (acq_data)
   );
