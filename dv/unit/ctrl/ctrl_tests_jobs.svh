@@ -1193,3 +1193,63 @@ task automatic t_place_hold();
   models.page_epoch = 0;
   vif.tl_running = 0;
 endtask
+
+// an event that a full queue drops and reports lost no longer holds its epoch
+task automatic lost_pulse(bit fft, int epoch);
+  @(negedge vif.aclk);
+  if (fft) begin
+    vif.fft_lost_valid = 1;
+    vif.fft_lost_epoch = epoch;
+  end else begin
+    vif.cpml_lost_valid = 1;
+    vif.cpml_lost_epoch = epoch;
+  end
+  @(negedge vif.aclk);
+  vif.fft_lost_valid  = 0;
+  vif.cpml_lost_valid = 0;
+endtask
+
+task automatic t_lost_event();
+  reset();
+  place_seen = 0;
+  place_watch = 1;
+  vif.tl_running = 1;
+  fork
+    place_monitor();
+  join_none
+
+  place(32'h100, 2, 0);
+  wait_cycles(4);
+  expect_placed(1, 32'h100, 2, 0, 1, "first placement");
+  models.announce(2, 1);
+  wait_cycles(2);
+  lost_pulse(0, 1);
+
+  place(32'h200, 3, 0);
+  wait_cycles(20);
+  expect_placed(2, 32'h200, 3, 0, 2, "second placement");
+  place(32'h300, 4, 0);
+  wait_cycles(20);
+  expect_placed(3, 32'h300, 4, 0, 3, "third placement");
+  place(32'h400, 5, 0);
+  wait_cycles(20);
+  expect_placed(4, 32'h400, 5, 0, 0, "fourth placement");
+
+  // the fifth reuses the epoch of the event, which fi_fft still counts
+  place(32'h500, 6, 0);
+  wait_cycles(300);
+  score.check(place_seen == 4, "placement held while fi_fft holds an event of its epoch");
+  expect_read(R_TL_POS, 1 << 5, "placement pending", 1 << 5);
+
+  lost_pulse(1, 1);
+  wait_cycles(20);
+  expect_placed(5, 32'h500, 6, 0, 1, "placement taken once the event is lost");
+  expect_read(R_TL_POS, 0, "nothing pending after the loss", 1 << 5);
+
+  place_watch = 0;
+  bus.wr(R_CTRL, 1);
+  wait_cycles(30);
+  models.epoch = 0;
+  models.page_epoch = 0;
+  vif.tl_running = 0;
+endtask
