@@ -1,24 +1,121 @@
 #!/usr/bin/env bash
-# applies each enabled mutant of dv/mutants/mutants.tsv to a copy of the tree and runs its test
+# applies each row of dv/mutants/mutants.tsv to a copy of the tree and runs its test;
+# with no unit named, every row is taken
 set -u
 cd "$(dirname "$0")/.."
+root=$PWD
 table=dv/mutants/mutants.tsv
-[ -s "$table" ] || { echo "mutants: $table missing"; exit 1; }
+proofs=dv/mutants/proofs.txt
+waivers=dv/mutants/waivers.txt
+known_list=dv/mutants/KNOWN_SURVIVING
+out=build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
-mkdir -p build/mutants
-rm -f build/mutants/*.result build/mutants/*.proof.rc
+export TMPDIR=/tmp
+[ -s "$table" ] || { echo "mutants: $table missing"; exit 1; }
+[ -s "$proofs" ] || { echo "mutants: $proofs missing"; exit 1; }
+
+listed() {
+  grep -q "^$1	" "$2" 2>/dev/null
+}
+
+field() {
+  grep "^$1	" "$2" | head -n 1 | cut -f"$3"
+}
+
+line_holds() {
+  local file=$1 line=$2 old=$3
+  [ -f "$file" ] && [ "$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')" = "$old" ]
+}
+
+# rows of the enabled units
+enabled=" $* "
+rows=()
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  [ "$id" = id ] && continue
+  if [ $# -gt 0 ]; then
+    case "$enabled" in *" $unit "*) ;; *) continue ;; esac
+  fi
+  if [ -n "${MUTANT_IDS:-}" ]; then
+    case " $MUTANT_IDS " in *" $id "*) ;; *) continue ;; esac
+  fi
+  rows+=("$id	$unit	$file	$line	$old	$new	$test")
+done <"$table"
+[ ${#rows[@]} -gt 0 ] || { echo "mutants: no row selected"; exit 1; }
+
+# lines only, for re-locating rows after an RTL change
+if [ -n "${MUTANT_CHECK_ONLY:-}" ]; then
+  gone=0
+  for row in "${rows[@]}"; do
+    IFS=$'\t' read -r id unit file line old new test <<<"$row"
+    if ! line_holds "$file" "$line" "$old"; then
+      echo "$id gone $file:$line holds: $(sed -n "${line}p" "$file" 2>/dev/null | sed 's/^[[:space:]]*//')"
+      gone=$((gone + 1))
+    fi
+  done
+  echo "mutants: $((${#rows[@]} - gone)) of ${#rows[@]} rows match their line, $gone gone"
+  [ $gone -eq 0 ] || echo "mutants: python3 scripts/mutants_draw.py --relocate moves the rows to their new lines"
+  [ $gone -eq 0 ]
+  exit
+fi
+
+waiver_count=$(grep -c . "$waivers" 2>/dev/null)
+if [ "${waiver_count:-0}" -gt 2 ]; then
+  echo "mutants: $waivers holds $waiver_count waivers, two at most"
+  exit 1
+fi
+
+mkdir -p "$out"
+rm -f "$out"/*.result "$out"/*.proof.rc
+start=$(date +%s)
+
+# a waived or proved row runs its proof instead of its test
+proof_ids=()
+test_rows=()
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id unit file line old new test <<<"$row"
+  if ! listed "$id" "$proofs"; then
+    if listed "$id" "$waivers"; then
+      echo "$id waived, unproved: $(field "$id" "$waivers" 2-)" >"$out/$id.result"
+    else
+      test_rows+=("$row")
+    fi
+    continue
+  fi
+  if [ "$(field "$id" "$proofs" 4)" != yes ] && ! listed "$id" "$waivers"; then
+    echo "$id unproved, its proof is at reduced size and the row is not waived" >"$out/$id.result"
+    continue
+  fi
+  script=$(field "$id" "$proofs" 2)
+  if [ ! -f "$script" ]; then
+    echo "$id proof-failed, $script missing" >"$out/$id.result"
+    continue
+  fi
+  proof_ids+=("$id")
+  (
+    timeout --kill-after=60 "${MUTANT_PROOF_TIMEOUT:-3600}" bash "$script" </dev/null \
+      >"$out/$id.proof.log" 2>&1
+    echo $? >"$out/$id.proof.rc"
+  ) &
+done
+
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$1"
+}
+
+closing_line() {
+  grep -E "^${2#test_}: [0-9]+ passed, [0-9]+ failed" "$1" | tail -n 1
+}
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local copy=build/mutants/$id
   local result=build/mutants/$id.result
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
-  local current
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
-  if [ "$current" != "$old" ]; then
+  copy_tree "$copy"
+  if ! line_holds "$copy/$file" "$line" "$old"; then
     echo "$id gone line $file:$line no longer matches the table" >"$result"
+    rm -rf "$copy"
     return
   fi
   MUT_LINE=$line MUT_NEW=$new python3 - "$copy/$file" <<'PY'
@@ -33,9 +130,8 @@ PY
   local log=$copy/run.log
   timeout 1200 make -C "$copy" --no-print-directory "$test" JOBS=1 >"$log" 2>&1
   local rc=$?
-  local unit_name=${test#test_}
   local closing
-  closing=$(grep -E "^$unit_name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
+  closing=$(closing_line "$log" "$test")
   if [ $rc -eq 124 ]; then
     echo "$id survived wall-clock time-out of $test, not a kill" >"$result"
   elif [ -z "$closing" ] && grep -qE "^%Error(-[A-Z]+)?: [^ ]+\.(v|vh):" "$log"; then
@@ -47,87 +143,57 @@ PY
   fi
   rm -rf "$copy"
 }
-export -f run_one
+export -f copy_tree closing_line line_holds run_one
 
-enabled=" $* "
-start=$(date +%s)
-
-# rows of the enabled units, waived rows apart
-rows=()
-waived_ids=()
-while IFS=$'\t' read -r id unit kind file line old new test; do
-  [ "$id" = id ] && continue
-  case "$enabled" in *" $unit "*) ;; *) continue ;; esac
-  if [ -n "${MUTANT_IDS:-}" ]; then
-    case " $MUTANT_IDS " in *" $id "*) ;; *) continue ;; esac
-  fi
-  if grep -q "^$id	" dv/mutants/waivers.txt 2>/dev/null; then
-    waived_ids+=("$id")
-  else
-    rows+=("$id" "$unit" "$file" "$line" "$old" "$new" "$test")
-  fi
-done <"$table"
-
-# a waived row stands only while its equivalence proof passes, and the proofs
-# run beside the build pool
-proof_pids=()
-for id in "${waived_ids[@]}"; do
-  lower=$(echo "$id" | tr 'A-Z' 'a-z')
-  proof=$(ls dv/mutants/*/"${lower}"_*.sh 2>/dev/null | head -n 1)
-  if [ -z "$proof" ]; then
-    echo "$id proof-failed no proof script" >"build/mutants/$id.result"
-    proof_pids+=("")
-    continue
-  fi
-  (
-    timeout --kill-after=60 "${MUTANT_PROOF_TIMEOUT:-3600}" bash "$proof" </dev/null \
-      >"build/mutants/$id.proof.log" 2>&1
-    echo $? >"build/mutants/$id.proof.rc"
-  ) &
-  proof_pids+=("$!")
-done
-
-if [ ${#rows[@]} -gt 0 ]; then
-  printf '%s\0' "${rows[@]}" | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+if [ ${#test_rows[@]} -gt 0 ]; then
+  printf '%s\n' "${test_rows[@]}" | tr '\t\n' '\0\0' | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 fi
 
-for index in "${!waived_ids[@]}"; do
-  id=${waived_ids[$index]}
-  pid=${proof_pids[$index]}
-  [ -n "$pid" ] || continue
-  wait "$pid"
-  rc=$(cat "build/mutants/$id.proof.rc" 2>/dev/null)
-  if [ "$rc" = 0 ]; then
-    echo "$id waived $(grep "^$id	" dv/mutants/waivers.txt | cut -f2-)" >"build/mutants/$id.result"
+wait
+for id in "${proof_ids[@]}"; do
+  rc=$(cat "$out/$id.proof.rc" 2>/dev/null)
+  script=$(field "$id" "$proofs" 2)
+  if [ "$rc" != 0 ]; then
+    echo "$id proof-failed (exit ${rc:-none}), see $out/$id.proof.log" >"$out/$id.result"
+  elif [ "$(field "$id" "$proofs" 4)" != yes ]; then
+    echo "$id waived, proved at $(field "$id" "$proofs" 3) only by $script: $(field "$id" "$waivers" 2-)" \
+      >"$out/$id.result"
   else
-    echo "$id proof-failed (exit ${rc:-none}), see build/mutants/$id.proof.log" >"build/mutants/$id.result"
+    echo "$id proved equivalent at $(field "$id" "$proofs" 3) by $script" >"$out/$id.result"
   fi
 done
 
 killed=0
+proved=0
+waived=0
 survived=0
 known=0
-waived=0
 other=0
-for result in build/mutants/*.result; do
-  [ -e "$result" ] || continue
-  id=$(awk '{print $1}' "$result")
-  state=$(awk '{print $2}' "$result")
+for row in "${rows[@]}"; do
+  id=${row%%	*}
+  result=$out/$id.result
+  if [ ! -s "$result" ]; then
+    echo "$id no result"
+    other=$((other + 1))
+    continue
+  fi
+  state=$(awk '{print $2}' "$result" | tr -d ,)
   # a listed survivor is reported as a known issue and does not fail the run
-  if [ "$state" = survived ] && grep -q "^$id	" dv/mutants/KNOWN_SURVIVING 2>/dev/null; then
-    echo "$(cat "$result"), known: $(grep "^$id	" dv/mutants/KNOWN_SURVIVING | cut -f2-)"
+  if [ "$state" = survived ] && listed "$id" "$known_list"; then
+    echo "$(cat "$result"), known: $(field "$id" "$known_list" 2-)"
     known=$((known + 1))
     continue
   fi
   cat "$result"
   case "$state" in
     killed) killed=$((killed + 1)) ;;
+    proved) proved=$((proved + 1)) ;;
     waived) waived=$((waived + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
 echo "mutants: run took $(($(date +%s) - start)) s"
-echo "mutants: $killed killed, $survived survived, $known known survivors, $waived waived, $other not run, not building or unproved"
-[ $((killed + waived + survived + known + other)) -gt 0 ] || { echo "mutants: nothing ran"; exit 1; }
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $survived survived," \
+  "$known known survivors, $other not run, not building or unproved, of ${#rows[@]}"
 [ $survived -eq 0 ] && [ $other -eq 0 ]
