@@ -19,7 +19,12 @@ run_one() {
 }
 export -f run_one
 
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}' >build/logs/summary.txt
+# the top-level tests take longest, so they start first
+order=()
+for target in "$@"; do
+  [ "$target" = test_top ] && order=("$target" "${order[@]}") || order+=("$target")
+done
+printf '%s\n' "${order[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' >build/logs/summary.txt
 
 for target in "$@"; do
   log=build/logs/$target.log
