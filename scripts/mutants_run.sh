@@ -65,7 +65,7 @@ if [ "${waiver_count:-0}" -gt 2 ]; then
 fi
 
 mkdir -p "$out"
-rm -f "$out"/*.result "$out"/*.proof.rc
+rm -f "$out"/*.result "$out"/*.proof.rc "$out"/*.seconds "$out"/*.failure
 start=$(date +%s)
 
 # a waived or proved row runs its proof instead of its test
@@ -98,6 +98,15 @@ for row in "${rows[@]}"; do
   ) &
 done
 
+# compiler cache shared by the copies, so only the mutated model's objects rebuild
+if command -v ccache >/dev/null; then
+  export OBJCACHE=${OBJCACHE:-ccache}
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+else
+  echo "mutants: ccache not found, every copy builds from scratch"
+fi
+
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
@@ -108,10 +117,44 @@ closing_line() {
   grep -E "^${2#test_}: [0-9]+ passed, [0-9]+ failed" "$1" | tail -n 1
 }
 
+# first failure reported by a testbench in the test's output or its simulation logs
+first_failure() {
+  local pattern='^(TEST .* FAIL|FAIL|ERROR)|: FAIL(ED)?( |$)|Assertion failed|^%Error'
+  {
+    grep -sHEm1 "$pattern" "$2"
+    grep -rsEm1 --include='*.log' --exclude='*build*' "$pattern" "$1"
+  } | head -n 1
+}
+
+verilator_error() {
+  grep -rsqE --include='*build*' '^%Error(-[A-Z]+)?: [^ ]+\.(v|vh):' "$1" ||
+    grep -sqE '^%Error(-[A-Z]+)?: [^ ]+\.(v|vh):' "$2"
+}
+
+run_baseline() {
+  local test=$1
+  local copy=build/mutants/base_$test
+  local began=$SECONDS
+  copy_tree "$copy"
+  timeout 1200 make -C "$copy" --no-print-directory "$test" JOBS=1 >"build/mutants/base_$test.log" 2>&1
+  local rc=$?
+  local closing
+  closing=$(closing_line "build/mutants/base_$test.log" "$test")
+  if [ $rc -eq 0 ] && echo "$closing" | grep -q ", 0 failed"; then
+    echo pass >"build/mutants/base_$test.result"
+  else
+    echo "fail (exit $rc, ${closing:-no closing line})" >"build/mutants/base_$test.result"
+  fi
+  echo $((SECONDS - began)) >"build/mutants/base_$test.seconds"
+  first_failure "$copy/build" "build/mutants/base_$test.log" >"build/mutants/base_$test.failure"
+  rm -rf "$copy"
+}
+
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local copy=build/mutants/$id
   local result=build/mutants/$id.result
+  local began=$SECONDS
   copy_tree "$copy"
   if ! line_holds "$copy/$file" "$line" "$old"; then
     echo "$id gone line $file:$line no longer matches the table" >"$result"
@@ -128,25 +171,68 @@ lines[number] = indent + os.environ["MUT_NEW"]
 open(path, "w").write("\n".join(lines))
 PY
   local log=$copy/run.log
-  timeout 1200 make -C "$copy" --no-print-directory "$test" JOBS=1 >"$log" 2>&1
+  setsid timeout 1200 make -C "$copy" --no-print-directory "$test" JOBS=1 >"$log" 2>&1 &
+  local pid=$!
+
+  # a failure that the testbench reports decides the row, so the rest of the test is
+  # stopped, unless the same test reports one on the unmodified tree as well
+  local failure=""
+  while kill -0 $pid 2>/dev/null; do
+    sleep 5
+    [ -s "build/mutants/base_$test.failure" ] && continue
+    failure=$(first_failure "$copy/build" "$log")
+    if [ -n "$failure" ]; then
+      kill -TERM -- -$pid 2>/dev/null
+      break
+    fi
+  done
+  wait $pid
   local rc=$?
   local closing
   closing=$(closing_line "$log" "$test")
-  if [ $rc -eq 124 ]; then
-    echo "$id survived wall-clock time-out of $test, not a kill" >"$result"
-  elif [ -z "$closing" ] && grep -qE "^%Error(-[A-Z]+)?: [^ ]+\.(v|vh):" "$log"; then
-    echo "$id nobuild does not build" >"$result"
+  local took="($((SECONDS - began)) s)"
+  if verilator_error "$copy/build" "$log"; then
+    echo "$id nobuild does not build $took" >"$result"
+  elif [ -n "$failure" ]; then
+    echo "$id killed by $test, stopped at ${failure#"$copy"/} $took" >"$result"
+  elif [ $rc -eq 124 ]; then
+    echo "$id survived wall-clock time-out of $test, not a kill $took" >"$result"
   elif [ $rc -ne 0 ] || echo "$closing" | grep -qE ", [1-9][0-9]* failed"; then
-    echo "$id killed by $test" >"$result"
+    echo "$id killed by $test $took" >"$result"
   else
-    echo "$id survived $test" >"$result"
+    echo "$id survived $test $took" >"$result"
   fi
   rm -rf "$copy"
 }
-export -f copy_tree closing_line line_holds run_one
+export -f copy_tree closing_line first_failure verilator_error line_holds run_baseline run_one
 
-if [ ${#test_rows[@]} -gt 0 ]; then
-  printf '%s\n' "${test_rows[@]}" | tr '\t\n' '\0\0' | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+# every test first passes on the unmodified tree, which also fills the cache
+tests=()
+for row in "${test_rows[@]}"; do
+  tests+=("$(echo "$row" | cut -f7)")
+done
+if [ ${#tests[@]} -gt 0 ]; then
+  printf '%s\n' "${tests[@]}" | sort -u | xargs -P "$jobs" -I{} bash -c 'run_baseline {}'
+fi
+
+# longest tests first, so that the pool ends together
+queue=()
+while IFS=$'\t' read -r seconds row; do
+  queue+=("$row")
+done < <(
+  for row in "${test_rows[@]}"; do
+    test=$(echo "$row" | cut -f7)
+    id=$(echo "$row" | cut -f1)
+    baseline=$(cat "$out/base_$test.result" 2>/dev/null)
+    if [ "$baseline" != pass ]; then
+      echo "$id not-run, $test fails on the unmodified tree: ${baseline:-no result}" >"$out/$id.result"
+      continue
+    fi
+    printf '%s\t%s\n' "$(cat "$out/base_$test.seconds")" "$row"
+  done | sort -t$'\t' -k1,1nr -s
+)
+if [ ${#queue[@]} -gt 0 ]; then
+  printf '%s\n' "${queue[@]}" | tr '\t\n' '\0\0' | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 fi
 
 wait
