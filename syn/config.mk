@@ -1,12 +1,25 @@
-# one config for every unit; UNIT selects the block (fi_irx is the whole design)
-UNIT ?= fi_ctrl
+# one config for every layout block, BLOCK names a line of syn/pnr_blocks.txt
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BLOCK_LINE := $(shell awk -v block=$(BLOCK) '$$1 == block' $(REPO)/syn/pnr_blocks.txt)
+ifeq ($(words $(BLOCK_LINE)),0)
+  $(error BLOCK '$(BLOCK)' is not in syn/pnr_blocks.txt)
+endif
+BLOCK_UNIT := $(word 2,$(BLOCK_LINE))
+BLOCK_TOP := $(word 3,$(BLOCK_LINE))
+BLOCK_PARAMS := $(subst =, ,$(filter-out -D%,$(wordlist 4,$(words $(BLOCK_LINE)),$(BLOCK_LINE))))
+BLOCK_DEFINES := $(filter -D%,$(BLOCK_LINE))
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(UNIT)
-export DESIGN_NICKNAME = $(UNIT)
-export VERILOG_FILES = $(shell python3 $(REPO)/syn/flist.py $(REPO) $(UNIT))
-export VERILOG_INCLUDE_DIRS = $(shell python3 $(REPO)/syn/flist.py $(REPO) $(UNIT) --incdirs)
+export DESIGN_NAME = $(BLOCK_TOP)
+export DESIGN_NICKNAME = $(BLOCK)
+export VERILOG_FILES := $(shell python3 $(REPO)/syn/flist.py $(REPO) $(BLOCK_UNIT))
+export VERILOG_INCLUDE_DIRS := $(shell python3 $(REPO)/syn/flist.py $(REPO) $(BLOCK_UNIT) --incdirs)
+ifneq ($(BLOCK_PARAMS),)
+  export VERILOG_TOP_PARAMS = $(BLOCK_PARAMS)
+endif
+ifneq ($(BLOCK_DEFINES),)
+  export VERILOG_DEFINES = $(BLOCK_DEFINES)
+endif
 export SDC_FILE = $(REPO)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -1,27 +1,65 @@
 #!/usr/bin/env bash
-# place and route unit by unit from syn/config.mk and syn/constraint.sdc
+# place and route the blocks of syn/pnr_blocks.txt from syn/config.mk and syn/constraint.sdc
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
-units=${PNR_UNITS:-"fi_loops fi_pilot fi_ctrl fi_ingress fi_cpml fi_search fi_ls fi_finterp fi_tinterp fi_eq fi_ssb fi_fft"}
+list=syn/pnr_blocks.txt
 cores=${NUM_CORES:-3}
-status=0
-for unit in $units; do
-  work=build/pnr/$unit
-  mkdir -p "$work"
-  if make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" UNIT="$unit" \
-    WORK_HOME="$PWD/$work" NUM_CORES="$cores" >"$work/flow.log" 2>&1; then
-    make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" UNIT="$unit" \
-      WORK_HOME="$PWD/$work" NUM_CORES="$cores" RUN_SCRIPT="$PWD/syn/pnr_check.tcl" run >"$work/check.log" 2>&1 || true
-    if grep -q "^PNR_PASS" "$work/summary.txt" 2>/dev/null; then
-      echo "pnr $unit: passed"
-    else
-      echo "pnr $unit: finished with violations"
-      status=1
-    fi
-  else
-    echo "pnr $unit: flow failed, see $work/flow.log"
-    status=1
+parallel=${PNR_PARALLEL:-1}
+
+# two layouts at a time is the limit of the machine
+if ! [[ $parallel =~ ^[12]$ ]]; then
+  echo "pnr: PNR_PARALLEL must be 1 or 2"
+  exit 1
+fi
+
+# blocks to run
+listed=$(awk '$1 !~ /^#/ && NF >= 3 { print $1 }' $list)
+blocks=${PNR_BLOCKS:-$listed}
+for block in $blocks; do
+  if ! grep -qx "$block" <<<"$listed"; then
+    echo "pnr: $block is not in $list"
+    exit 1
   fi
+done
+
+# one block: flow, sign-off check, run time and peak memory
+run_block() {
+  local block=$1
+  local work=build/pnr/$block
+  local flow=(make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" BLOCK="$block"
+    WORK_HOME="$PWD/$work" NUM_CORES="$cores")
+  mkdir -p "$work"
+  rm -f "$work/summary.txt" "$work/time.txt"
+  if ! /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" >"$work/flow.log" 2>&1; then
+    echo "pnr $block: flow failed, see $work/flow.log"
+    return 1
+  fi
+  "${flow[@]}" RUN_SCRIPT="$PWD/syn/pnr_check.tcl" run >"$work/check.log" 2>&1 || true
+  if [ -f "$work/summary.txt" ]; then
+    awk -F': ' '/Elapsed \(wall clock\)/ { print "run_time " $2 }
+      /Maximum resident set size/ { printf "peak_memory_mb %.0f\n", $2 / 1024 }' "$work/time.txt" >>"$work/summary.txt"
+  fi
+  if grep -q "^PNR_PASS" "$work/summary.txt" 2>/dev/null; then
+    echo "pnr $block: passed"
+  else
+    echo "pnr $block: failed, see $work/summary.txt and $work/check.log"
+    return 1
+  fi
+}
+
+status=0
+running=0
+for block in $blocks; do
+  if [ $running -ge "$parallel" ]; then
+    wait -n || status=1
+    running=$((running - 1))
+  fi
+  run_block "$block" &
+  running=$((running + 1))
+done
+while [ $running -gt 0 ]; do
+  wait -n || status=1
+  running=$((running - 1))
 done
 exit $status

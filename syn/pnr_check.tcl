@@ -2,23 +2,35 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
-if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
-  read_spef $::env(RESULTS_DIR)/6_final.spef
-  set parasitics extracted
-} else {
-  estimate_parasitics -placement
-  set parasitics estimated
-}
-
 set summary [open $::env(WORK_HOME)/summary.txt w]
-puts $summary "unit $::env(DESIGN_NAME)"
-puts $summary "parasitics $parasitics"
+puts $summary "block $::env(DESIGN_NICKNAME)"
+puts $summary "top $::env(DESIGN_NAME)"
 set pass 1
 
+# sign-off parasitics
+if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  puts $summary "parasitics extracted"
+} else {
+  puts $summary "parasitics missing"
+  set pass 0
+}
+
 # timing at both corners
-foreach corner $::env(CORNERS) {
+foreach corner {WC BC} {
+  if { [sta::find_scene $corner] eq "NULL" } {
+    puts $summary "corner $corner missing"
+    set pass 0
+    continue
+  }
   set setup [sta::worst_slack -corner $corner -max]
   set hold [sta::worst_slack -corner $corner -min]
+  # OpenSTA returns a huge slack when nothing is constrained
+  if { abs($setup) > 1e20 || abs($hold) > 1e20 } {
+    puts $summary "corner $corner unconstrained"
+    set pass 0
+    continue
+  }
   puts $summary [format "corner %s setup_wns %.1f hold_wns %.1f" $corner $setup $hold]
   if { $setup < 0 || $hold < 0 } {
     set pass 0
