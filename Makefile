@@ -53,5 +53,6 @@ clean:
 include $(UNIT_MK)
 include dv/pymodel/pymodel.mk
 -include dv/tb/top.mk
+include dv/gate/gate_top.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk

@@ -185,6 +185,9 @@ Tests
    * - ``acq_pdsch``
      - The acquisition of ``acq_ssb``, then a PDSCH job two slots later whose DMRS c_init uses the cell identity of the SSB record, m_eq and its records against the model
      -
+   * - ``gate_smoke``
+     - The run of ``acq_pdsch`` with both loops closed, a search window that ends 1,000 samples after the first PSS and a rank-1 MMSE job of 12 PRBs, so that every unit takes part in about 170,000 cycles. The front-end registers and LOOPS records are compared as well, and the model must have seen CP estimates and LOOPS records. ``make gate_top`` runs it on unit netlists
+     -
    * - ``loops_cfo``, ``loops_timing``
      - Frequency and timing loops with CFO, SCO and delay, slips, and the front-end registers after the run
      -

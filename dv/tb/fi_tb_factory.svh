@@ -41,6 +41,7 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_fusion, "loops_replace")
     `FI_TEST_CASE(fi_test_acq, "acq_ssb")
     `FI_TEST_CASE(fi_test_acq_pdsch, "acq_pdsch")
+    `FI_TEST_CASE(fi_test_gate_smoke, "gate_smoke")
     `FI_TEST_CASE(fi_test_hold_late, "hold_late")
     `FI_TEST_CASE(fi_test_commit_race, "commit_race")
     `FI_TEST_CASE(fi_test_flush_holdoff, "flush_holdoff")

@@ -1216,6 +1216,11 @@ class fi_test_acq extends fi_test_pdsch;
     return (1 << log2) * 14 + (1 << log2) / 128 * (9 * 14 + 2);
   endfunction
 
+  // decimated samples searched, one slot and a margin
+  virtual function int search_window();
+    return (slot_len() + 3000) / (1 << (log2 - 8));
+  endfunction
+
   // search, best peak, coarse NCO, placement on the second burst and its SSB job
   task automatic acquire();
     int r = 1 << (log2 - 8);
@@ -1228,13 +1233,17 @@ class fi_test_acq extends fi_test_pdsch;
     bit [31:0] lo;
     bit [31:0] hi;
     bit [1:0] resp;
-    window = (slot_len() + 3000) / r;
+    window = search_window();
     word_real = $itor(bursts[0].sc0 + 120 - 6 * n_prb) * 30000.0 / fs * 4294967296.0;
     mix = 32'(longint'(word_real));
 
     start_clean();
     fw.wr(R_SH_NUMER, fw.numer(scs, log2, n_prb));
     fw.wr(R_SH_SSB_MIX, mix);
+    if (loop_en != 0) begin
+      fw.wr(R_SH_LOOP_GAIN, loop_gain);
+      fw.wr(R_SH_LOOP_EN, 32'(loop_en));
+    end
     fw.arm(resp);
     fi_log::check(resp == RESP_OKAY, "arm refused");
     fw.wr(R_SRCH_WINDOW, 32'(window));
@@ -1279,6 +1288,8 @@ class fi_test_acq extends fi_test_pdsch;
   task automatic model_acq(int len);
     fm_top_reset();
     fm_top_config(scs, log2, n_prb, 0, 0, int'(nco_word), 10);
+    if (loop_en != 0)
+      fm_top_loops(loop_en, int'(loop_gain[15:0]), int'(loop_gain[31:16]), 8, 32'he666);
     fm_top_search(start_at, window, int'(mix));
     fm_top_fw_at(fw_at, 1);
     fm_top_place(place, bursts[1].first, 2);
@@ -1409,6 +1420,39 @@ class fi_test_acq_pdsch extends fi_test_acq;
     check_rs_records();
     sb.compare(env.eq);
     check_job_records();
+  endtask
+endclass
+
+// acquisition, the SSB job and a small rank-1 PDSCH job with both loops closed, so that every
+// unit takes part in one short run
+class fi_test_gate_smoke extends fi_test_acq_pdsch;
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  virtual function void configure();
+    fi_desc d;
+    super.configure();
+    loop_en = 3;
+    d = pdsch(1, 1, 0, 14'h0004, 2, 12);
+    d.slot = 16'(PdschSlot);
+    d.eqmode = `FI_EQ_MMSE;
+    d.pscale = 8'd64;
+    set_cinit(d, 3 * bursts[0].nid1 + bursts[0].nid2);
+    jobs[0] = d;
+  endfunction
+
+  // the search ends 1,000 samples after the PSS of the first burst
+  virtual function int search_window();
+    return (window_start(0, bursts[0].first) + 1000 - start_at) / (1 << (log2 - 8));
+  endfunction
+
+  task run();
+    super.run();
+    compare_front();
+    fi_log::info($sformatf("%0d CP estimates, %0d LOOPS records, AFC word %08h", fm_top_nest(),
+                           fm_top_nloops(), fm_top_reg(0)));
+    fi_log::check(fm_top_nest() > 0 && fm_top_nloops() > 0, "the model saw no loop activity");
   endtask
 endclass
 

@@ -1,0 +1,98 @@
+#!/usr/bin/env bash
+# top-level test on the RTL of fi_irx with the synthesized netlist of one unit
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+export TMPDIR=/tmp
+unit=$1
+netlists=$2
+test=$3
+units="fi_ingress fi_search fi_cpml fi_loops fi_fft fi_ssb fi_pilot fi_ls fi_finterp fi_tinterp fi_eq fi_ctrl"
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+out=build/gate_top/$unit
+
+fail() {
+  echo "gate_top $unit: FAILED, $*"
+  exit 1
+}
+
+# inputs
+case " $units " in
+  *" $unit "*) ;;
+  *) fail "GATE_UNIT must be one of $units" ;;
+esac
+netlist=$netlists/$unit/netlist.v
+[ -s "$netlist" ] || fail "no netlist $netlist"
+read -r _ kind seed args < <(awk -v name="$test" '$1 == name' dv/tb/TESTS)
+[ "${kind:-}" = sim ] || fail "no simulation test $test in dv/tb/TESTS"
+
+# A unit synthesized in parts (fi_eq) has one more netlist per part, named
+# UNIT.INSTANCE, whose modules its own netlist instantiates.
+parts=$(ls "$netlists"/"$unit".*/netlist.v 2>/dev/null | sort)
+for module in $(awk '/^module / { sub(/\(.*/, "", $2); print $2 }' $netlist $parts); do
+  [ "$module" = "$unit" ] || [[ $module == ${unit}_* ]] || fail "netlist module $module is not part of $unit"
+done
+
+# the file list of the design with the netlists in place of the unit's RTL
+rm -rf "$out"
+mkdir -p "$out"
+name=${unit#fi_}
+grep -vx -- "-f rtl/$name/$name.f" rtl/fi_irx.f >"$out/rtl.f"
+[ "$(wc -l <"$out/rtl.f")" -lt "$(wc -l <rtl/fi_irx.f)" ] || fail "rtl/$name/$name.f is not in rtl/fi_irx.f"
+{
+  echo "$netlist"
+  for part in $parts; do
+    echo "$part"
+  done
+  ls "$cells"/*RVT*.v "$cells"/empty.v
+} >"$out/gate.f"
+
+# build
+eval "vflags=($GATE_VFLAGS)"
+/usr/bin/time -v -o "$out/build_time.txt" "${VERILATOR:-verilator}" "${vflags[@]}" -j "${JOBS:-2}" \
+  -Mdir "$out/obj" -o Vtb_top -f "$out/rtl.f" -f "$out/gate.f" -f rtl/lib/macros/macros.f $GATE_SOURCES \
+  >"$out/build.log" 2>&1
+build_status=$?
+
+# run with the seed and arguments of the test's line in dv/tb/TESTS
+run_status=1
+if [ $build_status -eq 0 ]; then
+  sim_args=()
+  for arg in ${args:-}; do
+    [[ $arg == timeout=* ]] || sim_args+=("$arg")
+  done
+  /usr/bin/time -v -o "$out/run_time.txt" timeout "${GATE_TIMEOUT:-14400}" stdbuf -oL "$out/obj/Vtb_top" +test="$test" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" "${sim_args[@]}" >"$out/run.log" 2>&1
+  run_status=$?
+fi
+
+# figures
+wall() {
+  [ -s "$1" ] || return
+  awk -F': ' '/Elapsed \(wall clock\)/ {
+    n = split($2, t, ":"); s = 0
+    for (i = 1; i <= n; i++) s = s * 60 + t[i]
+    printf "%d", s
+  }' "$1"
+}
+peak() {
+  [ -s "$1" ] || return
+  awk -F': ' '/Maximum resident set size/ { printf "%.2f", $2 / 1048576 }' "$1"
+}
+cells_count=$(grep -c "_ASAP7_75t_R \|^ *fake[a-z0-9_]* " $netlist $parts | awk -F: '{ n += $NF } END { print n }')
+result=$(grep -m 1 "^TEST $test " "$out/run.log" 2>/dev/null)
+if [ $build_status -ne 0 ]; then
+  tail -n 30 "$out/build.log"
+  verdict="FAILED, build"
+elif [ $run_status -eq 124 ]; then
+  verdict="FAILED, time-out after ${GATE_TIMEOUT:-14400} s"
+elif [ $run_status -ne 0 ] || [[ $result != "TEST $test PASS"* ]]; then
+  grep -m 5 "^ERROR\|%Error" "$out/run.log"
+  verdict="FAILED, ${result:-exit $run_status, no result line}"
+else
+  verdict="passed, $result"
+fi
+line=$(printf 'gate_top %s: %s cells, build %s s, build peak %s GB, run %s s, run peak %s GB, %s' "$unit" \
+  "$cells_count" "$(wall "$out/build_time.txt")" "$(peak "$out/build_time.txt")" "$(wall "$out/run_time.txt")" \
+  "$(peak "$out/run_time.txt")" "$verdict")
+echo "$line" | tee "$out/summary.txt"
+[[ $verdict == passed* ]]

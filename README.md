@@ -60,6 +60,7 @@ The test command is `make lint elab test mutants coverage formal cover_top`, whi
 | `make evm_floor` | EVM floor of the bit-true model (outside CI) |
 | `make synth` | synthesis of every unit at the slow corner, then the whole design linked from the unit timing models; `make synth UNIT=<unit>` runs one unit, `UNIT=link` only the link |
 | `make gate_check` | gate-level reset check of the fi_ingress and fi_ctrl netlists from X in Icarus (outside CI) |
+| `make gate_top GATE_UNIT=<unit>` | the top-level test `gate_smoke` in Verilator with the netlist of one unit in place of its RTL, every output against the model (outside CI, `GATE_NETLISTS` names the synthesis folder) |
 | `make pnr` | OpenROAD flow in ASAP7, unit by unit from one config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`), because the whole block is far above 40,000 cells |
 
 ## Measured results
