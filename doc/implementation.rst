@@ -67,7 +67,7 @@ The default effort skips SAT-based resource sharing and maps in one ABC round, s
    * - ``make synth UNIT=fi_cmul_16``
      - One of those leaf configurations, named as in the summary
    * - ``make gate_check``
-     - Gate-level reset check of fi_ingress and fi_ctrl in Icarus
+     - Gate-level reset check of every unit netlist in Icarus
    * - ``make pnr``
      - Layout unit by unit, ``PNR_UNITS`` selects the units
 
@@ -133,23 +133,46 @@ SYNTH_MEMORY_MAX_BITS is raised because the flow counts constant tables as memor
 Gate-level check
 ----------------
 
-``make gate_check`` simulates the fi_ingress and fi_ctrl netlists of make synth with the ASAP7 standard-cell models and the project's macro models in Icarus (``GATE_UNITS`` selects the units). Every flop starts at X, the data inputs stay X throughout and the valid inputs are low. Each testbench applies reset for 16 cycles, checks the ports that must be idle in reset, and then requires every control output to be 0 or 1 in the reset cycle and for 64 cycles after it. Data words are qualified by their valid and are not checked. The target is outside CI.
+``make gate_check`` simulates the netlist of each unit from make synth with the ASAP7 standard-cell models and the project's macro models in Icarus. Every flop starts at X and the data inputs stay X throughout. Valid inputs are low, ready inputs are high, and the configuration inputs (cfg_*) hold the reset values of their registers. Each testbench (dv/gate/tb_gate_<unit>.v) applies reset for 16 cycles and checks that the top-level ports the unit drives are idle. It then requires every watched output to be 0 or 1 in that reset cycle and in the 64 cycles after reset. The watched outputs are the valid and ready of every port, the interrupts and flags, and the state that fi_ctrl reads back through a register at any time. Data words and fields qualified by a valid are not watched. The target is outside CI.
+
+Icarus takes about 10 KB for each cell instance, so a netlist of 400,000 cells (fi_fft, fi_tinterp) would not build within 4 GB. dv/gate/gate_cone.py therefore cuts each netlist to the cells in the fan-in cone of the watched outputs, through flops, macros and part boundaries back to the unit's inputs, and leaves the cells themselves unchanged. A cell outside that cone cannot change a watched output, so the check gives the result of the whole netlist. fi_eq is checked as one design, its own netlist linked with the netlists of its ten parts (build/synth/fi_eq.<part>/netlist.v).
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 43 43
+   :widths: 30 70
+
+   * - Variable
+     - Effect
+   * - ``GATE_UNITS``
+     - Units to check, all twelve by default
+   * - ``GATE_NETLISTS``
+     - Folder that holds <unit>/netlist.v, used as it is. Without it, build/synth is used and a missing or stale netlist is synthesized first
+   * - ``GATE_RTL=1``
+     - The same testbenches on the unit RTL
+   * - ``GATE_NO_RESET=1``
+     - aresetn high from the start. A unit then passes only when its testbench reports an unknown output
+   * - ``GATE_CONE=0``
+     - The whole netlist, without the cut
+   * - ``GATE_MEM_GB``, ``GATE_TIMEOUT``
+     - Memory cap of every step (default 4) and time limit of a simulation (default 1,800 s)
+
+Every run writes build/gate/<unit>/ (with .rtl or .no_reset appended for those runs), and prints the cells kept, the build and run times and the peak memory of each step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
 
    * - Unit
      - Low in reset
-     - Known in and after reset
+     - Watched
    * - fi_ingress
      - s_rx0_tready to s_rx3_tready
-     - s_rx*_tready, sv_valid, clip_valid, lane_err, pwr_valid, slip_count, insert_count, nco_phase, clip_count
+     - s_rx*_tready, sv_valid, clip_valid, lane_err, pwr_valid, sv_index, slip_count, insert_count, nco_phase, clip_count
    * - fi_ctrl
      - s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, m_meas_tvalid, irq_event, irq_error
-     - those, flush, the five report readies (srch_rep_ready to eq_rep_ready), the request valids (place_valid, renum_valid, fw_nco_valid, tl_stop, srch_start, cpml_acq_start, ssb_wi_valid, ls_wi_valid, eq_wi_valid, coef_valid), page_free and every cfg_* field
+     - those, flush, the five report readies (srch_rep_ready to eq_rep_ready), the request valids (place_valid, renum_valid, fw_nco_valid, tl_stop, srch_start, cpml_acq_start, ssb_wi_valid, ls_wi_valid, eq_wi_valid, coef_valid), page_free, every cfg_* field, srch_window and cpml_acq_log2n
 
-The fi_ctrl testbench holds the AXI4-Lite response readies, m_meas_tready and the work-item readies high and ssb_idle and eq_idle high, as the units behind them are idle after reset.
+The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them are idle after reset.
 
 Results
 -------
@@ -515,9 +538,28 @@ The timing is from the extracted parasitics of the final layout with propagated 
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-``make gate_check`` passed on the fi_ingress and fi_ctrl netlists: every checked output was known in all 65 checked cycles of each, and every port that must be idle in reset was low. With aresetn held high from the start instead, the fi_ctrl testbench reports an unknown output in every cycle.
+Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<unit>`` of the current RTL. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 14 14 24
+
+   * - Unit
+     - Cells
+     - In the cone
+     - Result
+     - Without reset
+     - Build, run, memory
+   * - fi_ingress
+     - 62,094
+     - 9,583
+     - passed
+     - failed
+     - 6 s, 1 s, 139 MB
+
+The whole fi_ingress netlist (``GATE_CONE=0``) passes as well (11 s, 9 s, 650 MB). Without reset, the testbench reports an unknown watched output in every checked cycle.
 
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress and fi_ctrl only.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress only.

@@ -262,8 +262,7 @@ module tb_gate_ctrl;
       .eq_rep_data(eq_rep_data)
   );
 
-  // outputs that must be known once reset has been applied, data words are
-  // qualified by their valid and left out
+  // srch_window and cpml_acq_log2n carry register fields, as cfg_* do
   wire [13:0] handshakes = {
     s_axil_awready,
     s_axil_wready,
@@ -292,8 +291,9 @@ module tb_gate_ctrl;
     eq_wi_valid,
     coef_valid
   };
-  wire [`FI_NPAGE-1:0] pages = page_free;
-  wire [1+`FI_FFT_LOG2_W+`FI_PRB_W+`FI_BACKOFF_W+2*`FI_PHASE_W+72:0] config_fields = {
+  localparam CONFIG_W = 1 + `FI_FFT_LOG2_W + `FI_PRB_W + `FI_BACKOFF_W + 2 * `FI_PHASE_W + 101;
+
+  wire [CONFIG_W-1:0] config_fields = {
     cfg_scs,
     cfg_fft_log2,
     cfg_n_prb,
@@ -306,39 +306,24 @@ module tb_gate_ctrl;
     cfg_gate,
     cfg_clip_thr,
     cfg_pwr_log2win,
-    cfg_ssb_mix
+    cfg_ssb_mix,
+    srch_window,
+    cpml_acq_log2n
   };
+  wire [24+`FI_NPAGE+CONFIG_W-1:0] watched = {handshakes, requests, page_free, config_fields};
+  wire [7:0] low_in_reset = handshakes[13:6];
 
-  `include "fi_gate_run.vh"
-
-  task check_known;
-    input in_reset;
+  task show_outputs;
     begin
-      checked = checked + 1;
-      if (^handshakes === 1'bx || ^requests === 1'bx || ^pages === 1'bx ||
-          ^config_fields === 1'bx) begin
-        errors = errors + 1;
-        if (errors <= 10) begin
-          $display("cycle %0d: unknown control output handshakes=%b requests=%b pages=%b", cycle,
-                   handshakes, requests, pages);
-          $display("  config=%b", config_fields);
-        end
-      end
-      if (in_reset && handshakes[13:6] !== 8'b0) begin
-        errors = errors + 1;
-        if (errors <= 10) begin
-          $display("cycle %0d: port not idle in reset %b", cycle, handshakes[13:6]);
-        end
-      end
+      $display("  handshakes=%b requests=%b page_free=%b", handshakes, requests, page_free);
+      $display("  config=%b", config_fields);
     end
   endtask
 
+  `include "fi_gate_run.vh"
 
   initial begin
     aclk = 1'b0;
-    cycle = 0;
-    errors = 0;
-    checked = 0;
 
     // every flop starts unknown, the valids are low, the readies and idle
     // flags high, and every data word stays unknown throughout

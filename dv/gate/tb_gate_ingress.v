@@ -89,44 +89,39 @@ module tb_gate_ingress;
       .clip_count     (clip_count)
   );
 
-  // outputs that must be known once reset has been applied, sv_index is
-  // qualified by sv_valid and left out
-  wire [4:0] handshakes = {s_rx0_tready, s_rx1_tready, s_rx2_tready, s_rx3_tready, sv_valid};
-  wire [2:0] flags = {clip_valid, lane_err, pwr_valid};
-  wire [127:0] counters = {slip_count, insert_count, nco_phase, clip_count};
+  // sv_index is read through SV_INDEX at any time
+  wire [4+3+32+128-1:0] watched = {
+    s_rx0_tready,
+    s_rx1_tready,
+    s_rx2_tready,
+    s_rx3_tready,
+    sv_valid,
+    clip_valid,
+    lane_err,
+    pwr_valid,
+    sv_index,
+    slip_count,
+    insert_count,
+    nco_phase,
+    clip_count
+  };
+  wire [3:0] low_in_reset = {s_rx0_tready, s_rx1_tready, s_rx2_tready, s_rx3_tready};
 
-  `include "fi_gate_run.vh"
-
-  task check_known;
-    input in_reset;
+  task show_outputs;
     begin
-      checked = checked + 1;
-      if (^handshakes === 1'bx || ^flags === 1'bx || ^counters === 1'bx) begin
-        errors = errors + 1;
-        if (errors <= 10) begin
-          $display("cycle %0d: unknown control output handshakes=%b flags=%b", cycle, handshakes,
-                   flags);
-          $display("  slip_count=%h insert_count=%h nco_phase=%h clip_count=%h", slip_count,
-                   insert_count, nco_phase, clip_count);
-        end
-      end
-      if (in_reset && handshakes[4:1] !== 4'b0000) begin
-        errors = errors + 1;
-        if (errors <= 10) begin
-          $display("cycle %0d: tready high in reset", cycle);
-        end
-      end
+      $display("  s_rx_tready=%b sv_valid=%b clip_valid=%b lane_err=%b pwr_valid=%b", low_in_reset,
+               sv_valid, clip_valid, lane_err, pwr_valid);
+      $display("  sv_index=%h slip_count=%h insert_count=%h nco_phase=%h clip_count=%h", sv_index,
+               slip_count, insert_count, nco_phase, clip_count);
     end
   endtask
 
+  `include "fi_gate_run.vh"
 
   initial begin
     aclk = 1'b0;
-    cycle = 0;
-    errors = 0;
-    checked = 0;
 
-    // every flop starts unknown and the data inputs stay unknown throughout
+    // configuration at its reset values
     aresetn = 1'b0;
     flush = 1'b0;
     s_rx0_tvalid = 1'b0;
@@ -146,8 +141,8 @@ module tb_gate_ingress;
     slip_index = 32'bx;
     tl_valid = 1'b0;
     tl_event = 122'bx;
-    cfg_clip_thr = 12'd2048;
-    cfg_pwr_log2win = 5'd4;
+    cfg_clip_thr = 12'd0;
+    cfg_pwr_log2win = 5'd10;
 
     reset_and_check;
   end
