@@ -123,39 +123,11 @@ def parse(path, modules):
         modules[module.name] = module
 
 
-# usage: gate_cone.py BENCH TOP OUT NETLIST... -- CELL_MODEL...
-def main():
-    arguments = sys.argv[1:]
-    split = arguments.index("--")
-    bench, top, out = arguments[:3]
-    netlists = arguments[3:split]
-    pins = cell_pins(arguments[split + 1:])
-
-    # watched outputs of the bench, through its helper wires, as dut ports
-    with open(bench) as handle:
-        text = strip_comments(handle.read())
-    helpers = {}
-    for match in re.finditer(r"\bwire\s*(?:\[[^\]]*\])?\s*(\w+)\s*=\s*([^;]*);", text):
-        helpers[match.group(1)] = match.group(2)
-    connected = {}
-    for match in re.finditer(r"\.(\w+)\s*\(\s*(\w+)\s*\)", text):
-        connected[match.group(2)] = match.group(1)
-    watched = set()
-    pending = ["watched", "low_in_reset"]
-    while pending:
-        name = pending.pop()
-        if name in helpers:
-            pending.extend(re.findall(r"[A-Za-z_]\w*", helpers[name]))
-        elif name in connected:
-            watched.add(connected[name])
-    if not watched:
-        fail("%s watches no output" % bench)
-
+def load(netlists, models):
+    pins = cell_pins(models)
     modules = {}
     for path in netlists:
         parse(path, modules)
-    if top not in modules:
-        fail("no module %s" % top)
 
     # drivers of every net bit, and where each module is instantiated
     for module in modules.values():
@@ -178,6 +150,40 @@ def main():
                 if directions[pin] != "input":
                     for bit in module.bits(expression):
                         module.drivers[bit] = number
+    return modules, pins
+
+
+# usage: gate_cone.py BENCH TOP OUT NETLIST... -- CELL_MODEL...
+def main():
+    arguments = sys.argv[1:]
+    split = arguments.index("--")
+    bench, top, out = arguments[:3]
+    netlists = arguments[3:split]
+    models = arguments[split + 1:]
+
+    # watched outputs of the bench, through its helper wires, as dut ports
+    with open(bench) as handle:
+        text = strip_comments(handle.read())
+    helpers = {}
+    for match in re.finditer(r"\bwire\s*(?:\[[^\]]*\])?\s*(\w+)\s*=\s*([^;]*);", text):
+        helpers[match.group(1)] = match.group(2)
+    connected = {}
+    for match in re.finditer(r"\.(\w+)\s*\(\s*(\w+)\s*\)", text):
+        connected[match.group(2)] = match.group(1)
+    watched = set()
+    pending = ["watched", "low_in_reset"]
+    while pending:
+        name = pending.pop()
+        if name in helpers:
+            pending.extend(re.findall(r"[A-Za-z_]\w*", helpers[name]))
+        elif name in connected:
+            watched.add(connected[name])
+    if not watched:
+        fail("%s watches no output" % bench)
+
+    modules, pins = load(netlists, models)
+    if top not in modules:
+        fail("no module %s" % top)
 
     # Walk back from the watched ports through every cell, flop, macro and
     # part to the top-level inputs. A cell left out cannot change a watched
@@ -257,4 +263,5 @@ def main():
           (top, len(watched), total_kept, total))
 
 
-main()
+if __name__ == "__main__":
+    main()
