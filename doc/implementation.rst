@@ -135,7 +135,7 @@ Gate-level check
 
 ``make gate_check`` simulates the netlist of each unit from make synth with the ASAP7 standard-cell models and the project's macro models in Icarus. Every flop starts at X and the data inputs stay X throughout. Valid inputs are low, ready inputs are high, and the configuration inputs (cfg_*) hold the reset values of their registers. Each testbench (dv/gate/tb_gate_<unit>.v) applies reset for 16 cycles and checks that the top-level ports the unit drives are idle. It then requires every watched output to be 0 or 1 in that reset cycle and in the 64 cycles after reset. The watched outputs are the valid and ready of every port, the interrupts and flags, and the state that fi_ctrl reads back through a register at any time. Data words and fields qualified by a valid are not watched. The target is outside CI.
 
-Icarus takes about 10 KB for each cell instance, so a netlist of 400,000 cells (fi_fft, fi_tinterp) would not build within 4 GB. dv/gate/gate_cone.py therefore cuts each netlist to the cells in the fan-in cone of the watched outputs, through flops, macros and part boundaries back to the unit's inputs, and leaves the cells themselves unchanged. A cell outside that cone cannot change a watched output, so the check gives the result of the whole netlist. fi_eq is checked as one design, its own netlist linked with the netlists of its ten parts (build/synth/fi_eq.<part>/netlist.v).
+Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (408,351 cells) does not build within 4 GB. dv/gate/gate_cone.py therefore cuts each netlist to the cells in the fan-in cone of the watched outputs, through flops, macros and part boundaries back to the unit's inputs, and leaves the cells themselves unchanged. A cell outside that cone cannot change a watched output, so the check gives the result of the whole netlist. fi_eq is checked as one design, its own netlist linked with the netlists of its ten parts (build/synth/fi_eq.<part>/netlist.v).
 
 .. list-table::
    :header-rows: 1
@@ -168,6 +168,9 @@ Every run writes build/gate/<unit>/ (with .rtl or .no_reset appended for those r
    * - fi_ingress
      - s_rx0_tready to s_rx3_tready
      - s_rx*_tready, sv_valid, clip_valid, lane_err, pwr_valid, sv_index, slip_count, insert_count, nco_phase, clip_count
+   * - fi_fft
+     - none
+     - page_start_valid, page_written_valid, page_drop_valid, ssb_rd_ready, ssb_rd_rvalid, ls_rd_ready, ls_rd_rvalid, eq_rd_ready, eq_rd_rvalid
    * - fi_ssb
      - m_pbch_tvalid
      - idle, wi_ready, done_valid, rd_valid, m_pbch_tvalid, rep_valid
@@ -178,7 +181,7 @@ Every run writes build/gate/<unit>/ (with .rtl or .no_reset appended for those r
      - s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, m_meas_tvalid, irq_event, irq_error
      - those, flush, the five report readies (srch_rep_ready to eq_rep_ready), the request valids (place_valid, renum_valid, fw_nco_valid, tl_stop, srch_start, cpml_acq_start, ssb_wi_valid, ls_wi_valid, eq_wi_valid, coef_valid), page_free, every cfg_* field, srch_window and cpml_acq_log2n
 
-The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them are idle after reset.
+The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them are idle after reset. The fi_fft testbench holds every bit of page_free high, as every page is free after reset.
 
 Results
 -------
@@ -562,6 +565,12 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
      - passed
      - failed
      - 6 s, 1 s, 139 MB
+   * - fi_fft
+     - 408,351
+     - 4,002
+     - passed
+     - failed
+     - 21 s, 1 s, 453 MB
    * - fi_ssb
      - 118,397
      - 85,311
@@ -580,4 +589,4 @@ The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_ssb (21 s, 19 s, 1,224 
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress, fi_ssb and fi_pilot only.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress, fi_fft, fi_ssb and fi_pilot only.
