@@ -168,6 +168,9 @@ Every run writes build/gate/<unit>/ (with .rtl or .no_reset appended for those r
    * - fi_ingress
      - s_rx0_tready to s_rx3_tready
      - s_rx*_tready, sv_valid, clip_valid, lane_err, pwr_valid, sv_index, slip_count, insert_count, nco_phase, clip_count
+   * - fi_cpml
+     - none
+     - est_valid, acq_valid, sco
    * - fi_fft
      - none
      - page_start_valid, page_written_valid, page_drop_valid, ssb_rd_ready, ssb_rd_rvalid, ls_rd_ready, ls_rd_rvalid, eq_rd_ready, eq_rd_rvalid
@@ -565,6 +568,12 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
      - passed
      - failed
      - 6 s, 1 s, 139 MB
+   * - fi_cpml
+     - 91,116
+     - 80,255
+     - passed
+     - failed
+     - 16 s, 9 s, 854 MB
    * - fi_fft
      - 408,351
      - 4,002
@@ -584,9 +593,9 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
      - failed
      - 2 s, 0 s, 42 MB
 
-The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) pass as well with ``GATE_CONE=0``. Without reset, each testbench reports an unknown watched output in every checked cycle.
+The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (13 s, 12 s, 954 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) pass as well with ``GATE_CONE=0``. Without reset, each testbench reports an unknown watched output in every checked cycle.
 
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress, fi_fft, fi_ssb and fi_pilot only.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress, fi_cpml, fi_fft, fi_ssb and fi_pilot only.
