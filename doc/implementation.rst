@@ -168,6 +168,9 @@ Every run writes build/gate/<unit>/ (with .rtl or .no_reset appended for those r
    * - fi_ingress
      - s_rx0_tready to s_rx3_tready
      - s_rx*_tready, sv_valid, clip_valid, lane_err, pwr_valid, sv_index, slip_count, insert_count, nco_phase, clip_count
+   * - fi_search
+     - none
+     - srch_busy, srch_done, rep_valid, srch_peaks
    * - fi_cpml
      - none
      - est_valid, acq_valid, sco
@@ -568,6 +571,12 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
      - passed
      - failed
      - 6 s, 1 s, 139 MB
+   * - fi_search
+     - 154,943
+     - 154,830
+     - passed
+     - failed
+     - 33 s, 22 s, 1,583 MB
    * - fi_cpml
      - 91,116
      - 80,255
@@ -598,4 +607,4 @@ The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (13 s, 12 s, 954 M
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress, fi_cpml, fi_fft, fi_ssb and fi_pilot only.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb and fi_pilot only.

@@ -71,7 +71,11 @@ class Module:
             index += 1
             if token in "{},":
                 continue
+
+            # a constant keeps its place with one entry a bit
             if token[0].isdigit():
+                if "'" in token:
+                    result.extend(["'"] * int(token.split("'")[0]))
                 continue
             name = token
             # bits in written order, left index first, as in a concatenation

@@ -126,7 +126,7 @@ The lines of fi_search, fi_cpml, fi_loops, fi_fft, fi_ls and fi_ctrl were measur
 Features, targets and tests that are not finished, each with its reason.
 
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
-- `make pnr` has not been run on this revision. Only fi_loops was laid out, on an earlier revision. The whole design was timed from boundary timing models of its units (doc/implementation.rst), not as one netlist, without wire load, and not for hold. The fi_eq line of the synthesis table comes from a run before its last small change (see the notes under the table). The gate-level check from X (`make gate_check`) has run on the fi_ingress, fi_cpml, fi_fft, fi_ssb and fi_pilot netlists only, and no synthesized netlist has run a top-level test.
+- `make pnr` has not been run on this revision. Only fi_loops was laid out, on an earlier revision. The whole design was timed from boundary timing models of its units (doc/implementation.rst), not as one netlist, without wire load, and not for hold. The fi_eq line of the synthesis table comes from a run before its last small change (see the notes under the table). The gate-level check from X (`make gate_check`) has run on the fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb and fi_pilot netlists only, and no synthesized netlist has run a top-level test.
 - fi_eq is the largest unit (1,568,986 cells, about 144,000 flops). Its block-normalization shifters, A loading and MSE stage work once per solve, so they idle every other cycle at ranks 3 and 4 and could be shared. It is synthesized in parts, so constants are not propagated across part boundaries.
 - The loop-fusion changes (placement epoch and the span mean of the pilot CFO) grew fi_loops from 28,734 to 38,128 cells, most of it in the weighted-sum pipeline, the reciprocal table and the partial products of the mean.
 - `make mutants` does not meet its target. M26 survives its test and is listed in `dv/mutants/KNOWN_SURVIVING`. It is equivalent (the extra loop turn reads and writes outside both vectors), proved by `dv/mutants/eqy/m26_eqy.sh` run by hand, but both waivers are taken by M06 and M19, so it cannot be waived. Listed survivors are reported and do not fail the run. M06 is proved with SymbiYosys rather than eqy or mcy, and M19 is proved at 257 x 16, the smallest delay line kept in RAM, because the proof at the largest instance (542 x 50) did not finish within an hour.
