@@ -31,10 +31,17 @@ run_block() {
     WORK_HOME="$PWD/$work" NUM_CORES="$cores")
   mkdir -p "$work"
   rm -f "$work/summary.txt" "$work/time.txt"
-  if ! /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" >"$work/flow.log" 2>&1; then
+
+  # the flow runs in its own process group and is stopped with make pnr,
+  # because an orphaned layout would hold one of the two slots for hours
+  setsid /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" >"$work/flow.log" 2>&1 &
+  local group=$!
+  trap 'kill -- -$group 2>/dev/null; exit 143' TERM INT
+  if ! wait $group; then
     echo "pnr $block: flow failed, see $work/flow.log"
     return 1
   fi
+  trap - TERM INT
   "${flow[@]}" RUN_SCRIPT="$PWD/syn/pnr_check.tcl" run >"$work/check.log" 2>&1 || true
   if [ -f "$work/summary.txt" ]; then
     awk -F': ' '/Elapsed \(wall clock\)/ { print "run_time " $2 }
@@ -50,6 +57,7 @@ run_block() {
 
 status=0
 running=0
+trap 'kill $(jobs -p) 2>/dev/null; wait; exit 143' TERM INT
 for block in $blocks; do
   if [ $running -ge "$parallel" ]; then
     wait -n || status=1
