@@ -69,7 +69,7 @@ The default effort skips SAT-based resource sharing and maps in one ABC round, s
    * - ``make gate_check``
      - Gate-level reset check of fi_ingress and fi_ctrl in Icarus
    * - ``make pnr``
-     - Layout unit by unit, ``PNR_UNITS`` selects the units
+     - Layout of the blocks in syn/pnr_blocks.txt, ``PNR_BLOCKS`` selects some of them
 
 ``SYNTH_JOBS`` (default 3) sets how many units or parts are synthesized at once, ``SYNTH_MEM_GB`` (default 8) caps the memory of each run and ``SYNTH_TIMEOUT`` (default 10,800 s) its time. Every run writes into build/synth/<run>/.
 
@@ -101,7 +101,9 @@ build/synth/summary_<target>.txt holds one line per run. A writable array over 4
 Layout
 ------
 
-``make pnr`` runs the stock OpenROAD flow on each unit from syn/config.mk and syn/constraint.sdc. The whole block is far above 40,000 cells, so the layout is run unit by unit. ``NUM_CORES`` (default 3) sets the threads of the flow. After the flow, syn/pnr_check.tcl reads the final database with its extracted parasitics and writes build/pnr/<unit>/summary.txt, and the unit passes when both corners have no negative setup or hold slack, every signal net is routed and the detailed router left no violation.
+``make pnr`` runs the stock OpenROAD flow on the blocks listed in syn/pnr_blocks.txt, every block from syn/config.mk and syn/constraint.sdc. The whole design is far above the 40,000 cells that the flow lays out in reasonable time. The list therefore holds every unit that the flow synthesizes to fewer than 40,000 cells, and for each larger unit the sub-module that holds its worst setup paths in ``make synth``, at its size in the design or at a size reduced by its parameters. Two blocks (fi_fft_bank and fi_tinterp_bank) hold RAM macros, so that macro placement, halos and the timing arcs of the macros are exercised.
+
+A line of the list gives the block name, the unit whose file list is read, the top module and any top-level parameters (``NAME=VALUE``) or defines (``-DNAME``). The parameters reach the flow through VERILOG_TOP_PARAMS. The block name becomes DESIGN_NICKNAME, so every block has its own work folder build/pnr/<block>/. A whole unit is listed with its own name as block and top module and runs with exactly the settings below.
 
 .. list-table::
    :header-rows: 1
@@ -129,6 +131,25 @@ Layout
      - 40, 0.55
 
 SYNTH_MEMORY_MAX_BITS is raised because the flow counts constant tables as memories. The tables are inferred as ROMs and end up as gates, and make synth fails on any writable array over 4,096 bits, which the RAM wrappers never leave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Variable
+     - Function
+   * - ``PNR_BLOCKS``
+     - Blocks to run, by name (default every line of the list)
+   * - ``PNR_PARALLEL``
+     - Blocks laid out at once, 1 (default) or 2
+   * - ``NUM_CORES``
+     - Threads of each flow run (default 3)
+   * - ``BLOCK``
+     - The line of the list that syn/config.mk uses, set by make pnr for each block
+
+After the flow, syn/pnr_check.tcl loads the final database, reads the extracted parasitics (6_final.spef) and propagates the clock. It writes build/pnr/<block>/summary.txt, to which make pnr adds the run time and peak memory of the flow from /usr/bin/time. A block passes when the WC and BC corners have no negative setup or hold slack, every signal net is routed and the detailed router left no violation. A missing parasitics file, router report or corner, or a corner without a constrained path, fails the block.
+
+A sub-module keeps the input and output delays of the constraint file on its own ports. Where those ports are not registered, the 555.6 ps of the budget stand in for logic of the unit outside the block, so a path through such a port is not the path of the unit. The results below name these paths for each block.
 
 Gate-level check
 ----------------
@@ -483,34 +504,304 @@ Every leaf module meets timing, so none of them needed a further pipeline stage.
 Layout
 ~~~~~~
 
-fi_loops was laid out with ``make pnr`` (``PNR_UNITS=fi_loops``) on a copy of an earlier revision of the tree, before the numerology conversion states were added to fi_loops.
+The blocks of syn/pnr_blocks.txt are listed below with the cells of the flow's own synthesis step (``make ... synth`` with the block's line), which includes the macros. fi_ingress synthesizes to 67,387 cells in the flow, so it is laid out by sub-module like the larger units. The worst paths are those of ``make synth`` for fi_ingress, fi_search, fi_cpml, fi_ssb, fi_eq and fi_ctrl. No timing report of fi_fft, fi_ls, fi_finterp or fi_tinterp was at hand, so the block of each of these units was chosen from the RTL structure as its deepest arithmetic pipeline, and not from make synth.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 16 12 26 10 36
 
-   * - Figure
+   * - Block
+     - Unit
+     - Top module, parameters
+     - Cells
+     - Reason
+   * - fi_pilot
+     - fi_pilot
+     - fi_pilot
+     - 17,959
+     - Whole unit
+   * - fi_loops
      - fi_loops
-   * - Standard cells after layout (without fill and tap cells)
-     - 20,845
-   * - Cell area, utilization
-     - 2,678.5 um2, 45.5 %
-   * - Setup slack, WC
-     - 770.2 ps
-   * - Hold slack, WC
-     - 62.9 ps
-   * - Setup slack, BC
-     - 1,587.3 ps
-   * - Hold slack, BC
-     - 24.2 ps
-   * - Signal nets, unrouted
-     - 21,138, 0
-   * - Detailed router violations
-     - 0
-   * - Run time, peak memory
-     - 2 h 8 min on 3 threads, 6.4 GB (detailed routing)
+     - fi_loops
+     - 37,402
+     - Whole unit
+   * - fi_ingress_meas
+     - fi_ingress
+     - fi_ingress_meas
+     - 22,681
+     - Worst paths, cfg_pwr_log2win to u_meas.window_count_reg
+   * - fi_search_peak
+     - fi_search
+     - fi_search_peak
+     - 4,342
+     - Worst paths, cfg_fft_log2 to u_peak.hist_reg
+   * - fi_cpml_final
+     - fi_cpml
+     - fi_cpml_final
+     - 5,964
+     - Worst paths into a sub-module, cfg_gate to u_final.pos_reg
+   * - fi_fft_twmul
+     - fi_fft
+     - fi_fft_twmul, IN_W 18, OUT_W 18
+     - 8,497
+     - Twiddle multiplier of the second SDF stage, from the RTL structure
+   * - fi_fft_bank
+     - fi_fft
+     - fi_ram_sp, WIDTH 128, DEPTH 3276, ADDR_W 12
+     - 2,824
+     - One bank of the page ring, 52 fakeram7_256x32
+   * - fi_ssb_sss
+     - fi_ssb
+     - fi_ssb_sss
+     - 21,630
+     - Worst paths, u_sss.cs_im_reg to u_sss.sq_im_reg
+   * - fi_ls_cordic
+     - fi_ls
+     - fi_cordic, W 18, ITER 16, ANGLE_W 16, VECTORING 1
+     - 12,954
+     - CORDIC of u_tail.u_meas, from the RTL structure
+   * - fi_finterp_plan
+     - fi_finterp
+     - fi_finterp_plan
+     - 6,191
+     - Phase plan with its phasor, from the RTL structure
+   * - fi_tinterp_bank
+     - fi_tinterp
+     - fi_ram_sp, WIDTH 512, DEPTH 3276, ADDR_W 12
+     - 10,989
+     - One entry of the row store (u_rows), 26 fakeram7_256x256, from the RTL structure
+   * - fi_eq_qnorm
+     - fi_eq
+     - fi_eq_bnorm, N 16, W 36, TRUNC 0
+     - 8,363
+     - Worst paths, in_q to u_load.u_qnorm.lrs_1_reg, at half of its 32 entries
+   * - fi_ctrl_commit
+     - fi_ctrl
+     - fi_ctrl_commit
+     - 8,072
+     - Worst paths, page_drop_slot through u_jobs.u_commit to u_jobs.commit_amount_reg
 
-The timing is from the extracted parasitics of the final layout with propagated clocks.
+Some sub-modules that hold the worst paths could not be laid out as they are. fi_eq_load (u_load) has 169,468 cells in make synth and no size parameter, so the block is its normalizer u_qnorm at 16 entries instead of 32 (16,247 cells at 32). Its leading-sign tree is one level shallower than in the unit. fi_ctrl_jobs (u_jobs) synthesizes to 103,339 cells in the flow and has no size parameter, so the block is its combinational commit decision u_commit, which has no clock port. fi_finterp_filter multiplies 128 pairs of 16-bit coefficient and sample words in one cycle, which at the size of fi_cmul_16 (four such products in 7,387 cells) comes to about 236,000 cells. Its flow synthesis was stopped, and fi_finterp is represented by its phase plan. The arithmetic of fi_tinterp is in fi_tinterp itself and its only sub-modules are the stores. fi_fft_twiddle at the second stage has 36,485 cells, so only one of its four multipliers is laid out.
+
+The table below names for each block the paths that leave it. The input or output delay of the constraint file stands in for the unit's logic on the other side of these ports, so their slack is not that of the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Block
+     - Paths that leave the block
+   * - fi_ingress_meas
+     - Inputs through logic to registers. The worst path of the unit starts at the unit input cfg_pwr_log2win and is the same in the block.
+   * - fi_search_peak
+     - Inputs through logic to registers, peak_count from registers through logic. In the unit the worst path starts at cfg_fft_log2 and passes through fi_search before it enters u_peak.
+   * - fi_cpml_final
+     - Inputs through logic to registers. The worst path into u_final starts at the unit input cfg_gate and is the same in the block.
+   * - fi_fft_twmul
+     - Inputs through the first multiplier stage to its registers. In the unit in_re and in_im come from registers of fi_fft_twiddle, so the block adds 555.6 ps in front of them, and cos and sin come from the table of fi_fft_sincos.
+   * - fi_fft_bank, fi_tinterp_bank
+     - Address, enable and write data to the macro pins, and read data from the macros through the column multiplexer to rdata
+   * - fi_ssb_sss
+     - Inputs through logic to the accumulators. The worst path of the unit is between registers inside the block.
+   * - fi_ls_cordic
+     - Inputs through the pre-rotation to the registers of the first iteration
+   * - fi_finterp_plan
+     - Inputs through logic to registers, and unit_space from inputs and registers through logic
+   * - fi_eq_qnorm
+     - in_data through the leading-sign count to lrs_1_reg. In the unit the sum logic of fi_eq_load precedes it.
+   * - fi_ctrl_commit
+     - Every path, from input to output. The constraint file leaves 1,666.8 ps for its logic, while the path of the unit, from the input page_drop_slot to commit_amount_reg, has 2,222.4 ps less the setup time of the flop.
+
+Results of ``make pnr`` with ``NUM_CORES=4`` follow. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. No block has finished on this revision. The first layout of fi_pilot was stopped by the memory limit of the machine in detailed routing, and fi_search_peak was stopped in detailed routing with 164 violations left after three of the router's iterations, so that no more than two layouts ran at once. On an earlier revision, before the numerology conversion states were added, fi_loops passed with 20,845 cells, +770.2 ps setup and +24.2 ps hold slack at the worst corner, in 2 h 8 min on 3 threads and 6.4 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 9 7 7 6 7 7 7 7 7 8 8 8
+
+   * - Block
+     - Unit
+     - Cells
+     - Area (um2)
+     - Util. (%)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Unrouted nets
+     - Router violations
+     - Run time
+     - Peak memory
+   * - fi_pilot
+     - fi_pilot
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_loops
+     - fi_loops
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_ingress_meas
+     - fi_ingress
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_search_peak
+     - fi_search
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_cpml_final
+     - fi_cpml
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_fft_twmul
+     - fi_fft
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_fft_bank
+     - fi_fft
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_ssb_sss
+     - fi_ssb
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_ls_cordic
+     - fi_ls
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_finterp_plan
+     - fi_finterp
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_tinterp_bank
+     - fi_tinterp
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_eq_qnorm
+     - fi_eq
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - fi_ctrl_commit
+     - fi_ctrl
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+
+fi_pilot and fi_loops are laid out whole. Of fi_ingress, u_align, u_nco and the logic of fi_ingress itself were not laid out. Of fi_search, u_mix, the half-band filters (u_hb), u_sat, u_corr, u_norm and the logic of fi_search itself were not laid out. Of fi_cpml, u_corr, u_search and the logic of fi_cpml itself were not laid out. Of fi_fft, u_capture, u_inbuf, u_output, u_hdr, the SDF stages apart from one twiddle multiplier and the page ring apart from one bank were not laid out. Of fi_ssb, u_rd, u_ls, u_cmac, u_eq, u_out, u_gold and the logic of fi_ssb itself were not laid out. Of fi_ls, only the CORDIC of u_tail.u_meas was laid out, and u_setup, u_front, u_corr, u_resid, the rest of u_tail and the three FIFOs were not. Of fi_finterp, u_filter and the logic of fi_finterp itself were not laid out. Of fi_tinterp, the interpolation logic, the other five entries of the row store and the six covariance stores (u_cov) were not laid out. Of fi_eq, every part was left out except the normalizer u_load.u_qnorm, and that at half its size. Of fi_ctrl, every part was left out except the commit decision u_jobs.u_commit.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
@@ -520,4 +811,4 @@ Gate-level check
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress and fi_ctrl only.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. No layout block has finished make pnr on the current revision, and only fi_loops has been laid out on an earlier one, so the routed timing and the hold slack of every unit are not known. Even when every block passes, the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named under Layout. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress and fi_ctrl only.
