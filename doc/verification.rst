@@ -469,6 +469,74 @@ Most lines that fi_loops misses are entries of the span reciprocal of the pilot 
 
 In ``.ci/run`` the unit tests under coverage took 201 s with four at a time, the slowest (test_chest) 135 s.
 
+Mutants
+-------
+
+``make mutants`` runs the fault table ``dv/mutants/mutants.tsv``. Each row names one RTL line (file, line number and text), the same line with one fault, and the unit test that must catch it. The lines were drawn with shuf across the units by ``scripts/mutants_draw.py``, half of them in control logic, and each fault was taken from the fixed list of operators in that script. Later draws only add rows, and a row leaves the table only when it does not build or its line is gone.
+
+Every unit test that the table uses first runs on an unmodified copy of the tree, and the rows of a test that fails there are not run. Each row is then applied to its own copy under build/mutants and its test runs there, longest tests first and ``JOBS`` rows at a time. The copies compile through one ccache (build/ccache, or the cache named by ``CCACHE_DIR``), so only the objects that a fault changes are compiled again. A row is killed when its test reports a failure, exits with an error or stops on its cycle watchdog. A wall-clock time-out of 20 minutes is not a kill, and a row whose copy gets a Verilator error on an RTL file does not build, even where its test script counts that as a failed check.
+
+The first failure that a testbench reports decides its row, so the rest of the test is stopped there. The runner looks every five seconds for a line that starts with ``FAIL``, ``ERROR`` or ``TEST name FAIL``, a ``FAIL`` or ``FAILED`` after a colon, ``Assertion failed`` or a Verilator ``%Error``, in the output of the test and in its simulation logs (build logs apart). A test whose run on the unmodified tree prints such a line always runs to its end.
+
+A row whose fault is proved equivalent to the original at the shipped parameters is resolved. Its proof is listed in ``dv/mutants/proofs.txt`` and runs instead of the test on every run, beside the rows, with a limit of ``MUTANT_PROOF_TIMEOUT`` seconds (3,600 by default). A row that is unproved, or proved only at a reduced size, can only be waived in ``dv/mutants/waivers.txt`` with its reason, and at most two rows may be waived. A waived row with a proof still runs it. A survivor listed in ``dv/mutants/KNOWN_SURVIVING`` is reported as a known issue and does not fail the run. That list is empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 34 24 12
+
+   * - Row
+     - Fault
+     - Proof
+     - Parameters
+     - State
+   * - M06
+     - busy of fi_loops_mul reset to one
+     - SymbiYosys miter of the original and the mutated module, unbounded (ABC PDR). Busy and the product must agree from the first start after reset, which ``a_mul_order`` of fi_loops_sva checks in simulation.
+     - A_W 32, K_W 12, as in fi_loops
+     - proved
+   * - M19
+     - write pointer of fi_eq_dline reset to all ones
+     - eqy, k-induction to depth 18. The output is compared where the valid chain beside the line takes it.
+     - W 257, N 16, the smallest line kept in RAM. The proof at the largest line (542 x 50) did not finish within an hour.
+     - waived
+   * - M26
+     - one more turn of the antenna loop of fi_ls_front
+     - eqy, sat strategy on matched registers
+     - REC_W 538, COMB_W 515, SPACE_W 8, as in fi_ls
+     - proved
+
+The run prints one line per row and closes with ``mutants: K killed, P proved equivalent, W waived, S survived, N known survivors, F not run, not building or unproved, of R``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - State
+     - Meaning
+     - Fails the run
+   * - killed
+     - The test caught the fault.
+     - no
+   * - proved
+     - The proof of proofs.txt holds at the shipped parameters.
+     - no
+   * - waived
+     - The row is in waivers.txt, and its proof, where it has one, holds.
+     - no
+   * - survived
+     - The test passed or ran into its wall-clock limit.
+     - unless listed in KNOWN_SURVIVING
+   * - nobuild, gone
+     - The mutated copy does not build, or the row's line no longer holds its text.
+     - yes
+   * - proof-failed, unproved, not-run
+     - The proof failed, timed out or ended undecided, a reduced-size proof has no waiver, or the test fails on the unmodified tree.
+     - yes
+
+An RTL change that moves lines leaves rows pointing at other text. ``MUTANT_CHECK_ONLY=1 make mutants`` compares every row with its line without building anything and lists the rows that no longer match. ``python3 scripts/mutants_draw.py --relocate`` then moves each of them to the line that now holds its text.
+
+The last run of ``make mutants`` (two jobs, alone, with an empty compiler cache) gave 27 killed, 2 proved equivalent (M06 and M26) and 1 waived (M19) of the 30 rows, with no survivor. Every killed row was stopped at its first reported failure, 20 to 166 s after its copy was made, and the whole run took 31 minutes on a loaded machine.
+
 Results
 -------
 

@@ -44,14 +44,14 @@ Flatiron-IRX is the inner receiver of one 5G NR downlink carrier: four receive a
 
 ## Use
 
-The test command is `make lint elab test mutants coverage formal cover_top`, which is also what `.ci/run` calls after installing its tools and Python packages.
+The test command is `make lint elab test mutants coverage formal cover_top`. `.ci/run` installs its tools and Python packages and then runs the same targets, formal beside the mutants and coverage beside the cover points, each with its own log, and with one compiler cache (ccache) for every Verilator build.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys (read_slang) reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | every unit test and the top-level tests |
-| `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
+| `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test, and the equivalence proofs of `dv/mutants/proofs.txt` |
 | `make coverage` | line and branch coverage of the unit tests, at least 90% of each |
 | `make formal` | SymbiYosys proofs of `dv/formal` and Verilator builds of the same properties |
 | `make cover_top` | cover points of the top-level testbench from Verilator's `--coverage-user` data |
@@ -94,10 +94,10 @@ Each figure names the make target that measured it.
 | tests | 5,144 checks passed, 0 failed, all 88 top-level tests pass | every test passes | `make test` |
 | RTL line and branch coverage of the unit tests | 98.9% of lines, 98.9% of branches (exclusions with their reasons in `dv/coverage/exclusions.txt`) | 90% | `make coverage` |
 | formal proofs and their SVA builds | 20 passed, 0 failed | | `make formal` |
-| mutants | 27 killed, 2 waived (proved equivalent), 1 known survivor (M26) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
+| mutants | 27 killed, 2 proved equivalent (M06, M26), 1 waived (M19, proved at a reduced size) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
 | cover points of the test plan | 164 of 170 bins hit | every bin | `make cover_top` |
 
-These figures are from `.ci/run` on a clean clone with an empty home folder, which took 37 minutes on eight cores (`make mutants` about 17 of them).
+These figures are from `.ci/run` on a clean clone with an empty home folder, which took 37 minutes on eight cores (`make mutants` about 17 of them). The mutant row comes from a later run of `make mutants` alone with two jobs.
 
 ### Synthesis
 
@@ -129,7 +129,7 @@ Features, targets and tests that are not finished, each with its reason.
 - `make pnr` has not been run on this revision. Only fi_loops was laid out, on an earlier revision. The whole design was timed from boundary timing models of its units (doc/implementation.rst), not as one netlist, without wire load, and not for hold. The fi_eq line of the synthesis table comes from a run before its last small change (see the notes under the table). The gate-level check from X (`make gate_check`) covers the fi_ingress and fi_ctrl netlists only, and no synthesized netlist has run a top-level test.
 - fi_eq is the largest unit (1,568,986 cells, about 144,000 flops). Its block-normalization shifters, A loading and MSE stage work once per solve, so they idle every other cycle at ranks 3 and 4 and could be shared. It is synthesized in parts, so constants are not propagated across part boundaries.
 - The loop-fusion changes (placement epoch and the span mean of the pilot CFO) grew fi_loops from 28,734 to 38,128 cells, most of it in the weighted-sum pipeline, the reciprocal table and the partial products of the mean.
-- `make mutants` does not meet its target. M26 survives its test and is listed in `dv/mutants/KNOWN_SURVIVING`. It is equivalent (the extra loop turn reads and writes outside both vectors), proved by `dv/mutants/eqy/m26_eqy.sh` run by hand, but both waivers are taken by M06 and M19, so it cannot be waived. Listed survivors are reported and do not fail the run. M06 is proved with SymbiYosys rather than eqy or mcy, and M19 is proved at 257 x 16, the smallest delay line kept in RAM, because the proof at the largest instance (542 x 50) did not finish within an hour.
+- M19, the one waived mutant, is proved equivalent at 257 x 16 only, the smallest delay line kept in RAM, because the proof at the largest instance (542 x 50) did not finish within an hour. M06 is proved with a SymbiYosys miter of the original and the mutated module rather than with eqy or mcy.
 - `make cover_top` hits 164 of the 170 cover points. The bins never hit are listed with their reasons in doc/verification.rst.
 - The line coverage of 98.9% counts as excluded the code that only an input refused at commit can reach, each exclusion with the refusing check (96.5% without those, on an earlier revision). Reachable lines still missed include 13 of the 39 entries of the fi_loops span reciprocal table and a few saturation arms (doc/verification.rst).
 - The placement epoch is two bits wide, so an estimate or page delayed across exactly four placements would be taken as current. The span mean of the pilot CFO leaves out the FFT-window offsets at the two ends of the span and the longer cyclic prefix inside it, each about 2% of the residual at most. The fi_ctrl formal harness ties the epoch to zero, so the stale-page rule is checked in simulation only.
