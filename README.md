@@ -24,12 +24,12 @@ Flatiron-IRX is the inner receiver of one 5G NR downlink carrier: four receive a
 - Four AXI4-Stream sample inputs with lane alignment, 32-bit NCO derotation, sample slip and insert, clip detection and power measurement. A flush keeps the samples already accepted and discards held commands.
 - PSS search over three N_ID2 and nine frequency hypotheses (+/-40 kHz): 16-sample partial sums against a quantized replica in mirrored pairs, rotations shared between the plus and minus hypotheses over a 44-cycle window, history and pair sums in RAM, one replica energy per N_ID2, four coherent segments combined noncoherently and across antennas, a ranked list of eight peaks.
 - CP maximum-likelihood timing and fractional-CFO estimation on every symbol with the normalized-correlation gate, a drift tracker and a multi-symbol acquisition accumulator.
-- Second-order frequency and timing loops that fuse CP, pilot and TRS inputs, each against the loop state of its own symbol (a pilot CFO against the mean frequency over its span), one timing and phase reference per slot, NR per-symbol carrier phase compensation, and a placement epoch that keeps estimates of an earlier placement out of the loops.
+- Second-order frequency and timing loops that fuse CP, pilot and TRS inputs, each against the loop state of its own symbol (a pilot CFO against the mean frequency over its span), one timing and phase reference per slot, NR per-symbol carrier phase compensation, and a placement epoch that keeps estimates of an earlier placement out of the loops. A placement waits while anything of the epoch it would reuse is still in the block (`TL_POS.PLACE_PENDING`).
 - Four streaming FFT pipelines (256 to 4096 points) in block floating point, written into an 18-page symbol ring in SRAM macros.
 - SSS detection over 336 N_ID1, PBCH DMRS over eight hypotheses, PBCH MMSE equalization on m_pbch.
 - Descriptor-driven PDSCH, PDCCH and TRS reference signals: Gold sequences with jump-ahead and a sequence reference offset, CDM despreading, 4x4 interference-plus-noise covariance per bundle, delay spread and Doppler, with work items of one RS symbol streamed back to back.
 - Frequency interpolation with built-in linear, second-order, cubic and piecewise-parabolic kernels and two loadable sets, time interpolation by hold, linear or Jakes-Wiener weights.
-- MMSE-IRC, MMSE and ZF equalization with LDL solves, one 4x4 solve every two cycles or one 2x2 every cycle, per-element or per-pair weights, SINR and an ill-conditioning flag.
+- MMSE-IRC, MMSE and ZF equalization with LDL solves, one 4x4 solve every two cycles or one 2x2 every cycle, per-element or per-pair weights, SINR and an ill-conditioning flag. The stages that work once per solve (normalizations, A loading, MSE) are folded over the two cycles of a 4x4 solve.
 - AXI4-Lite registers, a 16-entry job queue with shadow configuration applied at slot boundaries, page ownership, HOLD jobs, m_meas records that never stall the queue (`MEAS_LIMIT`) and two interrupts. The register header is `sw/fi_irx_regs.h`.
 
 ## Layout
@@ -96,7 +96,7 @@ Each figure names the make target that measured it.
 | RTL line and branch coverage of the unit tests | 98.9% of lines, 98.9% of branches (exclusions with their reasons in `dv/coverage/exclusions.txt`) | 90% | `make coverage` |
 | formal proofs and their SVA builds | 20 passed, 0 failed | | `make formal` |
 | mutants | 27 killed, 2 proved equivalent (M06, M26), 1 waived (M19, proved at a reduced size) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
-| cover points of the test plan | 164 of 170 bins hit | every bin | `make cover_top` |
+| cover points of the test plan | 170 of 170 bins hit (before the placement hold was merged) | every bin | `make cover_top` |
 
 These figures are from `.ci/run` on a clean clone with an empty home folder, which took 37 minutes on eight cores (`make mutants` about 17 of them). The mutant row comes from a later run of `make mutants` alone with two jobs.
 
@@ -116,24 +116,46 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ls | 420,228 | 65,269 | 32,683 | 76 | +790.7 |
 | fi_finterp | 398,090 | 52,955 | 20,220 | 12 | +951.8 |
 | fi_tinterp | 410,374 | 496,585 | 16,311 | 396 | +994.0 |
-| fi_eq | 1,568,986 | 232,805 | 143,881 | 217 | +434.0 |
+| fi_eq | 1,500,030 | 223,658 | 135,119 | 217 | +654.8 |
 | fi_ctrl | 124,566 | 16,495 | 12,567 | 12 | +248.1 |
 | fi_irx, linked | 3,812,923 | 1,364,980 | 302,825 | 1,827 | +248.1 (+656.0 between units) |
 
-The lines of fi_search, fi_cpml, fi_loops and fi_fft were measured on the current RTL. Those of fi_ctrl and fi_ls were measured before the placement hold (about 90 flops of epoch tracking and 53 flops of requested placement in fi_ctrl, two ports and a clear of the kept RS symbol in fi_ls) and have not been synthesized since. Those of fi_ingress, fi_ssb, fi_pilot, fi_finterp and fi_tinterp come from an earlier revision whose RTL for these units differs only in the two epoch bits added to the timeline event and the page header, which reach fi_ingress and fi_ssb. fi_eq was measured before its last small change (the lower triangle of the MSE stage) and has not been synthesized since. The link uses the lines of this table. fi_search had 501,338 cells before its redesign.
+fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. fi_loops and fi_eq were measured on the current RTL. fi_cpml and fi_fft were measured before the placement hold added a lost-event report to each (one registered pulse with its epoch). fi_ctrl and fi_ls were measured before the placement hold (about 90 flops of epoch tracking and 53 flops of requested placement in fi_ctrl, two ports and a clear of the kept RS symbol in fi_ls), and the fi_ctrl path with the least slack has not been timed since. fi_finterp and fi_tinterp come from an earlier revision. Their own RTL has not changed since, but they were not synthesized again. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier fi_eq figures. fi_search had 501,338 cells before its redesign.
+
+### Layout
+
+`make pnr` lays out the blocks of `syn/pnr_blocks.txt` one or two at a time (`PNR_PARALLEL`), every block from `syn/config.mk` and `syn/constraint.sdc`. The whole block has about 3.8 million cells in `make synth`, far above the 40,000 cells that the flow lays out in hours on these machines, so the list holds fi_pilot and fi_loops whole, one sub-module of every other unit (the one with its worst setup paths in `make synth` where that report existed, at a reduced size where its parameters allow) and two RAM banks with their macros. doc/implementation.rst gives the list, the paths that leave each block and the parts of each unit that are not laid out. A block passes with every net routed, no detailed-router violation and no negative setup or hold slack at WC and BC from extracted parasitics.
+
+| block | unit | cells | result |
+| --- | --- | --- | --- |
+| fi_pilot | fi_pilot | 17,959 (flow synthesis) | not finished: the first run was stopped by the kernel for lack of memory in detailed routing (5.1 GB peak, 310 violations at 50%), the second was still routing when this revision was committed |
+| fi_loops | fi_loops | 37,402 | not finished: stopped in global routing after 3 h 7 min for lack of time; after clock-tree synthesis, with estimated parasitics, +429.7 ps setup at WC and +0.07 ps hold at BC |
+| fi_search_peak | fi_search | 4,342 | not finished: stopped in detailed routing with 164 violations after three passes, to keep two layouts on the machine |
+| the other ten blocks | every other unit | 2,824 to 22,681 | not run |
+
+## Release status
+
+Release 1.0 is not declared. The design has every feature of the specification, and the placement-epoch wrap is closed in the RTL, but these remain before the release:
+
+- A placement can lose the first symbol of the new timeline (listed below), which is known data loss.
+- `make pnr` has not passed on any block of this revision (see Layout above).
+- The netlist checks are not complete. `make gate_check` has run on six of the twelve unit netlists and `make gate_top` fails on the two netlists it has run on (see below).
+- The synthesis lines of fi_cpml, fi_fft, fi_ls, fi_ctrl, fi_finterp and fi_tinterp and the linked design are not from the current RTL.
 
 ## Known issues
 
 Features, targets and tests that are not finished, each with its reason.
 
+- A placement written while fi_fft or fi_cpml already holds two pending timeline events loses the first event of the new placement. Its symbol gets no page and no CP estimate, and the checker assertion `a_events_fit` of fi_fft fires. It happens when the GO falls in the cyclic prefix of a symbol while the next one is announced, about 5% of the time at the 30 kHz sample pace, and was shown in a simulation at 12 cycles a sample (GO 7 samples into the CP of symbol 7 of slot 3). No test of the suite reaches it. fi_ctrl counts the lost event out of its hold, so the placement hold does not wait for it.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
-- `make pnr` has not been run on this revision. Only fi_loops was laid out, on an earlier revision. The whole design was timed from boundary timing models of its units (doc/implementation.rst), not as one netlist, without wire load, and not for hold. The fi_eq line of the synthesis table comes from a run before its last small change (see the notes under the table). The gate-level check from X (`make gate_check`) has run on the fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb and fi_pilot netlists only, and no synthesized netlist has run a top-level test.
-- fi_eq is the largest unit (1,568,986 cells, about 144,000 flops). Its block-normalization shifters, A loading and MSE stage work once per solve, so they idle every other cycle at ranks 3 and 4 and could be shared. It is synthesized in parts, so constants are not propagated across part boundaries.
+- `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) fails on the fi_ingress netlist with 120 of 206 checks wrong (the search peak indices are 7 to 9 samples late) and on the fi_cpml netlist with 102 wrong. The cause has not been found. The fi_ssb netlist did not build, and the other units were not run, because one build takes 37 to 51 minutes here.
+- `make gate_check` has run on the fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb and fi_pilot netlists only. It cuts each netlist to the cone of its watched outputs with a script of its own (`dv/gate/gate_cone.py`) rather than with Yosys.
+- The placement hold rests on a timing bound for the inputs that fi_loops queues out of sight of fi_ctrl (256 quiet cycles), which the bound checker of fi_irx asserts in simulation and no proof covers. A placement on a timeline far in the past can therefore wait until fi_loops has caught up. The hold itself is checked in simulation only. The fi_ctrl_jobs harness proves the stale-page rule with a free epoch.
+- The specification does not say when an estimate entry that no data symbol lists is freed ("when the last data symbol that lists it is done, and when its job ends"). The RTL frees it once the estimate is complete and the model at the end of its job, so the fi_ls order differs when a waiting job could take the entry (dv/tb/FAILURES.md, entry 5). No test of the suite depends on it.
+- fi_eq is still the largest unit (1,500,030 cells). Its covariance path in fi_eq_fac (normalization, 16 shifters, trace) takes a covariance at most every other cycle and could be folded like the A loading. It is synthesized in parts, so constants are not propagated across part boundaries.
 - The loop-fusion changes (placement epoch and the span mean of the pilot CFO) grew fi_loops from 28,734 to 38,128 cells, most of it in the weighted-sum pipeline, the reciprocal table and the partial products of the mean.
 - M19, the one waived mutant, is proved equivalent at 257 x 16 only, the smallest delay line kept in RAM, because the proof at the largest instance (542 x 50) did not finish within an hour. M06 is proved with a SymbiYosys miter of the original and the mutated module rather than with eqy or mcy.
-- `make cover_top` hits 164 of the 170 cover points. The bins never hit are listed with their reasons in doc/verification.rst.
 - The line coverage of 98.9% counts as excluded the code that only an input refused at commit can reach, each exclusion with the refusing check (96.5% without those, on an earlier revision). Reachable lines still missed include 13 of the 39 entries of the fi_loops span reciprocal table and a few saturation arms (doc/verification.rst).
-- The placement epoch is two bits wide, and fi_ctrl holds a placement while anything of the epoch it would reuse is in the block (doc/registers.rst, Placement hold). For the inputs that fi_loops queues out of its sight, the hold rests on a timing bound (256 quiet cycles) that the bound checker of fi_irx asserts in simulation and no proof covers. A placement on a timeline far in the past can therefore wait until fi_loops has caught up. The hold itself is checked in simulation only. The fi_ctrl_jobs harness proves the stale-page rule with a free epoch.
 - The span mean of the pilot CFO leaves out the FFT-window offsets at the two ends of the span and the longer cyclic prefix inside it, each about 2% of the residual at most.
 - The RS estimates get a fixed gain per FFT size (doc/numerics_chest.rst), so a symbol with nearly all its energy in less than about one PRB could saturate them.
 - The implementation loss at N = 4096 is measured on one seed (two counted slots a point). At ranks 3 and 4 a few nearly singular elements can move one slot's figure by up to 0.07 dB, so the per-slot check depends on the seed.
