@@ -132,7 +132,7 @@ Second review
 Review of the changes
 ---------------------
 
-The redesigned search, the folded equalizer, the overlapping fi_ls work items, the exact loop fusion with the front-end flush and the m_meas drop rule were reviewed against the requirements in the same way.
+The redesigned search, the folded equalizer, the overlapping fi_ls work items, the exact loop fusion with the front-end flush, the m_meas drop rule and the placement hold were reviewed against the requirements in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -173,3 +173,18 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
      - minor
      - The interface section states the RTL's behaviour: vectors that leave fi_ingress while flush is high keep their sample index but reach no clip count, power window or search step, the first vector after the flush starts the power window, the search mixer phase and the half-band stages, and a flush clears the clip counts.
      - ``flush_clip`` in ``make test_top`` reads CLIP0 to CLIP3 and PWR0 to PWR3 after a flush in traffic and compares them with the bit-true model, which follows the text (passes)
+   * - CR7
+     - The timeline is placed four times while m_eq holds a page of the first placement: the two-bit epoch of that page equals the current one again, so its page start, page drop and the pilot CFO of fi_ls are taken as current.
+     - corruption
+     - fi_ctrl holds a placement while anything of the epoch it would reuse is in the block (events in fi_fft and fi_cpml, busy pages, loop inputs), and fi_ls drops its kept RS symbol when a placement starts its epoch again. TL_POS.PLACE_PENDING shows the hold.
+     - ``epoch_wrap`` and ``epoch_pending_flush`` in ``make test_top`` (pass), the placement test of ``make test_ctrl`` (passes), the epoch checkers of fi_ctrl and fi_irx, and the fi_ctrl_jobs proof with a free epoch in ``make formal`` (passes)
+   * - CR8
+     - A GO written 7 samples into the cyclic prefix of a symbol at 12 cycles a sample: fi_fft's two-deep event queue is full, the first event of the new placement is dropped without a page start or drop, its count in fi_ctrl never returns to zero and the third later placement waits for ever.
+     - hang
+     - fi_fft and fi_cpml report every event their queue drops, with its epoch, and fi_ctrl counts it out.
+     - ``t_lost_event`` in ``make test_ctrl`` (passes) and the lost-event assertions of the fi_irx epoch checker; the case itself is not in the top-level suite
+   * - CR9
+     - The same GO: the dropped event is the first symbol of the new placement, which gets no page and no CP estimate.
+     - corruption
+     - None yet. The loss is listed in the README.
+     - no test; the fi_fft checker assertion ``a_events_fit`` fires in the case
