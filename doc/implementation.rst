@@ -683,7 +683,7 @@ The table below names for each block the paths that leave it. The input or outpu
    * - fi_ctrl_commit
      - Every path, from input to output. The constraint file leaves 1,666.8 ps for its logic, while the path of the unit, from the input page_drop_slot to commit_amount_reg, has 2,222.4 ps less the setup time of the flop.
 
-Results of ``make pnr`` with ``NUM_CORES=4`` follow. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. No block has finished on this revision. The first layout of fi_pilot was stopped by the memory limit of the machine in detailed routing, and fi_search_peak was stopped in detailed routing with 164 violations left after three of the router's iterations, so that no more than two layouts ran at once. On an earlier revision, before the numerology conversion states were added, fi_loops passed with 20,845 cells, +770.2 ps setup and +24.2 ps hold slack at the worst corner, in 2 h 8 min on 3 threads and 6.4 GB.
+Results of ``make pnr`` with ``NUM_CORES=4`` follow. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. No block has finished on this revision. The first layout of fi_pilot was stopped by the memory limit of the machine in detailed routing, and fi_search_peak was stopped in detailed routing with 164 violations left after three of the router's iterations, so that no more than two layouts ran at once. fi_loops was stopped in global routing after 3 h 7 min for lack of time. After clock-tree synthesis, with parasitics estimated from placement, it had +429.7 ps setup slack at WC and +0.07 ps hold slack at BC. A second layout of fi_pilot was still routing when this revision was committed. On an earlier revision, before the numerology conversion states were added, fi_loops passed with 20,845 cells, +770.2 ps setup and +24.2 ps hold slack at the worst corner, in 2 h 8 min on 3 threads and 6.4 GB.
 
 .. list-table::
    :header-rows: 1
