@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# applies each row of dv/mutants/mutants.tsv to a copy of the tree and runs its test;
-# with no unit named, every row is taken
+# applies each row of dv/mutants/mutants.tsv to a copy of the tree and runs its test,
+# every row when no unit is named
 set -u
 cd "$(dirname "$0")/.."
 root=$PWD
