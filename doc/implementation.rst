@@ -548,7 +548,31 @@ Gate-level check
 
 ``make gate_check`` passed on the fi_ingress and fi_ctrl netlists: every checked output was known in all 65 checked cycles of each, and every port that must be idle in reset was low. With aresetn held high from the start instead, the fi_ctrl testbench reports an unknown output in every cycle.
 
+Gate-level top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a make synth run of this revision. The machine was shared with other builds and layout runs at a load average of 20 to 30 on eight cores, so the wall times depend on that load, and the CPU times are listed as well. The RTL build of the same testbench took 404 s on a less loaded machine, and gate_smoke takes 40 to 60 s of CPU time on the RTL. Every run needed less than 0.03 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 11 17 12 17 31
+
+   * - Unit
+     - Netlist cells
+     - Build, wall (CPU)
+     - Build peak memory
+     - Run, wall (CPU)
+     - Result
+   * - fi_pilot
+     - 17,650
+     - 1,443 s (947 s)
+     - 1.62 GB
+     - 315 s (243 s)
+     - passes, 206 checks
+
+The netlist of fi_pilot passes, with every output equal to the model.
+
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress and fi_ctrl only.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only fi_loops has been laid out, on an earlier revision, so the layout, the hold slack and the routed timing of every other unit are not known. No unit was synthesized with ``EFFORT=full``. The gate-level check from X has been run on fi_ingress and fi_ctrl only. The top-level test on unit netlists has run on fi_pilot only.

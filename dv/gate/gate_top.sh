@@ -67,7 +67,7 @@ fi
 
 # figures
 wall() {
-  [ -s "$1" ] || return
+  [ -s "$1" ] || { echo -; return; }
   awk -F': ' '/Elapsed \(wall clock\)/ {
     n = split($2, t, ":"); s = 0
     for (i = 1; i <= n; i++) s = s * 60 + t[i]
@@ -75,13 +75,13 @@ wall() {
   }' "$1"
 }
 peak() {
-  [ -s "$1" ] || return
+  [ -s "$1" ] || { echo -; return; }
   awk -F': ' '/Maximum resident set size/ { printf "%.2f", $2 / 1048576 }' "$1"
 }
 cells_count=$(grep -c "_ASAP7_75t_R \|^ *fake[a-z0-9_]* " $netlist $parts | awk -F: '{ n += $NF } END { print n }')
 result=$(grep -m 1 "^TEST $test " "$out/run.log" 2>/dev/null)
 if [ $build_status -ne 0 ]; then
-  tail -n 30 "$out/build.log"
+  grep -m 10 "%Error" "$out/build.log"
   verdict="FAILED, build"
 elif [ $run_status -eq 124 ]; then
   verdict="FAILED, time-out after ${GATE_TIMEOUT:-14400} s"
