@@ -928,7 +928,49 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
 
 The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (13 s, 12 s, 954 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) pass as well with ``GATE_CONE=0``. Without reset, each testbench reports an unknown watched output in every checked cycle.
 
+Gate-level top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a make synth run of this revision. The machine was shared with other builds and layout runs at a load average of 20 to 30 on eight cores, so the wall times depend on that load, and the CPU times are listed as well. The RTL build of the same testbench took 404 s on a less loaded machine, and gate_smoke takes 40 to 60 s of CPU time on the RTL. Every run needed less than 0.03 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 11 17 12 17 31
+
+   * - Unit
+     - Netlist cells
+     - Build, wall (CPU)
+     - Build peak memory
+     - Run, wall (CPU)
+     - Result
+   * - fi_pilot
+     - 17,650
+     - 1,443 s (947 s)
+     - 1.62 GB
+     - 315 s (243 s)
+     - passes, 206 checks
+   * - fi_ingress
+     - 62,094
+     - 2,748 s
+     - 2.35 GB
+     - 1,083 s
+     - fails, 120 of 206 checks wrong (search peak indices 7 to 9 samples late)
+   * - fi_cpml
+     - 91,116
+     - 3,038 s
+     - 2.42 GB
+     - 922 s
+     - fails, 102 of 206 checks wrong
+   * - fi_ssb
+     - 118,397
+     - 2,205 s
+     - 3.04 GB
+     - not run
+     - the build failed
+
+The netlist of fi_pilot passes, with every output equal to the model. The netlists of fi_ingress and fi_cpml fail, and the cause has not been found. The fi_ssb build failed, and the other units were not run. The CPU times of these three builds were not recorded.
+
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. No layout block has finished make pnr on the current revision, and only fi_loops has been laid out on an earlier one, so the routed timing and the hold slack of every unit are not known. Even when every block passes, the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named under Layout. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb and fi_pilot only.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. No layout block has finished make pnr on the current revision, and only fi_loops has been laid out on an earlier one, so the routed timing and the hold slack of every unit are not known. Even when every block passes, the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named under Layout. No unit was synthesized with ``EFFORT=full``. The gate-level check from X has been run on fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb and fi_pilot only. The top-level test on unit netlists passes on fi_pilot, fails on fi_ingress and fi_cpml, and has not been run on the other units.
