@@ -156,7 +156,9 @@ Gate-level check
 
 ``make gate_check`` simulates the netlist of each unit from make synth with the ASAP7 standard-cell models and the project's macro models in Icarus. Every flop starts at X and the data inputs stay X throughout. Valid inputs are low, ready inputs are high, and the configuration inputs (cfg_*) hold the reset values of their registers. Each testbench (dv/gate/tb_gate_<unit>.v) applies reset for 16 cycles and checks that the top-level ports the unit drives are idle. It then requires every watched output to be 0 or 1 in that reset cycle and in the 64 cycles after reset. The watched outputs are the valid and ready of every port, the interrupts and flags, and the state that fi_ctrl reads back through a register at any time. Data words and fields qualified by a valid are not watched. The target is outside CI.
 
-Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (408,351 cells) does not build within 4 GB. dv/gate/gate_cone.py therefore cuts each netlist to the cells in the fan-in cone of the watched outputs, through flops, macros and part boundaries back to the unit's inputs, and leaves the cells themselves unchanged. A cell outside that cone cannot change a watched output, so the check gives the result of the whole netlist. fi_eq is checked as one design, its own netlist linked with the netlists of its ten parts (build/synth/fi_eq.<part>/netlist.v).
+Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (408,351 cells) does not build within 4 GB. dv/gate/gate_cone.py therefore cuts each netlist to the cells in the fan-in cone of the watched outputs, through flops, macros and part boundaries back to the unit's inputs, and leaves the cells themselves unchanged. The walk also stops at flops more than 82 stages away from every watched output, because a value held there cannot reach a watched output within the 80 clock edges of a run. A cell outside the cut cannot change a watched output during the run, so the check gives the result of the whole netlist.
+
+fi_eq is checked part by part. Linked with its ten parts, the cone of its watched outputs holds about a million cells (most of u_gram, u_wgt and u_load), and Icarus does not build it within 4 GB. Each part netlist (build/synth/fi_eq.<part>/netlist.v) therefore has its own testbench (dv/gate/tb_gate_eq_<part>.v) under the same rules, in which the inputs from the other parts are treated as ports (valids low, readies high, data X). The netlist of fi_eq's own logic runs the fi_eq testbench with the RTL of its parts, which dv/gate/fi_eq_parts.v wraps under the module names of the part netlists. A part is thus never checked against the gate-level outputs of its neighbours.
 
 .. list-table::
    :header-rows: 1
@@ -177,7 +179,7 @@ Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (40
    * - ``GATE_MEM_GB``, ``GATE_TIMEOUT``
      - Memory cap of every step (default 4) and time limit of a simulation (default 1,800 s)
 
-Every run writes build/gate/<unit>/ (with .rtl or .no_reset appended for those runs), and prints the cells kept, the build and run times and the peak memory of each step.
+Every run writes build/gate/<unit>/ (build/gate/fi_eq.<part>/ for a part, with .rtl or .no_reset appended for those runs), and prints the cells kept, the build and run times and the peak memory of each step.
 
 .. list-table::
    :header-rows: 1
@@ -204,11 +206,44 @@ Every run writes build/gate/<unit>/ (with .rtl or .no_reset appended for those r
    * - fi_pilot
      - none
      - setup_ready, pil_valid
+   * - fi_eq
+     - m_eq_tvalid
+     - idle, wi_ready, done_valid, rd_valid, ti_set_valid, ti_rd_valid, m_eq_tvalid, rep_valid
+   * - fi_eq.u_ctl
+     - none
+     - wi_ready, rd_valid, ti_set_valid, ti_rd_valid, fac_in_valid, el_valid, busy
+   * - fi_eq.u_fac
+     - none
+     - out_valid
+   * - fi_eq.u_fac_fifo
+     - none
+     - s_ready, m_valid, count
+   * - fi_eq.u_front
+     - none
+     - in_ready, tok_valid, side_valid
+   * - fi_eq.u_side
+     - none
+     - s_ready, m_valid, count
+   * - fi_eq.u_gram
+     - none
+     - out_valid, fac_pop
+   * - fi_eq.u_load
+     - none
+     - out_valid
+   * - fi_eq.u_wgt
+     - none
+     - out_valid
+   * - fi_eq.u_apply
+     - none
+     - side_ready, out_valid
+   * - fi_eq.u_out
+     - m_eq_tvalid
+     - elem_release, m_eq_tvalid, done_valid, rep_valid, busy
    * - fi_ctrl
      - s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, m_meas_tvalid, irq_event, irq_error
      - those, flush, the five report readies (srch_rep_ready to eq_rep_ready), the request valids (place_valid, renum_valid, fw_nco_valid, tl_stop, srch_start, cpml_acq_start, ssb_wi_valid, ls_wi_valid, eq_wi_valid, coef_valid), page_free, every cfg_* field, srch_window and cpml_acq_log2n
 
-The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them are idle after reset. The fi_fft testbench holds every bit of page_free high, as every page is free after reset.
+The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them are idle after reset. The fi_eq.u_ctl testbench holds fac_made, fac_used and elem_release low, as they are pulses. The fi_fft testbench holds every bit of page_free high, as every page is free after reset.
 
 Gate-level top-level test
 -------------------------
@@ -915,20 +950,86 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
      - 21 s, 1 s, 453 MB
    * - fi_ssb
      - 118,397
-     - 85,311
+     - 84,960
      - passed
      - failed
-     - 22 s, 13 s, 900 MB
+     - 25 s, 14 s, 896 MB
    * - fi_pilot
      - 17,650
      - 799
      - passed
      - failed
      - 2 s, 0 s, 42 MB
+   * - fi_eq, own logic
+     - 48
+     - 48
+     - passed
+     - failed
+     - 3 s, 2 s, 105 MB
+   * - fi_eq.u_ctl
+     - 44,156
+     - 5,463
+     - passed
+     - failed
+     - 5 s, 1 s, 97 MB
+   * - fi_eq.u_fac
+     - 169,853
+     - 122
+     - passed
+     - failed
+     - 11 s, 1 s, 183 MB
+   * - fi_eq.u_fac_fifo
+     - 3,921
+     - 108
+     - passed
+     - failed
+     - 1 s, 0 s, 25 MB
+   * - fi_eq.u_front
+     - 38,008
+     - 65
+     - passed
+     - failed
+     - 2 s, 0 s, 55 MB
+   * - fi_eq.u_side
+     - 16,068
+     - 183
+     - passed
+     - failed
+     - 2 s, 0 s, 41 MB
+   * - fi_eq.u_gram
+     - 425,433
+     - 44
+     - passed
+     - failed
+     - 29 s, 0 s, 413 MB
+   * - fi_eq.u_load
+     - 157,156
+     - 108
+     - passed
+     - failed
+     - 11 s, 0 s, 171 MB
+   * - fi_eq.u_wgt
+     - 403,131
+     - 50
+     - passed
+     - failed
+     - 27 s, 0 s, 393 MB
+   * - fi_eq.u_apply
+     - 217,817
+     - 36
+     - passed
+     - passed
+     - 14 s, 0 s, 222 MB
+   * - fi_eq.u_out
+     - 24,439
+     - 765
+     - passed
+     - failed
+     - 3 s, 0 s, 48 MB
 
-The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (13 s, 12 s, 954 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) pass as well with ``GATE_CONE=0``. Without reset, each testbench reports an unknown watched output in every checked cycle.
+The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (13 s, 12 s, 954 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) pass as well with ``GATE_CONE=0``. Without reset, the testbench of every unit reports an unknown watched output in every checked cycle. The watched outputs of most fi_eq parts come from valid pipelines that the low input valid fills within a few dozen cycles, so without reset they are unknown in fewer cycles (u_gram 3, u_wgt 9, u_load 38 and u_fac 45 of the 65). Those of u_apply are known after the 16 reset cycles even without reset, so its check does not depend on reset. The timing step of the fi_fft synthesis run was killed after its netlist had been written, and that complete netlist was checked.
 
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. No layout block has finished make pnr on the current revision, and only fi_loops has been laid out on an earlier one, so the routed timing and the hold slack of every unit are not known. Even when every block passes, the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named under Layout. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb and fi_pilot only.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. No layout block has finished make pnr on the current revision, and only fi_loops has been laid out on an earlier one, so the routed timing and the hold slack of every unit are not known. Even when every block passes, the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named under Layout. No unit was synthesized with ``EFFORT=full``. The synthesized netlist has not yet run a top-level test, and the gate-level check from X has been run on fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb, fi_pilot and fi_eq only.

@@ -1,3 +1,5 @@
+import collections
+import os
 import re
 import sys
 
@@ -10,6 +12,7 @@ DECLARATION = re.compile(
 INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\((.*)\)\s*;$", re.S)
 PIN = re.compile(r"\.(\w+)\s*\(((?:\\\S*\s|[^()\\])*)\)")
 ASSIGN = re.compile(r"^\s*assign\s+(.*?)\s*=\s*(.*);$", re.S)
+FLOP = re.compile(r"^(DFF|SDF)")
 TOKEN = re.compile(
     r"\\\S+|[A-Za-z_][\w$]*|\d+'[sS]?[bBhHdD][0-9a-fA-FxXzZ_]+|\d+|\[\s*\d+\s*(?::\s*\d+\s*)?\]|[{},]")
 
@@ -185,21 +188,31 @@ def main():
     if not watched:
         fail("%s watches no output" % bench)
 
+    # clock edges of a run, from the shared sequence
+    with open(os.path.join(os.path.dirname(bench), "fi_gate_run.vh")) as handle:
+        run = handle.read()
+    cycles = [re.search(r"localparam %s = (\d+);" % name, run) for name in ("RESET_CYCLES", "CHECK_CYCLES")]
+    if None in cycles:
+        fail("no cycle counts in fi_gate_run.vh")
+    stages = sum(int(found.group(1)) for found in cycles) + 2
+
     modules, pins = load(netlists, models)
     if top not in modules:
         fail("no module %s" % top)
 
-    # Walk back from the watched ports through every cell, flop, macro and
-    # part to the top-level inputs. A cell left out cannot change a watched
-    # output.
+    # Walk back from the watched ports through cells, flops, macros and parts,
+    # nearest flop stage first. A flop more stages away than the testbench
+    # has clock edges cannot reach a watched output before the run ends, so
+    # the walk stops there and leaves that flop's D input open.
     for port in watched:
         if modules[top].ports.get(port) != "output":
             fail("%s is not an output of %s" % (port, top))
-    work = [(modules[top], bit) for port in sorted(watched) for bit in modules[top].bits(port)]
+    work = collections.deque((modules[top], bit, 1) for port in sorted(watched)
+                             for bit in modules[top].bits(port))
     visited = set()
     kept = set()
     while work:
-        module, bit = work.pop()
+        module, bit, stage = work.popleft()
         if (module.name, bit) in visited:
             continue
         visited.add((module.name, bit))
@@ -211,7 +224,7 @@ def main():
                 connections = dict(PIN.findall(parent.connections(number)))
                 if name in connections:
                     position = module.bits(name).index(bit)
-                    work.append((parent, parent.bits(connections[name])[position]))
+                    work.appendleft((parent, parent.bits(connections[name])[position], stage))
             continue
 
         number = module.drivers.get(bit)
@@ -225,18 +238,24 @@ def main():
                 bits = module.bits(expression)
                 if bit in bits:
                     child = modules[cell_type]
-                    work.append((child, child.bits(pin)[bits.index(bit)]))
+                    work.appendleft((child, child.bits(pin)[bits.index(bit)], stage))
             continue
         if (module.name, number) in kept:
             continue
         kept.add((module.name, number))
         if cell_type is None:
             sources = ASSIGN.match(module.statement(number)).group(2)
-            work.extend((module, source) for source in module.bits(sources))
+            work.extendleft((module, source, stage) for source in module.bits(sources))
             continue
+        flop = FLOP.match(cell_type)
         for pin, expression in PIN.findall(module.connections(number)):
-            if pins[cell_type][pin] == "input":
-                work.extend((module, source) for source in module.bits(expression))
+            if pins[cell_type][pin] != "input":
+                continue
+            if flop and pin == "D":
+                if stage < stages:
+                    work.extend((module, source, stage + 1) for source in module.bits(expression))
+            else:
+                work.extendleft((module, source, stage) for source in module.bits(expression))
 
     # write the kept cells, every declaration and every assignment
     total = 0
@@ -263,8 +282,8 @@ def main():
             total += cells
             total_kept += count
             print("gate_cone %s: %d of %d cells kept" % (module.name, count, cells))
-    print("gate_cone %s: %d watched ports, %d of %d cells kept" %
-          (top, len(watched), total_kept, total))
+    print("gate_cone %s: %d watched ports, %d flop stages, %d of %d cells kept" %
+          (top, len(watched), stages, total_kept, total))
 
 
 if __name__ == "__main__":
