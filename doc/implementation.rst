@@ -199,7 +199,7 @@ Every run writes build/gate/<unit>/ (build/gate/fi_eq.<part>/ for a part, with .
      - est_valid, event_lost_valid, acq_valid, sco
    * - fi_fft
      - none
-     - page_start_valid, page_written_valid, page_drop_valid, ssb_rd_ready, ssb_rd_rvalid, ls_rd_ready, ls_rd_rvalid, eq_rd_ready, eq_rd_rvalid
+     - page_start_valid, page_written_valid, page_drop_valid, event_lost_valid, ssb_rd_ready, ssb_rd_rvalid, ls_rd_ready, ls_rd_rvalid, eq_rd_ready, eq_rd_rvalid
    * - fi_ssb
      - m_pbch_tvalid
      - idle, wi_ready, done_valid, rd_valid, m_pbch_tvalid, rep_valid
@@ -1027,7 +1027,7 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
      - failed
      - 3 s, 0 s, 48 MB
 
-The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (14 s, 12 s, 952 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) pass as well with ``GATE_CONE=0``. Without reset, the testbench of every unit reports an unknown watched output in every checked cycle. The watched outputs of most fi_eq parts come from valid pipelines that the low input valid fills within a few dozen cycles, so without reset they are unknown in fewer cycles (u_gram 3, u_wgt 9, u_load 38 and u_fac 45 of the 65). Those of u_apply are known after the 16 reset cycles even without reset, so its check does not depend on reset. The timing step of the fi_fft synthesis run was killed after its netlist had been written, and that complete netlist was checked.
+The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (14 s, 12 s, 952 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) pass as well with ``GATE_CONE=0``. Without reset, the testbench of every unit reports an unknown watched output in every checked cycle. The watched outputs of most fi_eq parts come from valid pipelines that the low input valid fills within a few dozen cycles, so without reset they are unknown in fewer cycles (u_gram 3, u_wgt 9, u_load 38 and u_fac 45 of the 65). Those of u_apply are known after the 16 reset cycles even without reset, so its check does not depend on reset. The fi_fft line comes from the netlist of the revision before fi_fft gained event_lost_valid, checked without that output. The timing step of that synthesis run was killed after the netlist had been written, and the complete netlist was checked.
 
 Not run
 ~~~~~~~

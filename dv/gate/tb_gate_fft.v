@@ -39,6 +39,8 @@ module tb_gate_fft;
   wire [`FI_SLOT_W-1:0] page_drop_slot;
   wire [`FI_SYM_W-1:0] page_drop_sym;
   wire [`FI_EPOCH_W-1:0] page_drop_epoch;
+  wire event_lost_valid;
+  wire [`FI_EPOCH_W-1:0] event_lost_epoch;
   wire [`FI_NPAGE*`FI_HDR_W-1:0] page_hdr;
   wire ssb_rd_ready;
   wire ssb_rd_rvalid;
@@ -75,6 +77,8 @@ module tb_gate_fft;
       .page_drop_slot(page_drop_slot),
       .page_drop_sym(page_drop_sym),
       .page_drop_epoch(page_drop_epoch),
+      .event_lost_valid(event_lost_valid),
+      .event_lost_epoch(event_lost_epoch),
       .page_hdr(page_hdr),
       .ssb_rd_valid(ssb_rd_valid),
       .ssb_rd_ready(ssb_rd_ready),
@@ -96,10 +100,11 @@ module tb_gate_fft;
       .eq_rd_rdata(eq_rd_rdata)
   );
 
-  wire [8:0] watched = {
+  wire [9:0] watched = {
     page_start_valid,
     page_written_valid,
     page_drop_valid,
+    event_lost_valid,
     ssb_rd_ready,
     ssb_rd_rvalid,
     ls_rd_ready,
@@ -113,8 +118,8 @@ module tb_gate_fft;
 
   task show_outputs;
     begin
-      $display("  page_start_valid=%b page_written_valid=%b page_drop_valid=%b", page_start_valid,
-               page_written_valid, page_drop_valid);
+      $display("  page_start_valid=%b page_written_valid=%b page_drop_valid=%b event_lost_valid=%b",
+               page_start_valid, page_written_valid, page_drop_valid, event_lost_valid);
       $display("  rd_ready ssb=%b ls=%b eq=%b rd_rvalid ssb=%b ls=%b eq=%b", ssb_rd_ready,
                ls_rd_ready, eq_rd_ready, ssb_rd_rvalid, ls_rd_rvalid, eq_rd_rvalid);
     end
