@@ -108,7 +108,7 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | --- | --- | --- | --- | --- | --- |
 | fi_ingress | 62,094 | 8,245 | 4,919 | 0 | +1,292.2 |
 | fi_search | 154,943 | 29,903 | 14,496 | 29 | +837.3 |
-| fi_cpml | 91,116 | 17,349 | 8,168 | 40 | +1,266.2 |
+| fi_cpml | 91,020 | 17,320 | 8,171 | 40 | +1,259.2 |
 | fi_loops | 38,128 | 5,191 | 5,469 | 0 | +1,111.7 |
 | fi_fft | 408,351 | 421,717 | 31,845 | 1,045 | +1,116.2 |
 | fi_ssb | 118,397 | 16,160 | 11,249 | 0 | +1,255.2 |
@@ -120,7 +120,7 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ctrl | 124,566 | 16,495 | 12,567 | 12 | +248.1 |
 | fi_irx, linked | 3,812,923 | 1,364,980 | 302,825 | 1,827 | +248.1 (+656.0 between units) |
 
-fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. fi_loops and fi_eq were measured on the current RTL. fi_cpml and fi_fft were measured before the placement hold added a lost-event report to each (one registered pulse with its epoch). fi_ctrl and fi_ls were measured before the placement hold (about 90 flops of epoch tracking and 53 flops of requested placement in fi_ctrl, two ports and a clear of the kept RS symbol in fi_ls), and the fi_ctrl path with the least slack has not been timed since. fi_finterp and fi_tinterp come from an earlier revision. Their own RTL has not changed since, but they were not synthesized again. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier fi_eq figures. fi_search had 501,338 cells before its redesign.
+fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. fi_loops and fi_eq were measured on the current RTL. fi_cpml was measured on the current RTL (91,116 cells before its lost-event report). fi_fft was measured before the placement hold added a lost-event report to it (one registered pulse with its epoch). fi_ctrl and fi_ls were measured before the placement hold (about 90 flops of epoch tracking and 53 flops of requested placement in fi_ctrl, two ports and a clear of the kept RS symbol in fi_ls), and the fi_ctrl path with the least slack has not been timed since. fi_finterp and fi_tinterp come from an earlier revision. Their own RTL has not changed since, but they were not synthesized again. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier fi_eq figures. fi_search had 501,338 cells before its redesign.
 
 ### Layout
 
