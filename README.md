@@ -98,7 +98,7 @@ Each figure names the make target that measured it.
 | mutants | 27 killed, 2 proved equivalent (M06, M26), 1 waived (M19, proved at a reduced size) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
 | cover points of the test plan | 170 of 170 bins hit (before the placement hold was merged) | every bin | `make cover_top` |
 
-The tests, coverage and formal rows are from the last complete `.ci/run` on a clean clone with an empty home folder (37 minutes on eight cores), on the revision before the placement hold, the fi_eq fold and the new directed tests. On this revision `.ci/run` was started on a clean clone with an empty home folder on a machine shared with synthesis and layout runs, and had not finished when the revision was committed. Its unit tests had passed (lib 44, front 22, fft 50, ssb 37, chest 84, eq 42, ctrl 4,689 and pymodel 138 checks, 0 failed), and the top-level tests, mutants, coverage, formal and cover points had not yet run. The new top-level tests (`flush_streaming`, `reset_queued`, `pbch_holdoff`, `kernel_one_prb`, `bundle_carrier`, `epoch_wrap`, `epoch_pending_flush`, `gate_smoke`) passed when run alone, the epoch tests before the lost-event report was added. The cover-point row was measured before the placement hold was merged, and the mutant row comes from a run of `make mutants` alone with two jobs, before M32 left the table with its line and M40 was drawn (M40 is killed by `test_front`).
+The tests, coverage and formal rows are from the last complete `.ci/run` on a clean clone with an empty home folder (37 minutes on eight cores), on the revision before the placement hold, the fi_eq fold and the new directed tests. On this revision `.ci/run` was started on a clean clone with an empty home folder on a machine shared with synthesis and layout runs, and had not finished when the revision was committed. Its unit tests had passed (lib 44, front 22, fft 50, ssb 37, chest 84, eq 42, ctrl 4,689 and pymodel 138 checks, 0 failed), 66 of the top-level tests had passed and none had failed, `epoch_wrap` and `epoch_pending_flush` among them, and the remaining top-level tests, mutants, coverage, formal and cover points had not yet run. The new top-level tests (`flush_streaming`, `reset_queued`, `pbch_holdoff`, `kernel_one_prb`, `bundle_carrier`, `epoch_wrap`, `epoch_pending_flush`, `gate_smoke`) passed when run alone. The cover-point row was measured before the placement hold was merged, and the mutant row comes from a run of `make mutants` alone with two jobs, before M32 left the table with its line and M40 was drawn (M40 is killed by `test_front`).
 
 ### Synthesis
 
