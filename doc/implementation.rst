@@ -276,6 +276,17 @@ The test is ``gate_smoke``, the acquisition of acq_pdsch at 512 points and 24 PR
 
 The build time is the wall time of Verilator and the C++ compile with two jobs (``JOBS=2``). The peak memory is the largest resident set of one process of the build or the run, as /usr/bin/time -v reports it. The figures of each unit are written to build/gate_top/<unit>/summary.txt.
 
+Equivalence check
+-----------------
+
+syn/equiv.tcl checks a unit netlist against its RTL formally, without a simulator. The RTL is read as synthesis reads it (read_slang), flattened and its memories mapped to flops. The netlist is read with the combinational and flop functions of the ASAP7 Liberty files and the macros as blackboxes. Yosys builds a miter of the two, with every flop of both sides starting at zero, and writes it as AIGER. ABC then proves the miter output constant by signal correspondence (scorr) followed by dprove. The check passes only when ABC reports the networks equivalent, so an undecided proof fails. OUTPUTS restricts the miter to the cones of the named outputs, which keeps the proof small where the whole unit holds many multipliers.
+
+.. code-block:: sh
+
+   UNIT=fi_ingress OUTPUTS="sv_index sv_valid" yosys -c syn/equiv.tcl
+
+The result is written to build/synth/<unit>/equiv.txt.
+
 Results
 -------
 
@@ -1069,7 +1080,12 @@ Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a mak
      - not run
      - the build failed
 
-The netlist of fi_pilot passes, with every output equal to the model. The netlists of fi_ingress and fi_cpml fail, and the cause has not been found. The fi_ssb build failed, and the other units were not run. The CPU times of these three builds were not recorded.
+The netlist of fi_pilot passes, with every output equal to the model. The netlists of fi_ingress and fi_cpml fail, and the cause has not been found.
+
+Equivalence check
+~~~~~~~~~~~~~~~~~
+
+Run on the fi_ingress netlist of ``make synth UNIT=fi_ingress`` of this revision (62,094 cells), the equivalence check with ``OUTPUTS="sv_index sv_valid"`` proves both outputs equal to the RTL in every cycle from the zero state, for any input sequence, in under a minute (754 flops and 2,285 AND nodes after reduction). The sample index that fi_search and fi_cpml receive is therefore the same in the netlist and the RTL, so the late peak indices of the gate-level top-level test do not come from the logic of the netlist, and neither the RTL nor the flow has been shown to cause them. The gate-level run differs from this check in the cell models (the Verilog models of the platform in Verilator instead of the Liberty functions) and in the start values of the flops, which are random in both runs and independent between the netlist and the RTL. The RTL of fi_ingress, as read by read_slang, also matched the RTL in Verilator on every output port (sv_valid, sv_index, sv_data included) over 20,000 cycles of random samples, NCO, slip and flush commands from random start values. Ports that carry data qualified by a valid (clip fields, pwr) differed there before they were first written. The whole-unit miter of fi_ingress (9,836 flops) and the netlist of fi_cpml were not proved. The fi_ssb build failed, and the other units were not run. The CPU times of these three builds were not recorded.
 
 Not run
 ~~~~~~~
