@@ -189,10 +189,10 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
      - None yet. The loss is listed in the README.
      - no test; the fi_fft checker assertion ``a_events_fit`` fires in the case
    * - CR10
-     - A placement 600 samples in the past at N = 256, 30 kHz, one vector every 3 cycles: GO at index 2022, the start of symbol 7, with PLACE_INDEX 1422. fi_loops announces placed symbols 0 to 3 at indexes 2034 to 2084 while the reader of fi_cpml works on old symbol 7, so the writer holds placed symbol 0 and three more are queued, all late. At index 2303 the ticket of symbol 7 enters the four-entry ticket FIFO of fi_cpml_final and waits about 80 cycles for its estimate. The late tickets of placed symbols 0, 1 and 2 follow 6 cycles apart, and the ticket of symbol 3 finds the FIFO full and is discarded. Symbol 3 never gets an estimate, the fi_cpml event count of its epoch in fi_ctrl stays at 1, and the fourth placement after it, which would reuse that epoch, waits for ever (PLACE_PENDING reads 1 until a flush or reset). The statement that fi_cpml turns every queued event into exactly one estimate (register section, Placement hold) no longer holds. A second placement before the events of the first have left does the same.
+     - A placement 600 samples in the past at N = 256, 30 kHz, one vector every 3 cycles: GO at index 2022, the start of symbol 7, with PLACE_INDEX 1422. fi_loops announces placed symbols 0 to 3 at indexes 2034 to 2084 while the reader of fi_cpml works on old symbol 7, so the writer holds placed symbol 0 and three more are queued, all late. At index 2303 the ticket of symbol 7 enters the four-entry ticket FIFO of fi_cpml_final and waits about 80 cycles for its estimate. The late tickets of placed symbols 0, 1 and 2 follow 6 cycles apart, and the ticket of symbol 3 finds the FIFO full and is discarded. Symbol 3 never gets an estimate, the fi_cpml event count of its epoch in fi_ctrl stays at 1, and the fourth placement after it, which would reuse that epoch, waits for ever (PLACE_PENDING reads 1 until a flush or reset). The statement that fi_cpml turns every queued event into exactly one estimate (register section, Placement hold) no longer holds. The same happens after one placement at or before its first symbol while the last window before a slot boundary at which the FFT size shrank from 4096 to 256 is captured (GO at index 12752 with PLACE_INDEX 12802, old symbol 13 at 13252), and after placements 100 samples apart.
      - hang
      - Open. The ticket FIFO was sized for the two-entry event queue. It needs room for every ticket that can follow an estimate in progress, or events_room must also count the free tickets.
-     - none yet. The case was run on fi_loops, fi_fft_capture, fi_cpml and fi_ctrl_epoch in a simulation outside the suite, where ``a_ticket_room`` of the fi_cpml checker fires and the placement stays held for 200,000 cycles.
+     - none yet. The case was run on fi_loops, fi_fft_capture, fi_cpml and fi_ctrl_epoch in a simulation outside the suite, where ``a_ticket_room`` of the fi_cpml checker fires in all three cases and the placement stays held for 200,000 cycles.
    * - CR11
      - A placement far ahead corrected by a second one, at N = 256 and one vector every 3 cycles: GO at index 2000 with PLACE_INDEX 102000, then GO at index 2300 with PLACE_INDEX 2500. The first event of the first placement stays at the head of the fi_fft queue and in the writer of fi_cpml until its window and region arrive at index 102000, because both units serve events in the order announced. The second timeline fills both queues behind it, fi_loops waits for room from index 3053, and every symbol of the current placement gets a page drop and a late estimate until index 109213, after about 390 events of catch-up. The offset can be up to 2^31 samples. The interface section on requests that meet says that the old timeline keeps at most the symbol whose start the sample index last reached and the next one, which does not hold here.
      - hang
