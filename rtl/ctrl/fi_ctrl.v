@@ -83,6 +83,7 @@ module fi_ctrl (
     input wire fpt_valid,
     input wire [15:0] fpt_timing,
     input wire [`FI_EPOCH_W-1:0] pil_epoch,
+    input wire [`FI_NEPOCH-1:0] loops_held,
     output wire [`FI_NPAGE-1:0] page_free,
     input wire page_start_valid,
     input wire [`FI_PAGE_W-1:0] page_start_page,
@@ -419,7 +420,8 @@ module fi_ctrl (
       .cpml_lost_epoch (cpml_lost_epoch),
       .pil_cfo_valid   (pil_cfo_valid),
       .fpt_valid       (fpt_valid),
-      .pil_epoch       (pil_epoch)
+      .pil_epoch       (pil_epoch),
+      .loops_held      (loops_held)
   );
 
   fi_ctrl_check u_check (

@@ -28,7 +28,8 @@ module fi_ctrl_epoch (
     input wire [`FI_EPOCH_W-1:0] cpml_lost_epoch,
     input wire                   pil_cfo_valid,
     input wire                   fpt_valid,
-    input wire [`FI_EPOCH_W-1:0] pil_epoch
+    input wire [`FI_EPOCH_W-1:0] pil_epoch,
+    input wire [ `FI_NEPOCH-1:0] loops_held
 );
 
   localparam EPOCH_W = `FI_EPOCH_W;
@@ -36,16 +37,11 @@ module fi_ctrl_epoch (
   localparam NPAGE = `FI_NPAGE;
   localparam PAGE_W = `FI_PAGE_W;
   localparam COUNT_W = 4;
-  localparam QUIET_W = 8;
   localparam GAP_W = 4;
 
   // Pulses are kept 16 cycles apart, because fi_loops merges a pulse that finds the previous
   // one still pending into the same epoch step.
   localparam [GAP_W-1:0] GAP = 4'd14;
-
-  // An input stays live for 256 quiet cycles, because fi_loops queues it out of sight. That
-  // covers a placement still to be taken, one event and six queued inputs.
-  localparam [QUIET_W-1:0] QUIET_END = 8'd255;
 
   // epoch copy and the epoch the next placement would take
   reg [EPOCH_W-1:0] epoch_reg;
@@ -99,36 +95,13 @@ module fi_ctrl_epoch (
     end
   end
 
-  // loop inputs, live until a quiet window has let fi_loops serve its queues
-  reg  [ NEPOCH-1:0] input_live_reg;
-  reg  [QUIET_W-1:0] quiet_reg;
-  reg  [ NEPOCH-1:0] arrival;
-  wire               activity;
+  // loop inputs on their way into fi_loops, which reports them from the next cycle on
+  reg [NEPOCH-1:0] arrival;
 
   always @(*) begin
     for (e = 0; e < NEPOCH; e = e + 1) begin
       arrival[e] = (est_valid && (est_epoch == e[EPOCH_W-1:0])) ||
           ((pil_cfo_valid || fpt_valid) && (pil_epoch == e[EPOCH_W-1:0]));
-    end
-  end
-
-  assign activity = tl_valid || place_valid || est_valid || pil_cfo_valid || fpt_valid;
-
-  always @(posedge aclk) begin
-    if (!aresetn || flush) begin
-      input_live_reg <= {NEPOCH{1'b0}};
-      quiet_reg      <= {QUIET_W{1'b0}};
-    end else begin
-      if (activity) begin
-        quiet_reg <= {QUIET_W{1'b0}};
-      end else if (quiet_reg != QUIET_END) begin
-        quiet_reg <= quiet_reg + 1'b1;
-      end
-      if (!activity && (quiet_reg == QUIET_END)) begin
-        input_live_reg <= {NEPOCH{1'b0}};
-      end else begin
-        input_live_reg <= input_live_reg | arrival;
-      end
     end
   end
 
@@ -151,7 +124,7 @@ module fi_ctrl_epoch (
     end else begin
       for (e = 0; e < NEPOCH; e = e + 1) begin
         live_reg[e] <= (fft_count_reg[e] != {COUNT_W{1'b0}}) ||
-            (cpml_count_reg[e] != {COUNT_W{1'b0}}) || page_live[e] || input_live_reg[e];
+            (cpml_count_reg[e] != {COUNT_W{1'b0}}) || page_live[e] || arrival[e] || loops_held[e];
       end
     end
   end

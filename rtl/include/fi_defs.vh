@@ -22,6 +22,7 @@
 `define FI_NSYM 14
 `define FI_SLOT_W 16
 `define FI_EPOCH_W 2
+`define FI_NEPOCH 4
 `define FI_PHASE_W 32
 `define FI_ANGLE_W 16
 `define FI_RAMP_W 20

@@ -52,7 +52,8 @@ module fi_loops (
     output wire [              15:0] tim_err,
     output wire                      rep_valid,
     input  wire                      rep_ready,
-    output wire [     `FI_REP_W-1:0] rep_data
+    output wire [     `FI_REP_W-1:0] rep_data,
+    output wire [    `FI_NEPOCH-1:0] held_epochs
 );
 
   localparam IDX_W = `FI_IDX_W;
@@ -309,7 +310,8 @@ module fi_loops (
       .err_freq     (err_freq),
       .err_time     (err_time),
       .err_acq      (err_acq),
-      .drops        (drops)
+      .drops        (drops),
+      .held_epochs  (held_epochs)
   );
 
   // sequencer

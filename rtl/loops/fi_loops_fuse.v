@@ -39,7 +39,8 @@ module fi_loops_fuse (
     output wire [           31:0] err_freq,
     output wire [           31:0] err_time,
     output wire [           31:0] err_acq,
-    output wire [           23:0] drops
+    output wire [           23:0] drops,
+    output wire [ `FI_NEPOCH-1:0] held_epochs
 );
 
   localparam W = 32;
@@ -558,5 +559,44 @@ module fi_loops_fuse (
   end
 
   assign drops = {drop_reg[2], drop_reg[1], drop_reg[0]};
+
+  // Inputs held per epoch, from the cycle after their arrival through the cycle in which their
+  // errors are applied. The input being served keeps its epoch in s1_epoch_reg, because the
+  // sequencer takes the next one only after the errors of the last.
+  localparam NEPOCH = `FI_NEPOCH;
+  localparam HELD_W = 3;
+
+  wire [EPOCH_W-1:0] est_epoch;
+  reg  [ HELD_W-1:0] held_count_reg [0:NEPOCH-1];
+  reg  [ HELD_W-1:0] held_count_next[0:NEPOCH-1];
+  reg  [ NEPOCH-1:0] held_reg;
+
+  assign est_epoch = est[`FI_EST_EPOCH_LSB+:EPOCH_W];
+
+  integer e;
+
+  always @(*) begin
+    for (e = 0; e < NEPOCH; e = e + 1) begin
+      held_count_next[e] = held_count_reg[e] +
+          {{(HELD_W - 1) {1'b0}}, est_valid && est_ready && (est_epoch == e[EPOCH_W-1:0])} +
+          {{(HELD_W - 1) {1'b0}}, pil_cfo_valid && pil_ready && (pil_epoch == e[EPOCH_W-1:0])} +
+          {{(HELD_W - 1) {1'b0}}, fpt_valid && fpt_ready && (pil_epoch == e[EPOCH_W-1:0])} -
+          {{(HELD_W - 1) {1'b0}}, out_valid_reg && (s1_epoch_reg == e[EPOCH_W-1:0])};
+    end
+  end
+
+  always @(posedge aclk) begin
+    for (e = 0; e < NEPOCH; e = e + 1) begin
+      if (!aresetn || flush) begin
+        held_count_reg[e] <= {HELD_W{1'b0}};
+        held_reg[e]       <= 1'b0;
+      end else begin
+        held_count_reg[e] <= held_count_next[e];
+        held_reg[e]       <= (held_count_next[e] != {HELD_W{1'b0}});
+      end
+    end
+  end
+
+  assign held_epochs = held_reg;
 
 endmodule

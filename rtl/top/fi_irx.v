@@ -149,6 +149,7 @@ module fi_irx (
   wire [          `FI_SLOT_W-1:0] pil_slot;
   wire [           `FI_SYM_W-1:0] pil_first;
   wire [         `FI_EPOCH_W-1:0] pil_epoch;
+  wire [          `FI_NEPOCH-1:0] loops_held;
 
   // page ring
   wire [           `FI_NPAGE-1:0] page_free;
@@ -414,7 +415,8 @@ module fi_irx (
       .tim_err         (tim_err),
       .rep_valid       (lp_rep_valid),
       .rep_ready       (lp_rep_ready),
-      .rep_data        (lp_rep_data)
+      .rep_data        (lp_rep_data),
+      .held_epochs     (loops_held)
   );
 
   fi_fft u_fft (
@@ -736,6 +738,7 @@ module fi_irx (
       .fpt_valid         (fpt_valid),
       .fpt_timing        (fpt_timing),
       .pil_epoch         (pil_epoch),
+      .loops_held        (loops_held),
       .afc_word          (afc_word),
       .tim_err           (tim_err),
       .page_free         (page_free),
