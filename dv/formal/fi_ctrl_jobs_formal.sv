@@ -34,6 +34,7 @@ module fi_ctrl_jobs_formal (
     input logic                      miss,
     input logic [   `FI_EPOCH_W-1:0] window_epoch,
     input logic [                3:0] settle,
+    input logic [    `FI_NEPOCH-1:0] loops_held,
     input logic [    `FI_SLOT_W-1:0] start_slot,
     input logic [     `FI_SYM_W-1:0] start_sym,
     input logic                      write_finish,
@@ -244,7 +245,8 @@ module fi_ctrl_jobs_formal (
   // Placement epochs: a placement advances the epoch, and events of earlier placements that
   // fi_fft still holds may start or drop pages after it, in event order. An earlier epoch stays
   // live until the environment settles it or a window of a later epoch passes, and a placement
-  // is taken only when neither a live event nor a page in use carries the epoch it would reuse.
+  // is taken only when neither a live event, a page in use nor the fi_loops report of its loop
+  // inputs carries the epoch it would reuse. The report is free.
   logic [EPOCH_W-1:0] epoch_reg;
   logic [EPOCH_W-1:0] kept_reg;
   logic [3:0] live_reg;
@@ -255,7 +257,7 @@ module fi_ctrl_jobs_formal (
   assign current = epoch_reg;
 
   always @(*) begin
-    reuse_busy = live_reg[epoch_reg+1'b1];
+    reuse_busy = live_reg[epoch_reg+1'b1] || loops_held[epoch_reg+1'b1];
     for (int p = 0; p < NPAGE; p++) begin
       if (!page_free[p] && page_epoch_reg[p] == epoch_reg + 1'b1) reuse_busy = 1'b1;
     end

@@ -45,6 +45,7 @@ module tb_gate_ctrl;
   reg [15:0] pil_cfo;
   reg fpt_valid;
   reg [`FI_EPOCH_W-1:0] pil_epoch;
+  reg [`FI_NEPOCH-1:0] loops_held;
   reg [15:0] fpt_timing;
   reg page_start_valid;
   reg [`FI_PAGE_W-1:0] page_start_page;
@@ -217,6 +218,7 @@ module tb_gate_ctrl;
       .pil_cfo(pil_cfo),
       .fpt_valid(fpt_valid),
       .pil_epoch(pil_epoch),
+      .loops_held(loops_held),
       .fpt_timing(fpt_timing),
       .page_free(page_free),
       .page_start_valid(page_start_valid),
@@ -374,6 +376,7 @@ module tb_gate_ctrl;
     pil_cfo = 'bx;
     fpt_valid = 1'b0;
     pil_epoch = 'bx;
+    loops_held = {`FI_NEPOCH{1'b0}};
     fpt_timing = 'bx;
     page_start_valid = 1'b0;
     page_start_page = 'bx;

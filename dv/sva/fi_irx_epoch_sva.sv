@@ -37,6 +37,8 @@ module fi_irx_epoch_sva #(
     input logic [      1:0] est_head_epoch,
     input logic [      1:0] pil_head_epoch,
     input logic [      1:0] fpt_head_epoch,
+    input logic [      3:0] loops_held,
+    input logic [      1:0] place_epoch,
     input logic             ls_cfo_pulse,
     input logic             ls_fpt_pulse,
     input logic             ls_kept_valid,
@@ -66,6 +68,10 @@ module fi_irx_epoch_sva #(
   logic [1:0] epoch;
   int count[2][4];
   int lost;
+  logic [6:0] served;
+  logic [1:0] served_epoch[7];
+  logic [1:0] popped;
+  logic [3:0] in_loops;
 
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
@@ -75,6 +81,7 @@ module fi_irx_epoch_sva #(
       est_queue.delete();
       pil_queue.delete();
       fpt_queue.delete();
+      served = '0;
     end else begin
       // fi_ctrl counts the events of each epoch in fi_fft and fi_cpml exactly, a dropped event
       // until it is reported lost
@@ -119,25 +126,9 @@ module fi_irx_epoch_sva #(
           else
             $error("placement taken with an fi_cpml event %0d placements old", gen - cpml_queue[i]);
         end
-        foreach (est_queue[i]) begin
-          a_taken_est :
-          assert (gen - est_queue[i] < 3)
-          else
-            $error(
-                "placement taken with an estimate %0d placements old in fi_loops",
-                gen - est_queue[i]
-            );
-        end
-        foreach (pil_queue[i]) begin
-          a_taken_pil :
-          assert (pil_queue[i] != loops_epoch + 2'd1)
-          else $error("placement taken with a pilot cfo of its epoch in fi_loops");
-        end
-        foreach (fpt_queue[i]) begin
-          a_taken_fpt :
-          assert (fpt_queue[i] != loops_epoch + 2'd1)
-          else $error("placement taken with a first-path timing of its epoch in fi_loops");
-        end
+        a_taken_loops :
+        assert (!loops_held[loops_epoch+2'd1])
+        else $error("placement taken while fi_loops reports an input of its epoch");
         for (int p = 0; p < NPAGE; p++) begin
           a_taken_page :
           assert (page_free[p] || gen - page_gen[p] < 3)
@@ -152,6 +143,23 @@ module fi_irx_epoch_sva #(
         a_taken_kept :
         assert (!(ls_kept_valid && ls_kept_epoch == loops_epoch + 2'd1))
         else $error("placement taken while fi_ls keeps a symbol of its epoch");
+      end
+
+      // every loop input in fi_loops, queued or served, is in its report, and fi_ctrl places
+      // no epoch that the report or the fi_loops ports carry
+      in_loops = '0;
+      foreach (est_queue[i]) in_loops[est_queue[i]%4] = 1'b1;
+      foreach (pil_queue[i]) in_loops[pil_queue[i]] = 1'b1;
+      foreach (fpt_queue[i]) in_loops[fpt_queue[i]] = 1'b1;
+      for (int k = 0; k < 7; k++) if (served[k]) in_loops[served_epoch[k]] = 1'b1;
+      a_loops_held :
+      assert ((in_loops & ~loops_held) == '0)
+      else $error("fi_loops holds inputs of epochs %b, reports %b", in_loops, loops_held);
+      if (place_valid) begin
+        a_place_held :
+        assert (!loops_held[place_epoch] && !(est_valid && est_epoch == place_epoch) &&
+                !((pil_cfo_valid || fpt_valid) && pil_epoch == place_epoch))
+        else $error("placement into epoch %0d with a loop input of it in fi_loops", place_epoch);
       end
 
       // consumers never see an item of a placement four or more back
@@ -182,9 +190,11 @@ module fi_irx_epoch_sva #(
           if (est_ready) est_queue.push_back(item);
         end
       end
+      popped = '0;
       if (pop_est) begin
         if (est_queue.size() > 0) begin
-          item = est_queue.pop_front();
+          item   = est_queue.pop_front();
+          popped = item[1:0];
           a_est_head :
           assert (est_head_epoch == item[1:0])
           else $error("estimate queue of fi_loops out of step");
@@ -194,17 +204,25 @@ module fi_irx_epoch_sva #(
         end
       end
       if (pop_pil && pil_queue.size() > 0) begin
-        epoch = pil_queue.pop_front();
+        epoch  = pil_queue.pop_front();
+        popped = epoch;
         a_pil_head :
         assert (pil_head_epoch == epoch)
         else $error("pilot queue of fi_loops out of step");
       end
       if (pop_fpt && fpt_queue.size() > 0) begin
-        epoch = fpt_queue.pop_front();
+        epoch  = fpt_queue.pop_front();
+        popped = epoch;
         a_fpt_head :
         assert (fpt_head_epoch == epoch)
         else $error("first-path queue of fi_loops out of step");
       end
+      for (int k = 6; k > 0; k--) begin
+        served[k] = served[k-1];
+        served_epoch[k] = served_epoch[k-1];
+      end
+      served[0] = pop_est || pop_pil || pop_fpt;
+      served_epoch[0] = popped;
       // a full queue drops the newest event
       if (fft_lost_valid) begin
         lost = -1;
@@ -288,6 +306,8 @@ bind fi_irx fi_irx_epoch_sva u_fi_irx_epoch_sva (
     .est_head_epoch(u_loops.u_fuse.est_head[21:20]),
     .pil_head_epoch(u_loops.u_fuse.pil_head[21:20]),
     .fpt_head_epoch(u_loops.u_fuse.fpt_head[21:20]),
+    .loops_held(loops_held),
+    .place_epoch(place_epoch),
     .ls_cfo_pulse(u_ls.u_tail.cfo_pulse_reg),
     .ls_fpt_pulse(u_ls.u_tail.fpt_pulse_reg),
     .ls_kept_valid(u_ls.u_tail.kept_valid_reg),

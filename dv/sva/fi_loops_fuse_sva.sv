@@ -34,7 +34,18 @@ module fi_loops_fuse_sva (
     input logic [31:0] s6_freq,
     input logic        err_valid,
     input logic        err_freq_use,
-    input logic        err_time_use
+    input logic        err_time_use,
+    input logic        est_valid,
+    input logic        est_ready,
+    input logic [ 1:0] est_epoch,
+    input logic        pil_cfo_valid,
+    input logic        pil_ready,
+    input logic        fpt_valid,
+    input logic        fpt_ready,
+    input logic [ 1:0] pil_epoch,
+    input logic        pop_est,
+    input logic        pop_fpt,
+    input logic [ 3:0] held_epochs
 );
 
   localparam logic [1:0] KIND_PIL = 2'd1;
@@ -135,6 +146,55 @@ module fi_loops_fuse_sva (
   ))
   else $error("fi_loops: pilot reference %0h, expected %0h", s6_freq, $past(mean_want, 4));
 
+  // Epochs of the inputs held, from their own copy of the queues and of the service pipeline.
+  // An input counts from the cycle after its arrival through the cycle of its errors.
+  localparam int SERVICE = 7;
+
+  logic [1:0] est_held[$];
+  logic [1:0] pil_held[$];
+  logic [1:0] fpt_held[$];
+  logic [SERVICE-1:0] served;
+  logic [1:0] served_epoch[SERVICE];
+  logic [3:0] held_want;
+  logic [1:0] popped;
+  logic pop_any;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      est_held.delete();
+      pil_held.delete();
+      fpt_held.delete();
+      served = '0;
+    end else begin
+      held_want = '0;
+      foreach (est_held[i]) held_want[est_held[i]] = 1'b1;
+      foreach (pil_held[i]) held_want[pil_held[i]] = 1'b1;
+      foreach (fpt_held[i]) held_want[fpt_held[i]] = 1'b1;
+      for (int k = 0; k < SERVICE; k++) if (served[k]) held_want[served_epoch[k]] = 1'b1;
+      a_held :
+      assert (held_epochs == held_want)
+      else $error("fi_loops: reports epochs %b of its inputs, holds %b", held_epochs, held_want);
+
+      pop_any = pop_est || pop_pil || pop_fpt;
+      a_one_served :
+      assert (!pop_any || served == '0)
+      else $error("fi_loops: input taken while another is served");
+      popped = '0;
+      if (pop_est && est_held.size() > 0) popped = est_held.pop_front();
+      else if (pop_pil && pil_held.size() > 0) popped = pil_held.pop_front();
+      else if (pop_fpt && fpt_held.size() > 0) popped = fpt_held.pop_front();
+      for (int k = SERVICE - 1; k > 0; k--) begin
+        served[k] = served[k-1];
+        served_epoch[k] = served_epoch[k-1];
+      end
+      served[0] = pop_any;
+      served_epoch[0] = popped;
+      if (est_valid && est_ready) est_held.push_back(est_epoch);
+      if (pil_cfo_valid && pil_ready) pil_held.push_back(pil_epoch);
+      if (fpt_valid && fpt_ready) fpt_held.push_back(pil_epoch);
+    end
+  end
+
   a_known :
   assert property (@(posedge aclk) disable iff (!aresetn || !live) !$isunknown(
       {s1_valid, s6_valid, err_valid}
@@ -144,40 +204,51 @@ module fi_loops_fuse_sva (
 endmodule
 
 bind fi_loops_fuse fi_loops_fuse_sva u_fi_loops_fuse_sva (
-    .aclk        (aclk),
-    .aresetn     (aresetn),
-    .flush       (flush),
-    .table_clear (table_clear),
-    .epoch       (epoch),
-    .rec_valid   (rec_valid),
-    .pop_pil     (pop_pil),
-    .same_slot   (same_slot),
-    .rec_class   (rec_class),
-    .rec_freq    (rec_freq),
-    .rec_sum     (rec_sum),
-    .s1_valid    (s1_valid_reg),
-    .s1_kind     (s1_kind_reg),
-    .s1_epoch    (s1_epoch_reg),
-    .s1_sym      (s1_sym_reg),
-    .s1_first    (s1_first_reg),
-    .s1_scs      (slot_scs_reg[which]),
-    .hit         (hit),
-    .found_first (found_first),
-    .s2_valid    (s2_valid_reg),
-    .s2_kind     (s2_kind_reg),
-    .s2_hit      (s2_hit_reg),
-    .s2_recip    (s2_recip_reg),
-    .s2_first    (s2_first_reg),
-    .s2_value    (s2_value_reg),
-    .s2_sum_then (rec_sum_then),
-    .s2_first_sum(first_sum_reg),
-    .s3_valid    (s3_valid_reg),
-    .s3_hit      (s3_hit_reg),
-    .s6_valid    (s6_valid_reg),
-    .s6_kind     (s6_kind_reg),
-    .s6_hit      (s6_hit_reg),
-    .s6_freq     (s6_freq_reg),
-    .err_valid   (err_valid),
-    .err_freq_use(err_freq_use),
-    .err_time_use(err_time_use)
+    .aclk         (aclk),
+    .aresetn      (aresetn),
+    .flush        (flush),
+    .table_clear  (table_clear),
+    .epoch        (epoch),
+    .rec_valid    (rec_valid),
+    .pop_pil      (pop_pil),
+    .same_slot    (same_slot),
+    .rec_class    (rec_class),
+    .rec_freq     (rec_freq),
+    .rec_sum      (rec_sum),
+    .s1_valid     (s1_valid_reg),
+    .s1_kind      (s1_kind_reg),
+    .s1_epoch     (s1_epoch_reg),
+    .s1_sym       (s1_sym_reg),
+    .s1_first     (s1_first_reg),
+    .s1_scs       (slot_scs_reg[which]),
+    .hit          (hit),
+    .found_first  (found_first),
+    .s2_valid     (s2_valid_reg),
+    .s2_kind      (s2_kind_reg),
+    .s2_hit       (s2_hit_reg),
+    .s2_recip     (s2_recip_reg),
+    .s2_first     (s2_first_reg),
+    .s2_value     (s2_value_reg),
+    .s2_sum_then  (rec_sum_then),
+    .s2_first_sum (first_sum_reg),
+    .s3_valid     (s3_valid_reg),
+    .s3_hit       (s3_hit_reg),
+    .s6_valid     (s6_valid_reg),
+    .s6_kind      (s6_kind_reg),
+    .s6_hit       (s6_hit_reg),
+    .s6_freq      (s6_freq_reg),
+    .err_valid    (err_valid),
+    .err_freq_use (err_freq_use),
+    .err_time_use (err_time_use),
+    .est_valid    (est_valid),
+    .est_ready    (est_ready),
+    .est_epoch    (est_epoch),
+    .pil_cfo_valid(pil_cfo_valid),
+    .pil_ready    (pil_ready),
+    .fpt_valid    (fpt_valid),
+    .fpt_ready    (fpt_ready),
+    .pil_epoch    (pil_epoch),
+    .pop_est      (pop_est),
+    .pop_fpt      (pop_fpt),
+    .held_epochs  (held_epochs)
 );

@@ -69,6 +69,7 @@ interface ctrl_if (
   logic pil_cfo_valid, fpt_valid;
   logic [15:0] pil_cfo, fpt_timing;
   logic [1:0] pil_epoch;
+  logic [3:0] loops_held;
   logic [`FI_NPAGE-1:0] page_free;
   logic page_start_valid;
   logic [4:0] page_start_page;

@@ -503,6 +503,7 @@ package ctrl_tb_pkg;
       vif.fpt_valid = 0;
       vif.fpt_timing = 0;
       vif.pil_epoch = 0;
+      vif.loops_held = 0;
       vif.page_start_valid = 0;
       vif.page_start_page = 0;
       vif.page_start_slot = 0;

@@ -218,6 +218,7 @@ class ctrl_test;
     score.current = "config";
     t_retire();
     t_stale_epoch();
+    t_place_loops_held();
     t_place_hold();
     t_lost_event();
     t_arm();

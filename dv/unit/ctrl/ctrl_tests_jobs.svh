@@ -1113,6 +1113,78 @@ task automatic estimate(int slot, int sym, int epoch);
   vif.est = 0;
 endtask
 
+// a pilot cfo and first-path timing of one epoch on the pilot ports
+task automatic pilot_inputs(int epoch);
+  @(negedge vif.aclk);
+  vif.pil_cfo_valid = 1;
+  vif.fpt_valid = 1;
+  vif.pil_epoch = epoch;
+  @(negedge vif.aclk);
+  vif.pil_cfo_valid = 0;
+  vif.fpt_valid = 0;
+  vif.pil_epoch = 0;
+endtask
+
+// fi_loops reports a first-path timing of the first placement long after its arrival, so the
+// fifth placement waits for the report and not for a quiet time
+task automatic t_place_loops_held();
+  reset();
+  place_seen = 0;
+  place_watch = 1;
+  vif.tl_running = 1;
+  fork
+    place_monitor();
+  join_none
+
+  place(32'h100, 2, 0);
+  wait_cycles(4);
+  expect_placed(1, 32'h100, 2, 0, 1, "first placement");
+
+  // the report follows the ports by one cycle
+  fork
+    pilot_inputs(1);
+    begin
+      @(negedge vif.aclk);
+      @(negedge vif.aclk);
+      vif.loops_held = 4'b0010;
+    end
+  join
+
+  place(32'h200, 3, 0);
+  wait_cycles(20);
+  expect_placed(2, 32'h200, 3, 0, 2, "second placement");
+  place(32'h300, 4, 0);
+  wait_cycles(20);
+  expect_placed(3, 32'h300, 4, 0, 3, "third placement");
+  place(32'h400, 5, 0);
+  wait_cycles(20);
+  expect_placed(4, 32'h400, 5, 0, 0, "fourth placement");
+
+  // no port activity for more than 256 cycles while the input stays in fi_loops
+  wait_cycles(400);
+  place(32'h500, 6, 3);
+  wait_cycles(1000);
+  score.check(place_seen == 4, "placement held while fi_loops reports an input of its epoch");
+  expect_read(R_TL_POS, 1 << 5, "placement pending on the fi_loops report", 1 << 5);
+
+  // other epochs in the report do not hold it
+  vif.loops_held = 4'b1111;
+  wait_cycles(20);
+  score.check(place_seen == 4, "placement still held with every epoch reported");
+  vif.loops_held = 4'b1101;
+  wait_cycles(20);
+  expect_placed(5, 32'h500, 6, 3, 1, "placement once fi_loops has served the input");
+  expect_read(R_TL_POS, 0, "nothing pending after the report clears", 1 << 5);
+
+  vif.loops_held = 0;
+  place_watch = 0;
+  bus.wr(R_CTRL, 1);
+  wait_cycles(30);
+  models.epoch = 0;
+  models.page_epoch = 0;
+  vif.tl_running = 0;
+endtask
+
 // a page of the first placement keeps its reader across four more placements
 task automatic t_place_hold();
   int tag_hold;

@@ -96,6 +96,7 @@ module tb_ctrl;
       .fpt_valid         (vif.fpt_valid),
       .fpt_timing        (vif.fpt_timing),
       .pil_epoch         (vif.pil_epoch),
+      .loops_held        (vif.loops_held),
       .page_free         (vif.page_free),
       .page_start_valid  (vif.page_start_valid),
       .page_start_page   (vif.page_start_page),

@@ -54,6 +54,7 @@ module tb_front_flush;
   wire    [`FI_ACQ_W-1:0] acq_data;
   wire                    rep_valid;
   wire    [`FI_REP_W-1:0] rep_data;
+  wire    [          3:0] held_epochs;
   wire    [         15:0] slip_count;
   wire    [         15:0] insert_count;
 
@@ -192,7 +193,8 @@ module tb_front_flush;
       .tim_err         (tim_err),
       .rep_valid       (rep_valid),
       .rep_ready       (1'b1),
-      .rep_data        (rep_data)
+      .rep_data        (rep_data),
+      .held_epochs     (held_epochs)
   );
 
   integer errors = 0;

@@ -54,6 +54,7 @@ module tb_loops;
   wire                      rep_valid;
   reg                       rep_ready = 1'b1;
   wire [     `FI_REP_W-1:0] rep_data;
+  wire [               3:0] held_epochs;
 
   always #1 aclk = !aclk;
 
@@ -107,7 +108,8 @@ module tb_loops;
       .tim_err         (tim_err),
       .rep_valid       (rep_valid),
       .rep_ready       (rep_ready),
-      .rep_data        (rep_data)
+      .rep_data        (rep_data),
+      .held_epochs     (held_epochs)
   );
 
   // expected timeline, written from the numerology table
@@ -349,8 +351,10 @@ module tb_loops;
   int  true_offset;
   bit  est_on = 0;
   int  est_next = 0;
+  bit  burst_on = 0;
   always @(posedge aclk) begin
-    est_valid <= 1'b0;
+    est_valid <= burst_on;
+    if (burst_on) est <= '0;
     if (est_on && est_next < ev_starts.size() &&
         (sv_index - (ev_starts[est_next] + ev_lens[est_next] + 12)) < 32'h8000_0000) begin
       real residual;
@@ -502,6 +506,7 @@ module tb_loops;
   int unsigned last_ramp;
   int pilots_sent = 0;
   bit pilot_due = 0;
+  bit fpt_send = 0;
 
   // the residuals leave one cycle after the event, once the monitor has counted its slip
   always @(posedge aclk) begin
@@ -534,6 +539,12 @@ module tb_loops;
     pilot_due <= aresetn && tl_valid && tl_event[`FI_TL_SYM_LSB] == 1'b0 &&
         tl_event[`FI_TL_SYM_LSB+:4] != 4'd0;
     if (aresetn && tl_valid) last_ramp <= tl_event[`FI_TL_RAMP_LSB+:20];
+    if (fpt_send) begin
+      fpt_valid  <= 1'b1;
+      fpt_timing <= 16'd0;
+      pil_epoch  <= 2'd2;
+      fpt_send = 0;
+    end
   end
 
   task automatic pilot_afc_test(real cfo);
@@ -598,6 +609,44 @@ module tb_loops;
     cfg_loop_en = 2'b00;
   endtask
 
+  // A first-path timing of epoch 2 waits behind a stream of estimates for far longer than
+  // 256 cycles. Its epoch must be reported from the cycle after its arrival until it is served.
+  task automatic held_input_test();
+    int held_cycles;
+    int wait_cycles;
+    reset_all();
+    burst_on = 1;
+    repeat (8) @(negedge aclk);
+    fpt_send = 1;
+    @(negedge aclk);
+    if (!fpt_valid) fail("first-path timing not sent");
+    if (held_epochs[2]) fail("epoch 2 reported before its input arrived");
+    held_cycles = 0;
+    repeat (600) begin
+      @(negedge aclk);
+      if (held_epochs[2]) held_cycles++;
+      if (!held_epochs[0]) fail("epoch of the estimate stream not reported");
+    end
+    if (held_cycles != 600) begin
+      $display("ERROR: epoch 2 reported in %0d of 600 cycles while its input waits", held_cycles);
+      errors++;
+    end
+
+    // the stream stops, the estimates drain and the first-path timing is served
+    burst_on = 0;
+    wait_cycles = 0;
+    while (held_epochs != 4'b0000 && wait_cycles < 200) begin
+      @(negedge aclk);
+      wait_cycles++;
+    end
+    $display(
+        "front loops: first-path timing held %0d cycles behind estimates, reported throughout, released %0d cycles after the stream",
+        600 + wait_cycles, wait_cycles);
+    if (held_epochs != 4'b0000) fail("inputs still reported after the queues drained");
+    repeat (20) @(negedge aclk);
+    if (held_epochs != 4'b0000) fail("epoch reported again without an input");
+  endtask
+
   initial begin
     model = new();
     timeline_test(1, 8, 11);
@@ -613,6 +662,7 @@ module tb_loops;
     pilot_afc_test(-0.27);
     pilot_timing_test(2.6);
     pilot_timing_test(-1.4);
+    held_input_test();
 
     // flush and reset in mid-slot
     stream_on = 1;

@@ -56,6 +56,7 @@ module tb_loops_case;
   wire                      rep_valid;
   reg                       rep_ready = 1'b1;
   wire [     `FI_REP_W-1:0] rep_data;
+  wire [               3:0] held_epochs;
 
   always #1 aclk = !aclk;
 
@@ -109,7 +110,8 @@ module tb_loops_case;
       .tim_err         (tim_err),
       .rep_valid       (rep_valid),
       .rep_ready       (rep_ready),
-      .rep_data        (rep_data)
+      .rep_data        (rep_data),
+      .held_epochs     (held_epochs)
   );
 
   // one script command, anchored after a number of events
