@@ -176,8 +176,8 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
    * - CR7
      - The timeline is placed four times while m_eq holds a page of the first placement: the two-bit epoch of that page equals the current one again, so its page start, page drop and the pilot CFO of fi_ls are taken as current.
      - corruption
-     - fi_ctrl holds a placement while anything of the epoch it would reuse is in the block (events in fi_fft and fi_cpml, busy pages, loop inputs), and fi_ls drops its kept RS symbol when a placement starts its epoch again. TL_POS.PLACE_PENDING shows the hold.
-     - ``epoch_wrap`` and ``epoch_pending_flush`` in ``make test_top`` (pass), the placement test of ``make test_ctrl`` (passes), the epoch checkers of fi_ctrl and fi_irx, and the fi_ctrl_jobs proof with a free epoch in ``make formal`` (passes)
+     - fi_ctrl holds a placement while anything of the epoch it would reuse is in the block (events in fi_fft and fi_cpml, busy pages, loop inputs on the fi_loops ports and in the fi_loops report of the inputs it holds), and fi_ls drops its kept RS symbol when a placement starts its epoch again. TL_POS.PLACE_PENDING shows the hold.
+     - ``epoch_wrap`` and ``epoch_pending_flush`` in ``make test_top`` (pass), the placement tests of ``make test_ctrl`` (``t_place_hold`` and ``t_place_loops_held``, pass), the held-input case of the loops test in ``make test_front`` (passes), the epoch checkers of fi_ctrl, fi_loops_fuse and fi_irx, and the fi_ctrl_jobs proof with a free epoch and a free fi_loops report in ``make formal`` (passes)
    * - CR8
      - A GO written 7 samples into the cyclic prefix of a symbol at 12 cycles a sample: fi_fft's two-deep event queue is full, the first event of the new placement is dropped without a page start or drop, its count in fi_ctrl never returns to zero and the third later placement waits for ever.
      - hang

@@ -3,7 +3,7 @@ Formal proofs
 
 The properties that simulation misses most easily are proved with SymbiYosys on small configurations of the blocks that carry them: the FIFO and register slice of rtl/lib, the read ports of the fi_fft page ring, and the job table and dispatcher of fi_ctrl. Each harness in dv/formal instantiates the RTL, read with the Yosys ``read_slang`` frontend, and states its properties as immediate assertions in clocked blocks. The same properties are written as concurrent assertions in dv/sva/\*_formal_sva.sv and bound to the same modules, so every simulation that compiles dv/sva runs them as well.
 
-``make formal`` runs every task four at a time (``FORMAL_JOBS`` sets another number) and closes with ``formal: N passed, M failed``. ``.ci/run`` runs it after the mutants. A proof that ends undecided, runs into its time limit or cannot start counts as failed. The run also builds every formal checker of dv/sva with Verilator, and each build counts as one check. The work folders are in build/formal, one per task, with the counterexample traces of failed tasks.
+``make formal`` runs every task four at a time (``FORMAL_JOBS`` sets another number) and closes with ``formal: N passed, M failed``. ``FORMAL_ONLY`` names the harnesses to run, for example ``FORMAL_ONLY=fi_ctrl_jobs``, with their checker builds, and a name that matches no task fails the run. ``.ci/run`` runs it after the mutants. A proof that ends undecided, runs into its time limit or cannot start counts as failed. The run also builds every formal checker of dv/sva with Verilator, and each build counts as one check. The work folders are in build/formal, one per task, with the counterexample traces of failed tasks.
 
 Method
 ------
@@ -73,14 +73,14 @@ Environment of the fi_ctrl harnesses
 
 fi_ctrl_jobs is driven as fi_ctrl drives it, with its page table and the event, release and record blocks inside it. Descriptors arrive as fi_ctrl_check passes them (RS symbols ascending inside the slot, single-port jobs without symbol pairs, four SSB symbols, a nonzero HOLD mask), with one commit outstanding at a time. fi_fft announces the symbols of the timeline one after another, claims the lowest free page, or drops the symbol when none is free or its window has passed, and writes at most two pages at a time in the order it claimed them. The timeline is placed again only with no job active and no commit outstanding.
 
-The placement epoch is free within the placement rule. Every placement advances the epoch, and every timeline event carries the current one. A page start or drop carries the epoch of its event, which is either the current epoch, once an event of the current placement has been seen, or an earlier epoch that is still live. An earlier epoch becomes live when a placement leaves it and stays live until the harness settles it or fi_fft starts or drops a page of a later epoch, because fi_fft serves its events in order. A placement is taken only when the epoch it would reuse is not live and no page that is not free carries it, which is the hold of fi_ctrl seen from fi_ctrl_jobs. Pages of an earlier epoch therefore arrive with any slot and symbol, before and after the first event of the new placement. fi_ls, fi_eq and fi_ssb take work items and finish them in order, two at most at a time (one for fi_ssb). HOLD releases come only for active HOLD jobs. Flush, reset, ready signals and completion times are free.
+The placement epoch is free within the placement rule. Every placement advances the epoch, and every timeline event carries the current one. A page start or drop carries the epoch of its event, which is either the current epoch, once an event of the current placement has been seen, or an earlier epoch that is still live. An earlier epoch becomes live when a placement leaves it and stays live until the harness settles it or fi_fft starts or drops a page of a later epoch, because fi_fft serves its events in order. A placement is taken only when the epoch it would reuse is not live, no page that is not free carries it and the fi_loops report of its loop inputs does not carry it, which is the hold of fi_ctrl seen from fi_ctrl_jobs. That report is a free input of the harness. Pages of an earlier epoch therefore arrive with any slot and symbol, before and after the first event of the new placement. fi_ls, fi_eq and fi_ssb take work items and finish them in order, two at most at a time (one for fi_ssb). HOLD releases come only for active HOLD jobs. Flush, reset, ready signals and completion times are free.
 
 fi_ctrl_dispatch is checked against a model of the job table that keeps the bookkeeping of fi_ctrl_jobs: jobs are committed to free tags, their symbols start, drop and are written in any order, the trigger follows the first RS page, the age matrix is kept as fi_ctrl_jobs keeps it, and a triggered job ends only once its work is back.
 
 Results
 -------
 
-Every task passes, and every formal checker of dv/sva builds in Verilator. The table gives the time of each task in one run of ``make formal`` with two tasks at a time on a loaded machine, 249 s in all. The times depend on the load of the machine.
+Every task passes, and every formal checker of dv/sva builds in Verilator. The table gives the time of each task in one run of ``make formal`` with two tasks at a time on a loaded machine, 249 s in all, except the fi_ctrl_jobs rows, which come from a run of those tasks alone (``FORMAL_ONLY=fi_ctrl_jobs``, two at a time, 176 s) after the harness took the fi_loops report of loop inputs. The times depend on the load of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -125,23 +125,23 @@ Every task passes, and every formal checker of dv/sva builds in Verilator. The t
    * - fi_ctrl_jobs invariants
      - prove
      - pass
-     - 28 s
+     - 52 s
    * - fi_ctrl_jobs bounded
      - BMC, 10
      - pass
-     - 76 s
+     - 149 s
    * - fi_ctrl_jobs order
      - BMC, 12
      - pass
-     - 23 s
+     - 42 s
    * - fi_ctrl_jobs progress
      - BMC, 10
      - pass
-     - 23 s
+     - 41 s
    * - fi_ctrl_jobs cover
      - cover, 12
      - pass
-     - 29 s
+     - 32 s
    * - fi_ctrl_dispatch order
      - BMC, 20
      - pass
@@ -160,4 +160,4 @@ The concurrent forms of the properties run in every simulation that compiles the
 Limits
 ------
 
-The fi_ctrl proofs are bounded except for the invariants and the dispatch progress, and the job table is cut down to two jobs. The bounded depth of fi_ctrl_jobs reaches reservations, fi_ls and fi_ssb work items, claims, releases, drops and flushes, but no fi_eq work item, so data-symbol order is proved on fi_ctrl_dispatch against the model of the job table instead. Slot renumbering that repeats a slot number while its jobs are active, timeline placement with jobs in the queue, and the register path of fi_ctrl are outside the harnesses. The placement hold (fi_ctrl_epoch and the placement path of fi_ctrl_regs) is not proved. Its decision and the bound on the inputs that fi_loops queues out of its sight are asserted in simulation by the bound checkers of fi_ctrl_epoch and fi_irx, and the fi_ctrl_jobs harness assumes the hold. fi_ctrl_dispatch takes no epoch, so its harness has none. The page ring is proved with 4-word pages, and the memory-backed FIFO with its data checked on eight bits, because every bit takes the same path. The remaining fi_fft paths, the arithmetic units and the fi_eq and fi_tinterp queues are covered by simulation only. The check that every page release belongs to a reader that was counted on that page (dv/sva/fi_ctrl_reader_sva.sv) runs in simulation only.
+The fi_ctrl proofs are bounded except for the invariants and the dispatch progress, and the job table is cut down to two jobs. The bounded depth of fi_ctrl_jobs reaches reservations, fi_ls and fi_ssb work items, claims, releases, drops and flushes, but no fi_eq work item, so data-symbol order is proved on fi_ctrl_dispatch against the model of the job table instead. Slot renumbering that repeats a slot number while its jobs are active, timeline placement with jobs in the queue, and the register path of fi_ctrl are outside the harnesses. The placement hold (fi_ctrl_epoch and the placement path of fi_ctrl_regs) is not proved. Its decision and the fi_loops report of the loop inputs it holds are asserted in simulation by the bound checkers of fi_ctrl_epoch, fi_loops_fuse and fi_irx, and the fi_ctrl_jobs harness assumes the hold, with the report as a free input. fi_ctrl_dispatch takes no epoch, so its harness has none. The page ring is proved with 4-word pages, and the memory-backed FIFO with its data checked on eight bits, because every bit takes the same path. The remaining fi_fft paths, the arithmetic units and the fi_eq and fi_tinterp queues are covered by simulation only. The check that every page release belongs to a reader that was counted on that page (dv/sva/fi_ctrl_reader_sva.sv) runs in simulation only.

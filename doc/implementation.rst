@@ -369,7 +369,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search, fi_cpml, fi_loops and fi_eq were measured on the current RTL, and that of fi_fft before its lost-event report. The lines of fi_ctrl and fi_ls come from the revision before the placement hold, which adds about 90 flops of epoch tracking and 53 flops of requested placement to fi_ctrl and two ports and a clear of the kept RS symbol to fi_ls. fi_ingress, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. The lines of fi_finterp and fi_tinterp come from an earlier revision, and their own RTL has not changed since. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search, fi_cpml and fi_eq were measured on the current RTL, that of fi_fft before its lost-event report, and that of fi_loops before its report of the epochs of the loop inputs it holds, which adds 16 flops. The lines of fi_ctrl and fi_ls come from the revision before the placement hold, which adds about 80 flops of epoch tracking and 53 flops of requested placement to fi_ctrl and two ports and a clear of the kept RS symbol to fi_ls. fi_ingress, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. The lines of fi_finterp and fi_tinterp come from an earlier revision, and their own RTL has not changed since. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~

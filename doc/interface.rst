@@ -291,6 +291,6 @@ Requests that meet
    * - Timeline placement while estimates of the previous placement are still on their way
      - Every event, estimate, page header, page start and page drop carries the placement epoch, which counts placements modulo 4. An estimate, pilot CFO or first-path timing of an earlier placement is dropped even where the new timeline has a symbol of the same slot and number, and is counted in word 7 of the next LOOPS record. A page start or page drop of an earlier placement is matched to no job and retires none, even where a queued job has the same slot and symbol. Its page gets no reader and is free again once written (see Job life).
    * - Placement written while something of the epoch it would reuse is still in the block
-     - A placement written through PLACE_CMD.GO is held pending while anything of the epoch that it would reuse (the epoch of three placements back, the current epoch plus 1 modulo 4) is still in the block. This covers a timeline event that fi_fft or fi_cpml has not finished, an estimate, pilot CFO or first-path timing not yet taken by fi_loops, a page of the ring that started under that epoch and is still being written or still has a reader, and an fi_ls RS item built on such a page whose outputs have not reached fi_loops. While the placement is pending the timeline runs on under the old placement and TL_POS bit 5 (PLACE_PENDING) reads 1. A further GO replaces the pending index, symbol and slot, so the latest write wins and one placement is taken. A flush or a reset clears a pending placement. No estimate, page start, page drop or page of an earlier placement is therefore ever taken as current.
+     - A placement written through PLACE_CMD.GO is held pending while anything of the epoch that it would reuse (the epoch of three placements back, the current epoch plus 1 modulo 4) is still in the block. This covers a timeline event that fi_fft or fi_cpml has not finished, an estimate, pilot CFO or first-path timing from its arrival at fi_loops until fi_loops has applied it to its loops or dropped it, however long fi_loops keeps it queued, a page of the ring that started under that epoch and is still being written or still has a reader, and an fi_ls RS item built on such a page whose outputs have not reached fi_loops. While the placement is pending the timeline runs on under the old placement and TL_POS bit 5 (PLACE_PENDING) reads 1. A further GO replaces the pending index, symbol and slot, so the latest write wins and one placement is taken. A flush or a reset clears a pending placement. No estimate, page start, page drop or page of an earlier placement is therefore ever taken as current.
 
 .. include:: registers.rst

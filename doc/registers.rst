@@ -744,9 +744,8 @@ fi_cpml event  the ``tl_event`` of that epoch, until its ``est_valid``, or
 page           a page start of that epoch, until ``page_free`` of the page is
                high again, which covers writing, readers and HOLD references
 loop input     an ``est_valid``, ``pil_cfo_valid`` or ``fpt_valid`` of that
-               epoch, until 256 consecutive cycles have passed without
-               ``tl_valid``, ``place_valid``, ``est_valid``, ``pil_cfo_valid``
-               and ``fpt_valid``
+               epoch, then the bit of that epoch in ``loops_held``, until
+               fi_loops has applied the input to its loops or dropped it
 =============  ===============================================================
 
 The events are counted per epoch, because fi_fft turns every event it queues
@@ -763,21 +762,47 @@ new placement can find both entries taken. fi_ls pulses
 ``pil_cfo_valid`` and ``fpt_valid`` of an RS item before it reports the item
 done, and the pages of the item keep their fi_ls reader until that report.
 An fi_ls RS item is therefore covered by its pages until its outputs have
-reached fi_loops. fi_loops holds up to two inputs of each kind in its queues
-and serves them between events. A window of 256 quiet cycles covers a
-placement that fi_loops has still to take, one event of at most 64 cycles and
-six inputs of at most eight cycles each, so its queues are empty at the end of
-such a window. In normal operation a window passes after every estimate,
-because events are a symbol apart. While fi_loops catches up on a timeline
-placed in the past, its events follow each other within tens of cycles, and a
-placement that would reuse the epoch of a recent loop input waits until the
-timeline has caught up.
+reached fi_loops.
+
+fi_loops holds up to two inputs of each kind in its queues and serves them one
+at a time between events, estimates first. An input can therefore wait there
+for any number of cycles, for example behind the events of a timeline placed
+in the past or, as a first-path timing, behind a stream of estimates. fi_loops
+reports the epochs of the inputs it holds on ``loops_held`` (``held_epochs``
+of fi_loops, one registered bit per epoch), and fi_ctrl takes the report in
+place of a time bound. An input is seen by fi_ctrl in every cycle from its
+pulse to the end of its service:
+
+===========  ==================================  ============================
+cycle        where the input is                  what sets the live bit
+===========  ==================================  ============================
+t            on the ports that feed fi_loops     the port pulse and its epoch
+t + 1        in its fi_loops queue, or dropped   ``loops_held``, registered
+             there if the queue is full          from the arrivals of cycle t
+t + 2 to c   in its queue, then in the fusion    ``loops_held``
+             pipeline, c being the cycle in
+             which fi_loops applies or drops it
+c + 1        gone                                nothing, unless another
+                                                 input of the epoch is held
+===========  ==================================  ============================
+
+Every term of the live bit in cycle c sets the registered bit in cycle c + 1,
+and the wait decision is registered from that bit, so a placement pulsed in
+cycle p has found nothing of the reused epoch in cycle p - 2. No new item of
+that epoch can arise in cycles p - 1 and p, because events carry the epoch of
+fi_loops, which is never behind the copy of fi_ctrl by more than one
+placement, and every item of an earlier epoch is handed from one term to the
+next without a gap. The checker of fi_ctrl_epoch asserts that a placement
+never finds its epoch in ``loops_held`` or on the ports. The checker of fi_irx
+asserts that every input that fi_loops holds, queued or served, has its bit
+set in ``loops_held`` and that fi_loops never takes a placement while the bit
+of its epoch is set.
 
 A placement also waits until the previous ``place_valid`` is at least 16
 cycles old. fi_loops takes every pulse well within that time, so two
 placements never merge into one epoch step. The live bits and the wait
 decision are registered, so a placement that waited is pulsed three cycles
-after the first cycle in which the event counts, the input flags and
+after the first cycle in which the event counts, the loop-input terms and
 ``page_free`` show nothing of the reused epoch. While it waits, a further GO
 write replaces its index, symbol and slot, and a flush or reset clears it. The
 started-symbol record of the job table is cleared by the ``place_valid``

@@ -313,7 +313,7 @@ Every test checks these properties with the model or with assertions:
 - No page is overwritten before its last reader: a page reused under a reader changes the data of an element, which the bit-true comparison finds, and ``commit_race`` requires every page free and six entries free after the traffic.
 - Every RS estimate leaves one RS record that equals the model's, except the entry number, which is the block's choice.
 - AXI4-Stream outputs hold TVALID and their payload until the handshake, the AXI4-Lite responses likewise, and no port accepts a transfer in reset.
-- No event, page, estimate or pilot input is in flight with the epoch that a placement reuses when fi_loops takes it, no page start, page drop or estimate reaches its consumer four or more placements after its event, and the epoch copy of fi_ctrl equals that of fi_loops whenever fi_loops holds no placement (bound checker of fi_irx).
+- No event, page or fi_ls output is in flight with the epoch that a placement reuses when fi_loops takes it, every estimate, pilot CFO and first-path timing that fi_loops holds, queued or served, has the bit of its epoch set in the fi_loops report, neither fi_ctrl nor fi_loops takes a placement whose epoch that report or the fi_loops ports carry, no page start, page drop or estimate reaches its consumer four or more placements after its event, and the epoch copy of fi_ctrl equals that of fi_loops whenever fi_loops holds no placement (bound checker of fi_irx).
 
 Cover points
 ------------

@@ -28,6 +28,22 @@ proofs=(
   "fi_ctrl_dispatch:cover:cover 24"
 )
 
+# FORMAL_ONLY keeps the tasks and checker builds of the named harnesses (space separated)
+if [ -n "${FORMAL_ONLY:-}" ]; then
+  keep=()
+  for entry in "${proofs[@]}"; do
+    for name in $FORMAL_ONLY; do
+      [ "${entry%%:*}" = "$name" ] && keep+=("$entry")
+    done
+  done
+  if [ ${#keep[@]} -eq 0 ]; then
+    echo "formal: no task of $FORMAL_ONLY"
+    echo "formal: 0 passed, 1 failed"
+    exit 1
+  fi
+  proofs=("${keep[@]}")
+fi
+
 for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 verilator; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "formal: missing tool $tool"
@@ -86,6 +102,9 @@ sva=(
 )
 for entry in "${sva[@]}"; do
   top=${entry%%:*}
+  if [ -n "${FORMAL_ONLY:-}" ] && ! [[ " $FORMAL_ONLY " == *" $top "* ]]; then
+    continue
+  fi
   sources=${entry#*:}
   log=$build/sva_$top.log
   # shellcheck disable=SC2086

@@ -217,12 +217,6 @@ module fi_irx_epoch_sva #(
         assert (fpt_head_epoch == epoch)
         else $error("first-path queue of fi_loops out of step");
       end
-      for (int k = 6; k > 0; k--) begin
-        served[k] = served[k-1];
-        served_epoch[k] = served_epoch[k-1];
-      end
-      served[0] = pop_est || pop_pil || pop_fpt;
-      served_epoch[0] = popped;
       // a full queue drops the newest event
       if (fft_lost_valid) begin
         lost = -1;
@@ -254,6 +248,14 @@ module fi_irx_epoch_sva #(
         cpml_queue.push_back(gen);
       end
       if (loops_taken) gen = gen + 1;
+
+      // one input at a time in the fusion pipeline of fi_loops
+      for (int k = 6; k > 0; k--) begin
+        served[k] = served[k-1];
+        served_epoch[k] = served_epoch[k-1];
+      end
+      served[0] = pop_est || pop_pil || pop_fpt;
+      served_epoch[0] = popped;
     end
   end
 

@@ -120,7 +120,7 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ctrl | 124,566 | 16,495 | 12,567 | 12 | +248.1 |
 | fi_irx, linked | 3,812,923 | 1,364,980 | 302,825 | 1,827 | +248.1 (+656.0 between units) |
 
-fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. fi_loops and fi_eq were measured on the current RTL. fi_cpml was measured on the current RTL (91,116 cells before its lost-event report). fi_fft was measured before the placement hold added a lost-event report to it (one registered pulse with its epoch). fi_ctrl and fi_ls were measured before the placement hold (about 90 flops of epoch tracking and 53 flops of requested placement in fi_ctrl, two ports and a clear of the kept RS symbol in fi_ls), and the fi_ctrl path with the least slack has not been timed since. fi_finterp and fi_tinterp come from an earlier revision. Their own RTL has not changed since, but they were not synthesized again. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier fi_eq figures. fi_search had 501,338 cells before its redesign.
+fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. fi_eq was measured on the current RTL, and fi_loops before its report of the epochs of the loop inputs it holds (16 flops). fi_cpml was measured on the current RTL (91,116 cells before its lost-event report). fi_fft was measured before the placement hold added a lost-event report to it (one registered pulse with its epoch). fi_ctrl and fi_ls were measured before the placement hold (about 80 flops of epoch tracking and 53 flops of requested placement in fi_ctrl, two ports and a clear of the kept RS symbol in fi_ls), and the fi_ctrl path with the least slack has not been timed since. fi_finterp and fi_tinterp come from an earlier revision. Their own RTL has not changed since, but they were not synthesized again. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier fi_eq figures. fi_search had 501,338 cells before its redesign.
 
 ### Layout
 
@@ -140,7 +140,7 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 - A placement can lose the first symbol of the new timeline (listed below), which is known data loss.
 - `make pnr` has not passed on any block of this revision (see Layout above).
 - The netlist checks are not complete. `make gate_check` has run on seven of the twelve unit netlists, and `make gate_top` passes on fi_pilot and fails on fi_ingress and fi_cpml (see below).
-- The synthesis lines of fi_cpml, fi_fft, fi_ls, fi_ctrl, fi_finterp and fi_tinterp and the linked design are not from the current RTL.
+- The synthesis lines of fi_cpml, fi_loops, fi_fft, fi_ls, fi_ctrl, fi_finterp and fi_tinterp and the linked design are not from the current RTL.
 
 ## Known issues
 
@@ -150,7 +150,7 @@ Features, targets and tests that are not finished, each with its reason.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) passes on the fi_pilot netlist but fails on the fi_ingress netlist with 120 of 206 checks wrong (the search peak indices are 7 to 9 samples late) and on the fi_cpml netlist with 102 wrong. The cause has not been found. The fi_ssb netlist did not build, and the other units were not run, because one build takes 37 to 51 minutes here.
 - `make gate_check` has run on the fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb, fi_pilot and fi_eq netlists only, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB. It cuts each netlist to the cone of its watched outputs with a script of its own (`dv/gate/gate_cone.py`) rather than with Yosys.
-- The placement hold rests on a timing bound for the inputs that fi_loops queues out of sight of fi_ctrl (256 quiet cycles), which the bound checker of fi_irx asserts in simulation and no proof covers. A placement on a timeline far in the past can therefore wait until fi_loops has caught up. The hold itself is checked in simulation only. The fi_ctrl_jobs harness proves the stale-page rule with a free epoch.
+- The placement hold is checked in simulation only, by the epoch checkers of fi_ctrl, fi_loops_fuse and fi_irx. The fi_ctrl_jobs harness proves the stale-page rule with a free epoch and a free fi_loops report of the loop inputs. A placement on a timeline far in the past waits until fi_loops has served the inputs that it holds of the reused epoch.
 - The specification does not say when an estimate entry that no data symbol lists is freed ("when the last data symbol that lists it is done, and when its job ends"). The RTL frees it once the estimate is complete and the model at the end of its job, so the fi_ls order differs when a waiting job could take the entry (dv/tb/FAILURES.md, entry 5). No test of the suite depends on it.
 - fi_eq is still the largest unit (1,500,030 cells). Its covariance path in fi_eq_fac (normalization, 16 shifters, trace) takes a covariance at most every other cycle and could be folded like the A loading. It is synthesized in parts, so constants are not propagated across part boundaries.
 - The loop-fusion changes (placement epoch and the span mean of the pilot CFO) grew fi_loops from 28,734 to 38,128 cells, most of it in the weighted-sum pipeline, the reciprocal table and the partial products of the mean.
