@@ -786,7 +786,7 @@ c + 1        gone                                nothing, unless another
                                                  input of the epoch is held
 ===========  ==================================  ============================
 
-Every term of the live bit in cycle c sets the registered bit in cycle c + 1,
+Every term of the live bit in cycle n sets the registered bit in cycle n + 1,
 and the wait decision is registered from that bit, so a placement pulsed in
 cycle p has found nothing of the reused epoch in cycle p - 2. No new item of
 that epoch can arise in cycles p - 1 and p, because events carry the epoch of
