@@ -6,8 +6,9 @@ ifeq ($(words $(BLOCK_LINE)),0)
 endif
 BLOCK_UNIT := $(word 2,$(BLOCK_LINE))
 BLOCK_TOP := $(word 3,$(BLOCK_LINE))
-BLOCK_PARAMS := $(subst =, ,$(filter-out -D%,$(wordlist 4,$(words $(BLOCK_LINE)),$(BLOCK_LINE))))
+BLOCK_PARAMS := $(subst =, ,$(filter-out -D% @%,$(wordlist 4,$(words $(BLOCK_LINE)),$(BLOCK_LINE))))
 BLOCK_DEFINES := $(filter -D%,$(BLOCK_LINE))
+BLOCK_FLOW := $(patsubst @%,%,$(filter @%,$(BLOCK_LINE)))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(BLOCK_TOP)
@@ -44,3 +45,6 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# floorplan settings of one block (@NAME=VALUE in its line)
+$(foreach setting,$(BLOCK_FLOW),$(eval export $(setting)))
