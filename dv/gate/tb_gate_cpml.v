@@ -23,8 +23,7 @@ module tb_gate_cpml;
   wire est_valid;
   wire [`FI_EST_W-1:0] est;
   wire [15:0] sco;
-  wire event_lost_valid;
-  wire [`FI_EPOCH_W-1:0] event_lost_epoch;
+  wire events_room;
   wire acq_valid;
   wire [`FI_ACQ_W-1:0] acq_data;
 
@@ -46,20 +45,19 @@ module tb_gate_cpml;
       .est_valid(est_valid),
       .est(est),
       .sco(sco),
-      .event_lost_valid(event_lost_valid),
-      .event_lost_epoch(event_lost_epoch),
+      .events_room(events_room),
       .acq_valid(acq_valid),
       .acq_data(acq_data)
   );
 
   // sco is read through CPML_SCO at any time
-  wire [18:0] watched = {est_valid, event_lost_valid, acq_valid, sco};
+  wire [18:0] watched = {est_valid, events_room, acq_valid, sco};
 
   // no port of fi_cpml leaves the block
   wire low_in_reset = 1'b0;
 
   task show_outputs;
-    $display("  est_valid=%b event_lost_valid=%b acq_valid=%b sco=%h", est_valid, event_lost_valid,
+    $display("  est_valid=%b events_room=%b acq_valid=%b sco=%h", est_valid, events_room,
              acq_valid, sco);
   endtask
 

@@ -39,8 +39,7 @@ module tb_gate_fft;
   wire [`FI_SLOT_W-1:0] page_drop_slot;
   wire [`FI_SYM_W-1:0] page_drop_sym;
   wire [`FI_EPOCH_W-1:0] page_drop_epoch;
-  wire event_lost_valid;
-  wire [`FI_EPOCH_W-1:0] event_lost_epoch;
+  wire events_room;
   wire [`FI_NPAGE*`FI_HDR_W-1:0] page_hdr;
   wire ssb_rd_ready;
   wire ssb_rd_rvalid;
@@ -77,8 +76,7 @@ module tb_gate_fft;
       .page_drop_slot(page_drop_slot),
       .page_drop_sym(page_drop_sym),
       .page_drop_epoch(page_drop_epoch),
-      .event_lost_valid(event_lost_valid),
-      .event_lost_epoch(event_lost_epoch),
+      .events_room(events_room),
       .page_hdr(page_hdr),
       .ssb_rd_valid(ssb_rd_valid),
       .ssb_rd_ready(ssb_rd_ready),
@@ -104,7 +102,7 @@ module tb_gate_fft;
     page_start_valid,
     page_written_valid,
     page_drop_valid,
-    event_lost_valid,
+    events_room,
     ssb_rd_ready,
     ssb_rd_rvalid,
     ls_rd_ready,
@@ -118,8 +116,8 @@ module tb_gate_fft;
 
   task show_outputs;
     begin
-      $display("  page_start_valid=%b page_written_valid=%b page_drop_valid=%b event_lost_valid=%b",
-               page_start_valid, page_written_valid, page_drop_valid, event_lost_valid);
+      $display("  page_start_valid=%b page_written_valid=%b page_drop_valid=%b events_room=%b",
+               page_start_valid, page_written_valid, page_drop_valid, events_room);
       $display("  rd_ready ssb=%b ls=%b eq=%b rd_rvalid ssb=%b ls=%b eq=%b", ssb_rd_ready,
                ls_rd_ready, eq_rd_ready, ssb_rd_rvalid, ls_rd_rvalid, eq_rd_rvalid);
     end

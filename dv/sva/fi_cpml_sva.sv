@@ -3,7 +3,7 @@ module fi_cpml_sva (
     input logic        aresetn,
     input logic        flush,
     input logic        tl_valid,
-    input logic [ 1:0] queue_count,
+    input logic [ 2:0] queue_count,
     input logic        est_valid,
     input logic [62:0] est,
     input logic [15:0] cfg_gate,
@@ -16,13 +16,13 @@ module fi_cpml_sva (
     input logic        acq_valid
 );
 
-  // pending events never overflow
-  a_queue :
-  assert property (@(posedge aclk) disable iff (!aresetn || flush) tl_valid |-> queue_count != 2'd2)
-  else $error("fi_cpml: event queue overflow");
+  // at most four announced symbols wait
+  a_events_fit :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) tl_valid |-> queue_count < 3'd4)
+  else $error("fi_cpml: more than four pending events");
 
   a_queue_range :
-  assert property (@(posedge aclk) disable iff (!aresetn) queue_count <= 2'd2)
+  assert property (@(posedge aclk) disable iff (!aresetn) queue_count <= 3'd4)
   else $error("fi_cpml: event count out of range");
 
   // the side queue tracks the cordic exactly

@@ -20,10 +20,10 @@ module fi_fft_capture_sva (
     input logic                  drop_valid
 );
 
-  // at most two announced symbols wait
+  // at most four announced symbols wait
   a_events_fit :
   assert property (@(posedge aclk) disable iff (!aresetn || flush) ann_valid_reg |-> events_ready)
-  else $error("fi_fft_capture: more than two pending events");
+  else $error("fi_fft_capture: more than four pending events");
 
   a_claim_lowest :
   assert property (@(posedge aclk) disable iff (!aresetn || flush)

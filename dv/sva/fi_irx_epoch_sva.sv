@@ -18,10 +18,6 @@ module fi_irx_epoch_sva #(
     input logic [      1:0] page_start_epoch,
     input logic             page_drop_valid,
     input logic [      1:0] page_drop_epoch,
-    input logic             fft_lost_valid,
-    input logic [      1:0] fft_lost_epoch,
-    input logic             cpml_lost_valid,
-    input logic [      1:0] cpml_lost_epoch,
     input logic [NPAGE-1:0] page_free,
     input logic             est_valid,
     input logic [      1:0] est_epoch,
@@ -65,7 +61,6 @@ module fi_irx_epoch_sva #(
   int unsigned item;
   logic [1:0] epoch;
   int count[2][4];
-  int lost;
 
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
@@ -76,8 +71,7 @@ module fi_irx_epoch_sva #(
       pil_queue.delete();
       fpt_queue.delete();
     end else begin
-      // fi_ctrl counts the events of each epoch in fi_fft and fi_cpml exactly, a dropped event
-      // until it is reported lost
+      // fi_ctrl counts the events of each epoch in fi_fft and fi_cpml exactly
       for (int e = 0; e < 4; e++) begin
         count[0][e] = 0;
         count[1][e] = 0;
@@ -205,27 +199,6 @@ module fi_irx_epoch_sva #(
         assert (fpt_head_epoch == epoch)
         else $error("first-path queue of fi_loops out of step");
       end
-      // a full queue drops the newest event
-      if (fft_lost_valid) begin
-        lost = -1;
-        foreach (fft_queue[i]) if (fft_queue[i] % 4 == fft_lost_epoch) lost = i;
-        a_fft_lost :
-        assert (lost >= 0)
-        else
-          $error("fi_fft reports a lost event of epoch %0d that it does not hold", fft_lost_epoch);
-        if (lost >= 0) fft_queue.delete(lost);
-      end
-      if (cpml_lost_valid) begin
-        lost = -1;
-        foreach (cpml_queue[i]) if (cpml_queue[i] % 4 == cpml_lost_epoch) lost = i;
-        a_cpml_lost :
-        assert (lost >= 0)
-        else
-          $error(
-              "fi_cpml reports a lost event of epoch %0d that it does not hold", cpml_lost_epoch
-          );
-        if (lost >= 0) cpml_queue.delete(lost);
-      end
       if (pil_cfo_valid && pil_ready) pil_queue.push_back(pil_epoch);
       if (fpt_valid && fpt_ready) fpt_queue.push_back(pil_epoch);
       if (tl_valid) begin
@@ -269,10 +242,6 @@ bind fi_irx fi_irx_epoch_sva u_fi_irx_epoch_sva (
     .page_start_epoch(page_start_epoch),
     .page_drop_valid(page_drop_valid),
     .page_drop_epoch(page_drop_epoch),
-    .fft_lost_valid(fft_lost_valid),
-    .fft_lost_epoch(fft_lost_epoch),
-    .cpml_lost_valid(cpml_lost_valid),
-    .cpml_lost_epoch(cpml_lost_epoch),
     .page_free(page_free),
     .est_valid(est_valid),
     .est_epoch(est[64:63]),

@@ -6,6 +6,7 @@ module fi_loops_sva (
     input logic [ 31:0] sv_index,
     input logic         place_valid,
     input logic         tl_stop,
+    input logic         events_room,
     input logic         armed,
     input logic [ 31:0] ann_start,
     input logic         tl_valid,
@@ -80,7 +81,8 @@ module fi_loops_sva (
   assert property (@(posedge aclk) disable iff (!aresetn) tl_valid |=> !tl_valid)
   else $error("fi_loops: events in consecutive cycles");
 
-  // an event leaves within 64 cycles of its placement or of its trigger vector
+  // an event leaves within 64 cycles of its placement or of its trigger vector, not counting
+  // the cycles in which fi_fft or fi_cpml has no room for it
   logic       event_owed;
   logic [7:0] event_age;
   logic       trigger;
@@ -96,7 +98,7 @@ module fi_loops_sva (
       event_age  <= '0;
     end else if (tl_stop || tl_valid) begin
       event_owed <= 1'b0;
-    end else if (event_owed && event_age != 8'hff) begin
+    end else if (event_owed && event_age != 8'hff && events_room) begin
       event_age <= event_age + 1'b1;
     end
   end
@@ -147,6 +149,7 @@ bind fi_loops fi_loops_sva u_fi_loops_sva (
     .sv_index     (sv_index),
     .place_valid  (place_valid),
     .tl_stop      (tl_stop),
+    .events_room  (events_room),
     .armed        (armed_reg),
     .ann_start    (ann_start_reg),
     .tl_valid     (tl_valid),

@@ -1,29 +1,28 @@
 `include "fi_defs.vh"
 
 module fi_cpml (
-    input  wire                   aclk,
-    input  wire                   aresetn,
-    input  wire                   flush,
-    input  wire                   sv_valid,
-    input  wire [  `FI_VEC_W-1:0] sv_data,
-    input  wire [  `FI_IDX_W-1:0] sv_index,
-    input  wire                   tl_valid,
+    input  wire                 aclk,
+    input  wire                 aresetn,
+    input  wire                 flush,
+    input  wire                 sv_valid,
+    input  wire [`FI_VEC_W-1:0] sv_data,
+    input  wire [`FI_IDX_W-1:0] sv_index,
+    input  wire                 tl_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // only the timing fields are needed here
-    input  wire [   `FI_TL_W-1:0] tl_event,
+    input  wire [ `FI_TL_W-1:0] tl_event,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                   slip_valid,
-    input  wire                   slip_insert,
-    input  wire [            5:0] cfg_cpml_win,
-    input  wire [           15:0] cfg_gate,
-    input  wire                   acq_start,
-    input  wire [            3:0] acq_log2n,
-    output wire                   est_valid,
-    output wire [  `FI_EST_W-1:0] est,
-    output wire [           15:0] sco,
-    output wire                   event_lost_valid,
-    output wire [`FI_EPOCH_W-1:0] event_lost_epoch,
-    output wire                   acq_valid,
-    output wire [  `FI_ACQ_W-1:0] acq_data
+    input  wire                 slip_valid,
+    input  wire                 slip_insert,
+    input  wire [          5:0] cfg_cpml_win,
+    input  wire [         15:0] cfg_gate,
+    input  wire                 acq_start,
+    input  wire [          3:0] acq_log2n,
+    output wire                 est_valid,
+    output wire [`FI_EST_W-1:0] est,
+    output wire [         15:0] sco,
+    output wire                 events_room,
+    output wire                 acq_valid,
+    output wire [`FI_ACQ_W-1:0] acq_data
 );
 
   localparam IDX_W = `FI_IDX_W;
@@ -66,58 +65,52 @@ module fi_cpml (
     end
   end
 
-  // pending events, two deep
-  reg  [EVENT_W-1:0] queue_data_reg  [0:1];
-  reg  [        1:0] queue_count_reg;
-  reg                queue_head_reg;
-  wire               queue_pop;
-  wire [EVENT_W-1:0] queue_head;
-  wire [EVENT_W-1:0] queue_in;
-  wire               queue_push;
+  // four pending events, sized like the fi_fft queue
+  localparam QUEUE_LOG2 = 2;
+  localparam QUEUE_DEPTH = 1 << QUEUE_LOG2;
+
+  reg  [   EVENT_W-1:0] queue_data_reg  [0:QUEUE_DEPTH-1];
+  reg  [  QUEUE_LOG2:0] queue_count_reg;
+  reg  [QUEUE_LOG2-1:0] queue_head_reg;
+  reg  [QUEUE_LOG2-1:0] queue_tail_reg;
+  reg                   room_reg;
+  wire                  queue_pop;
+  wire [   EVENT_W-1:0] queue_head;
+  wire [   EVENT_W-1:0] queue_in;
+  wire                  queue_push;
+  wire [QUEUE_LOG2+1:0] queue_held;
 
   assign queue_in   = {event_adj, event_id, event_sym, event_log2, event_cp, event_start};
-  assign queue_push = tl_valid && (queue_count_reg != 2'd2);
+  assign queue_push = tl_valid;
   assign queue_head = queue_data_reg[queue_head_reg];
+  assign queue_held = {1'b0, queue_count_reg} + {{(QUEUE_LOG2 + 1) {1'b0}}, tl_valid};
 
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
-      queue_count_reg <= 2'd0;
-      queue_head_reg  <= 1'b0;
+      queue_count_reg <= {(QUEUE_LOG2 + 1) {1'b0}};
+      queue_head_reg  <= {QUEUE_LOG2{1'b0}};
+      queue_tail_reg  <= {QUEUE_LOG2{1'b0}};
+      room_reg        <= 1'b1;
     end else begin
       if (queue_pop) begin
-        queue_head_reg <= !queue_head_reg;
+        queue_head_reg <= queue_head_reg + 1'b1;
       end
-      queue_count_reg <= queue_count_reg + {1'b0, queue_push} - {1'b0, queue_pop};
+      if (queue_push) begin
+        queue_tail_reg <= queue_tail_reg + 1'b1;
+      end
+      queue_count_reg <= queue_count_reg + {{QUEUE_LOG2{1'b0}}, queue_push} -
+          {{QUEUE_LOG2{1'b0}}, queue_pop};
+      room_reg <= queue_held < QUEUE_DEPTH;
     end
   end
 
   always @(posedge aclk) begin
     if (queue_push) begin
-      queue_data_reg[queue_head_reg^queue_count_reg[0]] <= queue_in;
+      queue_data_reg[queue_tail_reg] <= queue_in;
     end
   end
 
-  // An event that finds both entries taken is dropped. Its epoch is reported so that
-  // fi_ctrl stops counting it.
-  reg                   lost_valid_reg;
-  reg [`FI_EPOCH_W-1:0] lost_epoch_reg;
-
-  always @(posedge aclk) begin
-    if (!aresetn || flush) begin
-      lost_valid_reg <= 1'b0;
-    end else begin
-      lost_valid_reg <= tl_valid && (queue_count_reg == 2'd2);
-    end
-  end
-
-  always @(posedge aclk) begin
-    if (tl_valid) begin
-      lost_epoch_reg <= tl_event[`FI_TL_EPOCH_LSB+:`FI_EPOCH_W];
-    end
-  end
-
-  assign event_lost_valid = lost_valid_reg;
-  assign event_lost_epoch = lost_epoch_reg;
+  assign events_room = room_reg;
 
   // writer context: the cp region plus the window
   localparam W_IDLE = 2'd0;
@@ -144,7 +137,7 @@ module fi_cpml (
   wire              w_done;
   wire              hand_ok;
 
-  assign queue_pop   = (w_state_reg == W_IDLE) && (queue_count_reg != 2'd0);
+  assign queue_pop   = (w_state_reg == W_IDLE) && (queue_count_reg != {(QUEUE_LOG2 + 1) {1'b0}});
   assign w_from_lo   = sv_index - w_lo_reg;
   assign w_from_hi   = sv_index - w_hi_reg;
   assign w_in_region = !w_from_lo[IDX_W-1] && w_from_hi[IDX_W-1];

@@ -19,13 +19,9 @@ module fi_ctrl_epoch (
     input wire                   page_drop_valid,
     input wire [`FI_EPOCH_W-1:0] page_drop_epoch,
     input wire [  `FI_NPAGE-1:0] page_free,
-    input wire                   fft_lost_valid,
-    input wire [`FI_EPOCH_W-1:0] fft_lost_epoch,
 
     input wire                   est_valid,
     input wire [`FI_EPOCH_W-1:0] est_epoch,
-    input wire                   cpml_lost_valid,
-    input wire [`FI_EPOCH_W-1:0] cpml_lost_epoch,
     input wire                   pil_cfo_valid,
     input wire                   fpt_valid,
     input wire [`FI_EPOCH_W-1:0] pil_epoch
@@ -61,7 +57,7 @@ module fi_ctrl_epoch (
     end
   end
 
-  // events held by fi_fft and fi_cpml per epoch, dropped ones counted out
+  // events held by fi_fft and fi_cpml per epoch
   reg [COUNT_W-1:0] fft_count_reg[0:NEPOCH-1];
   reg [COUNT_W-1:0] cpml_count_reg[0:NEPOCH-1];
 
@@ -76,12 +72,10 @@ module fi_ctrl_epoch (
         fft_count_reg[e] <= fft_count_reg[e] +
             {{(COUNT_W - 1) {1'b0}}, tl_valid && (tl_epoch == e[EPOCH_W-1:0])} -
             {{(COUNT_W - 1) {1'b0}}, page_start_valid && (page_start_epoch == e[EPOCH_W-1:0])} -
-            {{(COUNT_W - 1) {1'b0}}, page_drop_valid && (page_drop_epoch == e[EPOCH_W-1:0])} -
-            {{(COUNT_W - 1) {1'b0}}, fft_lost_valid && (fft_lost_epoch == e[EPOCH_W-1:0])};
+            {{(COUNT_W - 1) {1'b0}}, page_drop_valid && (page_drop_epoch == e[EPOCH_W-1:0])};
         cpml_count_reg[e] <= cpml_count_reg[e] +
             {{(COUNT_W - 1) {1'b0}}, tl_valid && (tl_epoch == e[EPOCH_W-1:0])} -
-            {{(COUNT_W - 1) {1'b0}}, est_valid && (est_epoch == e[EPOCH_W-1:0])} -
-            {{(COUNT_W - 1) {1'b0}}, cpml_lost_valid && (cpml_lost_epoch == e[EPOCH_W-1:0])};
+            {{(COUNT_W - 1) {1'b0}}, est_valid && (est_epoch == e[EPOCH_W-1:0])};
       end
     end
   end

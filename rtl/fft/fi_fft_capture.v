@@ -26,8 +26,7 @@ module fi_fft_capture (
     output wire [       `FI_SLOT_W-1:0] drop_slot,
     output wire [        `FI_SYM_W-1:0] drop_sym,
     output wire [      `FI_EPOCH_W-1:0] drop_epoch,
-    output wire                         lost_valid,
-    output wire [      `FI_EPOCH_W-1:0] lost_epoch,
+    output wire                         events_room,
     output wire                         wr_valid,
     output wire [        `FI_VEC_W-1:0] wr_data,
     output wire                         frame_valid,
@@ -106,18 +105,21 @@ module fi_fft_capture (
   assign ann_window = ann_start_reg + {{(IDX_W - OFFSET_W) {ann_offset_reg[OFFSET_W-1]}}, ann_offset_reg};
   assign ann_entry = {ann_fields_reg, ann_window};
 
-  // two pending events
-  wire            head_valid;
-  wire [EV_W-1:0] head;
-  wire            head_pop;
-  wire            events_ready;
+  // four pending events, see the event spacing in the fft numerics
+  localparam EVENTS_LOG2 = 2;
+  localparam EVENTS = 1 << EVENTS_LOG2;
+
+  wire                 head_valid;
+  wire [     EV_W-1:0] head;
+  wire                 head_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     1:0] events_count;
+  wire                 events_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [EVENTS_LOG2:0] events_count;
 
   fi_fifo #(
       .WIDTH     (EV_W),
-      .DEPTH_LOG2(1)
+      .DEPTH_LOG2(EVENTS_LOG2)
   ) u_events (
       .aclk   (aclk),
       .aresetn(clear_n),
@@ -130,24 +132,24 @@ module fi_fft_capture (
       .count  (events_count)
   );
 
-  // An event that finds both entries taken is dropped. Its epoch is reported so that
-  // fi_ctrl stops counting it.
-  reg               lost_valid_reg;
-  reg [EPOCH_W-1:0] lost_epoch_reg;
+  // room for one more event, counting the two announced but not yet queued
+  reg [EVENTS_LOG2+1:0] events_held;
+  reg                   room_reg;
+
+  always @(*) begin
+    events_held = {1'b0, events_count} + {{(EVENTS_LOG2 + 1) {1'b0}}, ann_valid_reg} +
+        {{(EVENTS_LOG2 + 1) {1'b0}}, tl_valid};
+  end
 
   always @(posedge aclk) begin
     if (!clear_n) begin
-      lost_valid_reg <= 1'b0;
+      room_reg <= 1'b1;
     end else begin
-      lost_valid_reg <= ann_valid_reg && !events_ready;
+      room_reg <= events_held < EVENTS;
     end
   end
 
-  always @(posedge aclk) begin
-    if (ann_valid_reg) begin
-      lost_epoch_reg <= ann_entry[EV_EPOCH_LSB+:EPOCH_W];
-    end
-  end
+  assign events_room = room_reg;
 
   // sample input
   reg                 in_valid_reg;
@@ -293,8 +295,6 @@ module fi_fft_capture (
   assign drop_sym = event_reg[EV_SYM_LSB+:SYM_W];
   assign drop_epoch = event_reg[EV_EPOCH_LSB+:EPOCH_W];
 
-  assign lost_valid = lost_valid_reg;
-  assign lost_epoch = lost_epoch_reg;
   assign wr_valid = wr_valid_reg;
   assign wr_data = wr_data_reg;
   assign frame_valid = claim_valid_reg;

@@ -35,6 +35,7 @@ module fi_loops (
     input  wire                      fw_nco_valid,
     input  wire [   `FI_PHASE_W-1:0] fw_nco_word,
     input  wire                      tl_stop,
+    input  wire                      events_room,
     input  wire                      acq_valid,
     input  wire [     `FI_ACQ_W-1:0] acq_data,
     output wire                      tl_valid,
@@ -253,6 +254,7 @@ module fi_loops (
   // loop inputs against the state of their symbols
   wire                input_pending;
   wire                input_take;
+  wire                event_go;
   wire                err_valid;
   wire                err_cp;
   wire                err_freq_use;
@@ -266,9 +268,11 @@ module fi_loops (
   wire                rec_valid;
   wire                abort;
 
-  assign input_take  = (state_reg == S_IDLE) && !place_pend_reg && !(due_reg && running_reg) &&
-      input_pending;
+  assign input_take = (state_reg == S_IDLE) && !place_pend_reg && !event_go && input_pending;
   assign count_clear = (state_reg == S_IDLE) && place_pend_reg;
+
+  // a due event waits while fi_fft or fi_cpml has no room for it
+  assign event_go = due_reg && running_reg && events_room;
   assign table_clear = count_clear || (state_reg == S_CONV);
   assign rec_valid = (state_reg == S_EMIT) && !abort;
 
@@ -470,7 +474,7 @@ module fi_loops (
             renum_pend_reg <= 1'b0;
             base_fresh_reg <= 1'b0;
             conv_reg       <= 1'b0;
-          end else if (due_reg && running_reg) begin
+          end else if (event_go) begin
             state_reg <= S_NEXT;
             due_reg   <= 1'b0;
           end else if (input_pending) begin

@@ -163,10 +163,8 @@ module fi_irx (
   wire [          `FI_SLOT_W-1:0] page_drop_slot;
   wire [           `FI_SYM_W-1:0] page_drop_sym;
   wire [         `FI_EPOCH_W-1:0] page_drop_epoch;
-  wire                            fft_lost_valid;
-  wire [         `FI_EPOCH_W-1:0] fft_lost_epoch;
-  wire                            cpml_lost_valid;
-  wire [         `FI_EPOCH_W-1:0] cpml_lost_epoch;
+  wire                            fft_room;
+  wire                            cpml_room;
   wire [ `FI_NPAGE*`FI_HDR_W-1:0] page_hdr;
 
   // page read ports
@@ -341,27 +339,26 @@ module fi_irx (
   );
 
   fi_cpml u_cpml (
-      .aclk            (aclk),
-      .aresetn         (aresetn),
-      .flush           (flush),
-      .sv_valid        (sv_valid),
-      .sv_data         (sv_data),
-      .sv_index        (sv_index),
-      .slip_valid      (slip_valid),
-      .slip_insert     (slip_insert),
-      .tl_valid        (tl_valid),
-      .tl_event        (tl_event),
-      .cfg_cpml_win    (cfg_cpml_win),
-      .cfg_gate        (cfg_gate),
-      .acq_start       (cpml_acq_start),
-      .acq_log2n       (cpml_acq_log2n),
-      .est_valid       (est_valid),
-      .est             (est),
-      .sco             (cpml_sco),
-      .event_lost_valid(cpml_lost_valid),
-      .event_lost_epoch(cpml_lost_epoch),
-      .acq_valid       (acq_valid),
-      .acq_data        (acq_data)
+      .aclk        (aclk),
+      .aresetn     (aresetn),
+      .flush       (flush),
+      .sv_valid    (sv_valid),
+      .sv_data     (sv_data),
+      .sv_index    (sv_index),
+      .slip_valid  (slip_valid),
+      .slip_insert (slip_insert),
+      .tl_valid    (tl_valid),
+      .tl_event    (tl_event),
+      .cfg_cpml_win(cfg_cpml_win),
+      .cfg_gate    (cfg_gate),
+      .acq_start   (cpml_acq_start),
+      .acq_log2n   (cpml_acq_log2n),
+      .est_valid   (est_valid),
+      .est         (est),
+      .sco         (cpml_sco),
+      .events_room (cpml_room),
+      .acq_valid   (acq_valid),
+      .acq_data    (acq_data)
   );
 
   fi_loops u_loops (
@@ -399,6 +396,7 @@ module fi_irx (
       .fw_nco_valid    (fw_nco_valid),
       .fw_nco_word     (fw_nco_word),
       .tl_stop         (tl_stop),
+      .events_room     (fft_room && cpml_room),
       .tl_valid        (tl_valid),
       .tl_event        (tl_event),
       .tl_boundary     (tl_boundary),
@@ -442,8 +440,7 @@ module fi_irx (
       .page_drop_slot    (page_drop_slot),
       .page_drop_sym     (page_drop_sym),
       .page_drop_epoch   (page_drop_epoch),
-      .event_lost_valid  (fft_lost_valid),
-      .event_lost_epoch  (fft_lost_epoch),
+      .events_room       (fft_room),
       .page_hdr          (page_hdr),
       .ssb_rd_valid      (ssb_rd_valid),
       .ssb_rd_ready      (ssb_rd_ready),
@@ -750,10 +747,6 @@ module fi_irx (
       .page_drop_slot    (page_drop_slot),
       .page_drop_sym     (page_drop_sym),
       .page_drop_epoch   (page_drop_epoch),
-      .fft_lost_valid    (fft_lost_valid),
-      .fft_lost_epoch    (fft_lost_epoch),
-      .cpml_lost_valid   (cpml_lost_valid),
-      .cpml_lost_epoch   (cpml_lost_epoch),
       .ssb_wi_valid      (ssb_wi_valid),
       .ssb_wi_ready      (ssb_wi_ready),
       .ssb_wi            (ssb_wi),

@@ -81,10 +81,6 @@ interface ctrl_if (
   logic [15:0] page_drop_slot;
   logic [3:0] page_drop_sym;
   logic [1:0] page_drop_epoch;
-  logic fft_lost_valid;
-  logic [1:0] fft_lost_epoch;
-  logic cpml_lost_valid;
-  logic [1:0] cpml_lost_epoch;
   logic ssb_wi_valid, ssb_wi_ready;
   logic [`FI_SSBWI_W-1:0] ssb_wi;
   logic ssb_done_valid;

@@ -219,7 +219,7 @@ class ctrl_test;
     t_retire();
     t_stale_epoch();
     t_place_hold();
-    t_lost_event();
+    t_event_held();
     t_arm();
     score.current = "flush";
     t_flush();

@@ -1194,22 +1194,18 @@ task automatic t_place_hold();
   vif.tl_running = 0;
 endtask
 
-// an event that a full queue drops and reports lost no longer holds its epoch
-task automatic lost_pulse(bit fft, int epoch);
+// the page drop of an announced event, which ends it in fi_fft
+task automatic page_drop(int slot, int sym, int epoch);
   @(negedge vif.aclk);
-  if (fft) begin
-    vif.fft_lost_valid = 1;
-    vif.fft_lost_epoch = epoch;
-  end else begin
-    vif.cpml_lost_valid = 1;
-    vif.cpml_lost_epoch = epoch;
-  end
+  vif.page_drop_valid = 1;
+  vif.page_drop_slot  = slot;
+  vif.page_drop_sym   = sym;
+  vif.page_drop_epoch = epoch;
   @(negedge vif.aclk);
-  vif.fft_lost_valid  = 0;
-  vif.cpml_lost_valid = 0;
+  vif.page_drop_valid = 0;
 endtask
 
-task automatic t_lost_event();
+task automatic t_event_held();
   reset();
   place_seen = 0;
   place_watch = 1;
@@ -1223,7 +1219,6 @@ task automatic t_lost_event();
   expect_placed(1, 32'h100, 2, 0, 1, "first placement");
   models.announce(2, 1);
   wait_cycles(2);
-  lost_pulse(0, 1);
 
   place(32'h200, 3, 0);
   wait_cycles(20);
@@ -1235,16 +1230,20 @@ task automatic t_lost_event();
   wait_cycles(20);
   expect_placed(4, 32'h400, 5, 0, 0, "fourth placement");
 
-  // the fifth reuses the epoch of the event, which fi_fft still counts
+  // the fifth reuses the epoch of the event, which fi_fft and fi_cpml still hold
   place(32'h500, 6, 0);
   wait_cycles(300);
-  score.check(place_seen == 4, "placement held while fi_fft holds an event of its epoch");
+  score.check(place_seen == 4, "placement held while fi_fft and fi_cpml hold an event of its epoch");
   expect_read(R_TL_POS, 1 << 5, "placement pending", 1 << 5);
 
-  lost_pulse(1, 1);
+  estimate(2, 1, 1);
+  wait_cycles(300);
+  score.check(place_seen == 4, "placement held while fi_fft holds an event of its epoch");
+
+  page_drop(2, 1, 1);
   wait_cycles(20);
-  expect_placed(5, 32'h500, 6, 0, 1, "placement taken once the event is lost");
-  expect_read(R_TL_POS, 0, "nothing pending after the loss", 1 << 5);
+  expect_placed(5, 32'h500, 6, 0, 1, "placement taken once the event is dropped");
+  expect_read(R_TL_POS, 0, "nothing pending after the page drop", 1 << 5);
 
   place_watch = 0;
   bus.wr(R_CTRL, 1);

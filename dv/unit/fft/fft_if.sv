@@ -27,6 +27,7 @@ interface fft_if (
   logic [                 `FI_SLOT_W-1:0] page_drop_slot;
   logic [                  `FI_SYM_W-1:0] page_drop_sym;
   logic [                `FI_EPOCH_W-1:0] page_drop_epoch;
+  logic                                   events_room;
   logic [        `FI_NPAGE*`FI_HDR_W-1:0] page_hdr;
   logic [                `FI_NREADER-1:0] rd_valid;
   logic [                `FI_NREADER-1:0] rd_ready;

@@ -10,6 +10,7 @@ package fft_tb_pkg;
   localparam int LATENCY_MARGIN = 80;
   localparam int FLUSH_CYCLES = 8;
   localparam int RESET_CYCLES = 6;
+  localparam int PLACE_DELAY = 7;
 
   // segment modes and actions, as written by gen_fft_cases.py
   localparam int MODE_NORMAL = 0;
@@ -86,6 +87,7 @@ package fft_tb_pkg;
     int mode;
     int action;
     int gap;
+    int place;
     int syms[$];
   endclass
 
@@ -198,9 +200,9 @@ package fft_tb_pkg;
       code = $fscanf(fd, "%d", n);
       for (int i = 0; i < n; i++) begin
         Segment seg = new();
-        code = $fscanf(fd, "%d %d %d %d %d %d", seg.first, seg.count, seg.offset, seg.mode,
-                       seg.action, seg.gap);
-        if (code != 6) $fatal(1, "bad segment line %0d", i);
+        code = $fscanf(fd, "%d %d %d %d %d %d %d", seg.first, seg.count, seg.offset, seg.mode,
+                       seg.action, seg.gap, seg.place);
+        if (code != 7) $fatal(1, "bad segment line %0d", i);
         segs.push_back(seg);
       end
       $fclose(fd);
@@ -396,15 +398,22 @@ package fft_tb_pkg;
       gap_left = (seg.gap == GAP_FAST) ? 1 : 1 + ($urandom % 2);
     endfunction
 
-    // the event of symbol n+1 goes out with the vector at the start of symbol n
+    // The event of symbol n+1 goes out with the vector at the start of symbol n. The first
+    // event of a placement goes out PLACE_DELAY vectors into the cp of the symbol before the
+    // one announced last, so that it finds two events waiting.
     function void announce(Segment seg);
       SymbolRec s;
       bit go;
       if (ev_next >= seg.syms.size()) return;
       s = syms[seg.syms[ev_next]];
       if (ev_next == 0) go = s.late ? (cur_index == s.window() + 2) : 1'b1;
+      else if (ev_next == seg.place)
+        go = int'(cur_index - syms[seg.syms[ev_next-2]].start) >= PLACE_DELAY;
       else go = int'(cur_index - syms[seg.syms[ev_next-1]].start) >= 0;
       if (!go) return;
+      rep.check("events_room", vif.events_room, $sformatf("no room for the event of symbol %0d",
+                                                          s.id));
+      if (ev_next == seg.place) rep.check("place_in_cp", 1'b1);
       vif.tl_valid = 1'b1;
       vif.tl_event = '0;
       vif.tl_event[`FI_TL_START_LSB+:32] = s.start;
@@ -865,6 +874,7 @@ package fft_tb_pkg;
       rep.expect_seen("reset_outputs_idle", 3);
       rep.expect_seen("reset_first_cycle_access", 2);
       rep.expect_seen("events_complete", 40);
+      rep.expect_seen("place_in_cp", 1);
       $fclose(dump_fd);
       rep.summary();
     endtask

@@ -34,6 +34,7 @@ module tb_fft;
       .page_drop_slot    (vif.page_drop_slot),
       .page_drop_sym     (vif.page_drop_sym),
       .page_drop_epoch   (vif.page_drop_epoch),
+      .events_room       (vif.events_room),
       .page_hdr          (vif.page_hdr),
       .ssb_rd_valid      (vif.rd_valid[`FI_RD_SSB]),
       .ssb_rd_ready      (vif.rd_ready[`FI_RD_SSB]),

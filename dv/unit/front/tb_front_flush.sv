@@ -51,6 +51,7 @@ module tb_front_flush;
   wire                    est_valid;
   wire    [`FI_EST_W-1:0] est;
   wire                    acq_valid;
+  wire                    cpml_room;
   wire    [`FI_ACQ_W-1:0] acq_data;
   wire                    rep_valid;
   wire    [`FI_REP_W-1:0] rep_data;
@@ -136,8 +137,7 @@ module tb_front_flush;
       .est_valid   (est_valid),
       .est         (est),
       .sco         (),
-      .event_lost_valid(),
-      .event_lost_epoch(),
+      .events_room     (cpml_room),
       .acq_valid   (acq_valid),
       .acq_data    (acq_data)
   );
@@ -177,6 +177,7 @@ module tb_front_flush;
       .fw_nco_valid    (fw_nco_valid),
       .fw_nco_word     (32'd0),
       .tl_stop         (1'b0),
+      .events_room     (cpml_room),
       .tl_valid        (tl_valid),
       .tl_event        (tl_event),
       .tl_boundary     (tl_boundary),

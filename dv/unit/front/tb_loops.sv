@@ -90,6 +90,7 @@ module tb_loops;
       .fw_nco_valid    (fw_nco_valid),
       .fw_nco_word     (fw_nco_word),
       .tl_stop         (tl_stop),
+      .events_room     (1'b1),
       .acq_valid       (acq_valid),
       .acq_data        (acq_data),
       .tl_valid        (tl_valid),
