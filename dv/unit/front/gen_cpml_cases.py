@@ -30,6 +30,18 @@ CRB_CASES = {
     "n256_crb10": (1, 8, 1, 300, 0, 10.0, -1, False, 200),
 }
 
+# A placement whose first event comes GO_DELAY vectors into the cp of symbol PLACE_AFTER, once
+# the next symbol is announced. The placed timeline starts PLACE_OFFSET vectors into that cp, so
+# its second event follows while the first two still wait, and its first LATE_PLACED symbols
+# have passed by the time the unit takes them.
+PLACE_CASES = {
+    "n256_place": (1, 8, 2, 12, 8, 15.0, -1, False, 200),
+}
+PLACE_AFTER = 3
+GO_DELAY = 7
+PLACE_OFFSET = 9
+LATE_PLACED = 3
+
 # the flush case stops in the middle of this symbol's second half and resumes three symbols later
 FLUSH_SYMBOL = 6
 RESUME_AFTER = 3
@@ -41,7 +53,9 @@ DRIFT_STEPS = {3: 1, 7: 1, 11: 1, 15: 1, 19: -1, 22: -1}
 
 def write_case(out_dir, name, seed):
     bound_check = name in CRB_CASES
-    scs, log2n, first_sym, nsym, win, snr, acq_len, late, pre = CRB_CASES[name] if bound_check else CASES[name]
+    placed = name in PLACE_CASES
+    table = CRB_CASES if bound_check else PLACE_CASES if placed else CASES
+    scs, log2n, first_sym, nsym, win, snr, acq_len, late, pre = table[name]
     rng = np.random.default_rng(seed)
     prng = random.Random(seed)
     if bound_check:
@@ -76,6 +90,14 @@ def write_case(out_dir, name, seed):
         flush_start, flush_cp, _ = starts[FLUSH_SYMBOL]
         flush_at = flush_start + (1 << log2n) + flush_cp // 2
         resume = FLUSH_SYMBOL + RESUME_AFTER
+    place = -1
+    late_events = set()
+    if placed:
+        # the old timeline ends after the symbol announced at the go, the placed one follows
+        place = PLACE_AFTER + 2
+        shift = starts[PLACE_AFTER][0] + PLACE_OFFSET - starts[place][0]
+        starts = starts[:place] + [(start + shift, cp, sym) for start, cp, sym in starts[place:-1]]
+        late_events = set(range(place, place + LATE_PLACED))
     base = (0xFFFFFFFF - prng.randint(0, 3 * len(re) // 2)) & 0xFFFFFFFF
     nvec = re.shape[0]
 
@@ -99,7 +121,7 @@ def write_case(out_dir, name, seed):
     for index, (start, cp, sym) in enumerate(starts):
         if sym == 0 and index > 0:
             slot = (slot + 1) & 0xFFFF
-        is_late = late and index == 0
+        is_late = (late and index == 0) or index in late_events
         events.append(((base + start) & 0xFFFFFFFF, cp, log2n, scs, sym, slot, slips[index]))
         if flush_at >= 0 and FLUSH_SYMBOL <= index < resume:
             continue
@@ -117,7 +139,7 @@ def write_case(out_dir, name, seed):
     with open(os.path.join(case_dir, "case.txt"), "w", encoding="ascii") as handle:
         handle.write(
             f"{base} {win} {gate} {acq_len} {nvec} {len(events)} {len(acqs)} {1 if late else 0} "
-            f"{len(expect)} {flush_at} {resume} {1 if bound_check else 0}\n"
+            f"{len(expect)} {flush_at} {resume} {1 if bound_check else 0} {place} {GO_DELAY}\n"
         )
     if bound_check:
         with open(os.path.join(case_dir, "crb.txt"), "w", encoding="ascii") as handle:
@@ -140,6 +162,8 @@ def write_case(out_dir, name, seed):
         extra = f", {moved[0]} slips, {moved[1]} inserts, final sco {model.wrap(expect[-1][7], 16)}"
     if flush_at >= 0:
         extra = f", flush at vector {flush_at}, {len(expect)} estimates"
+    if placed:
+        extra = f", placed {PLACE_OFFSET} vectors into the cp of symbol {PLACE_AFTER}"
     print(
         f"{name}: {len(events)} symbols, {gated} gated, cfo {cfo:+.4f}, delay {delay}, "
         f"level {level:.1f} dBFS{extra}"
@@ -150,7 +174,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("cases", nargs="*", default=sorted(CASES) + sorted(CRB_CASES))
+    parser.add_argument("cases", nargs="*", default=sorted(CASES) + sorted(CRB_CASES) + sorted(PLACE_CASES))
     args = parser.parse_args()
     for offset, name in enumerate(args.cases):
         write_case(args.out, name, args.seed * 1000 + offset)

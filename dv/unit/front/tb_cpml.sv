@@ -159,6 +159,8 @@ module tb_cpml;
   int flush_at;
   int resume;
   int unsigned bound_check;
+  int place;
+  int unsigned go_delay;
   real bound;
   int announced;
   int requests;
@@ -182,7 +184,7 @@ module tb_cpml;
     end
     code = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         base,
         win,
         gate,
@@ -194,11 +196,13 @@ module tb_cpml;
         nexp,
         flush_at,
         resume,
-        bound_check
+        bound_check,
+        place,
+        go_delay
     );
     $fclose(fd);
-    if (code != 12) begin
-      $display("ERROR: %s/case.txt has %0d of 12 fields", case_dir, code);
+    if (code != 14) begin
+      $display("ERROR: %s/case.txt has %0d of 14 fields", case_dir, code);
       $display("cpml %s: FAIL", case_dir);
       $finish;
     end
@@ -353,7 +357,12 @@ module tb_cpml;
       sv_index <= base + k;
       @(posedge aclk);
       sv_valid <= 1'b0;
-      if (requests > 0 && requests < nevent && (base + k) == ev_start[requests-1]) begin
+      // the first event of a placement goes out in the cp of the symbol before the last one
+      if (requests == place) begin
+        if ((base + k) == ev_start[place-2] + go_delay) begin
+          requests = requests + 1;
+        end
+      end else if (requests > 0 && requests < nevent && (base + k) == ev_start[requests-1]) begin
         requests = requests + 1;
       end
       gap = 1 + (($urandom % 4 == 0) ? ($urandom % 3) : 0);

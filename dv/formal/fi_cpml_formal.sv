@@ -1,0 +1,94 @@
+`include "fi_defs.vh"
+
+module fi_cpml_formal (
+    input logic                 aclk,
+    input logic                 aresetn,
+    input logic                 flush,
+    input logic                 sv_valid,
+    input logic [`FI_VEC_W-1:0] sv_data,
+    input logic [`FI_IDX_W-1:0] sv_index,
+    input logic                 tl_valid,
+    input logic [ `FI_TL_W-1:0] tl_event,
+    input logic                 slip_valid,
+    input logic                 slip_insert,
+    input logic [          5:0] cfg_cpml_win,
+    input logic [         15:0] cfg_gate,
+    input logic                 want_event,
+    input logic                 abort
+);
+
+  localparam int EVENTS = 4;
+
+  logic events_room;
+
+  fi_cpml dut (
+      .aclk        (aclk),
+      .aresetn     (aresetn),
+      .flush       (flush),
+      .sv_valid    (sv_valid),
+      .sv_data     (sv_data),
+      .sv_index    (sv_index),
+      .tl_valid    (tl_valid),
+      .tl_event    (tl_event),
+      .slip_valid  (slip_valid),
+      .slip_insert (slip_insert),
+      .cfg_cpml_win(cfg_cpml_win),
+      .cfg_gate    (cfg_gate),
+      .acq_start   (1'b0),
+      .acq_log2n   (4'd0),
+      .est_valid   (),
+      .est         (),
+      .sco         (),
+      .events_room (events_room),
+      .acq_valid   (),
+      .acq_data    ()
+  );
+
+  // reset in the first cycle
+  logic first = 1'b1;
+  logic live = 1'b0;
+
+  always @(posedge aclk) begin
+    first <= 1'b0;
+    live  <= aresetn && !flush;
+  end
+
+  always @(*) begin
+    if (first) assume (!aresetn);
+  end
+
+  // the event source of fi_loops, as in the fi_fft_capture harness; the window and the
+  // sample stream are free, so the writer and reader contexts take events at any time
+  logic       computing;
+  logic [1:0] age;
+  logic       start;
+
+  assign start = want_event && !computing && events_room && aresetn && !flush;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      computing <= 1'b0;
+      age       <= '0;
+    end else if (start) begin
+      computing <= 1'b1;
+      age       <= '0;
+    end else if (computing && (tl_valid || abort)) begin
+      computing <= 1'b0;
+    end else if (computing && age != 2'd3) begin
+      age <= age + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    assume (!tl_valid || (computing && age != 2'd0));
+  end
+
+  always @(posedge aclk) begin
+    if (live && aresetn && !flush) begin
+      a_events_fit : assert (!tl_valid || dut.queue_count_reg < 3'(EVENTS));
+      a_room_promise : assert (!events_room || dut.queue_count_reg < 3'(EVENTS));
+      c_full : cover (dut.queue_count_reg == 3'(EVENTS) && !events_room);
+    end
+  end
+
+endmodule

@@ -1,0 +1,111 @@
+`include "fi_defs.vh"
+
+module fi_fft_capture_formal (
+    input logic                  aclk,
+    input logic                  aresetn,
+    input logic                  flush,
+    input logic                  sv_valid,
+    input logic [ `FI_VEC_W-1:0] sv_data,
+    input logic [ `FI_IDX_W-1:0] sv_index,
+    input logic                  tl_valid,
+    input logic [  `FI_TL_W-1:0] tl_event,
+    input logic [ `FI_NPAGE-1:0] page_free,
+    input logic                  written_valid,
+    input logic [`FI_PAGE_W-1:0] written_page,
+    input logic                  want_event,
+    input logic                  abort
+);
+
+  localparam int EVENTS = 4;
+
+  logic events_room;
+
+  fi_fft_capture dut (
+      .aclk         (aclk),
+      .aresetn      (aresetn),
+      .flush        (flush),
+      .sv_valid     (sv_valid),
+      .sv_data      (sv_data),
+      .sv_index     (sv_index),
+      .tl_valid     (tl_valid),
+      .tl_event     (tl_event),
+      .page_free    (page_free),
+      .written_valid(written_valid),
+      .written_page (written_page),
+      .busy         (),
+      .claim_valid  (),
+      .claim_page   (),
+      .claim_slot   (),
+      .claim_sym    (),
+      .claim_scs    (),
+      .claim_log2   (),
+      .claim_tref   (),
+      .claim_epoch  (),
+      .drop_valid   (),
+      .drop_slot    (),
+      .drop_sym     (),
+      .drop_epoch   (),
+      .events_room  (events_room),
+      .wr_valid     (),
+      .wr_data      (),
+      .frame_valid  (),
+      .frame_desc   (),
+      .scale_valid  (),
+      .scale_data   ()
+  );
+
+  // reset in the first cycle
+  logic first = 1'b1;
+  logic live = 1'b0;
+
+  always @(posedge aclk) begin
+    first <= 1'b0;
+    live  <= aresetn && !flush;
+  end
+
+  always @(*) begin
+    if (first) assume (!aresetn);
+  end
+
+  // The event source of fi_loops: one event at a time, started in a cycle that shows room
+  // and announced two or more cycles later, or dropped by a placement or stop. Sample
+  // vectors, their indexes, the event fields and the pages are free, so capture starts,
+  // missed windows and placements fall at any time.
+  logic       computing;
+  logic [1:0] age;
+  logic       start;
+
+  assign start = want_event && !computing && events_room && aresetn && !flush;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      computing <= 1'b0;
+      age       <= '0;
+    end else if (start) begin
+      computing <= 1'b1;
+      age       <= '0;
+    end else if (computing && (tl_valid || abort)) begin
+      computing <= 1'b0;
+    end else if (computing && age != 2'd3) begin
+      age <= age + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    assume (!tl_valid || (computing && age != 2'd0));
+  end
+
+  logic [3:0] held;
+
+  assign held = 4'(dut.events_count) + 4'(dut.ann_valid_reg);
+
+  always @(posedge aclk) begin
+    if (live && aresetn && !flush) begin
+      a_events_fit : assert (!dut.ann_valid_reg || dut.events_ready);
+      a_room_promise : assert (!events_room || held < EVENTS);
+      c_full : cover (dut.events_count == 3'(EVENTS) && !events_room);
+      c_refill : cover (held == EVENTS - 1 && events_room && tl_valid);
+    end
+  end
+
+endmodule
