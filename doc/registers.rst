@@ -738,9 +738,8 @@ The bit of an epoch is set while any of the items below is in the block.
 item           tracked from and until
 =============  ===============================================================
 fi_fft event   the ``tl_event`` of that epoch, until its page start or page
-               drop, or until fi_fft reports it lost
-fi_cpml event  the ``tl_event`` of that epoch, until its ``est_valid``, or
-               until fi_cpml reports it lost
+               drop
+fi_cpml event  the ``tl_event`` of that epoch, until its ``est_valid``
 page           a page start of that epoch, until ``page_free`` of the page is
                high again, which covers writing, readers and HOLD references
 loop input     an ``est_valid``, ``pil_cfo_valid`` or ``fpt_valid`` of that
@@ -751,15 +750,9 @@ loop input     an ``est_valid``, ``pil_cfo_valid`` or ``fpt_valid`` of that
 
 The events are counted per epoch, because fi_fft turns every event it queues
 into exactly one page start or drop and fi_cpml turns every event it queues
-into exactly one estimate, late ones included. Each unit queues two events. An
-event that arrives while both entries are taken is dropped, and the unit
-reports its epoch with a one-cycle pulse (``fft_lost_valid`` two cycles after
-``tl_valid``, ``cpml_lost_valid`` one cycle after), which removes the event from
-the count. The symbol of a dropped event is neither started nor estimated.
-This can happen when ``PLACE_CMD.GO`` is written while the timeline runs.
-fi_loops announces symbol n + 1 as soon as the sample index reaches the start
-of symbol n, whose window begins a CP length later, so the first event of the
-new placement can find both entries taken. fi_ls pulses
+into exactly one estimate, late ones included. No event is dropped, because
+fi_loops starts an event only while both units have room for it (front-end
+numerics, Event queues). fi_ls pulses
 ``pil_cfo_valid`` and ``fpt_valid`` of an RS item before it reports the item
 done, and the pages of the item keep their fi_ls reader until that report.
 An fi_ls RS item is therefore covered by its pages until its outputs have
