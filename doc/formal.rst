@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-The properties that simulation misses most easily are proved with SymbiYosys on small configurations of the blocks that carry them: the FIFO and register slice of rtl/lib, the read ports of the fi_fft page ring, and the job table and dispatcher of fi_ctrl. Each harness in dv/formal instantiates the RTL, read with the Yosys ``read_slang`` frontend, and states its properties as immediate assertions in clocked blocks. The same properties are written as concurrent assertions in dv/sva/\*_formal_sva.sv and bound to the same modules, so every simulation that compiles dv/sva runs them as well.
+The properties that simulation misses most easily are proved with SymbiYosys on small configurations of the blocks that carry them: the FIFO and register slice of rtl/lib, the read ports of the fi_fft page ring, the timeline event queues of fi_fft and fi_cpml, and the job table and dispatcher of fi_ctrl. Each harness in dv/formal instantiates the RTL, read with the Yosys ``read_slang`` frontend, and states its properties as immediate assertions in clocked blocks. The same properties are written as concurrent assertions in dv/sva/\*_formal_sva.sv and bound to the same modules, so every simulation that compiles dv/sva runs them as well.
 
 ``make formal`` runs every task four at a time (``FORMAL_JOBS`` sets another number) and closes with ``formal: N passed, M failed``. ``.ci/run`` runs it after the mutants. A proof that ends undecided, runs into its time limit or cannot start counts as failed. The run also builds every formal checker of dv/sva with Verilator, and each build counts as one check. The work folders are in build/formal, one per task, with the counterexample traces of failed tasks.
 
@@ -41,6 +41,14 @@ Proofs
      - 18 pages of 4 words of 4 bits, three readers
      - prove
      - a reader is served only on a real page that the writer does not hold, a reader alone on its page is served at once, a waiting reader is served within two cycles (round robin), each word returns exactly two cycles after its request and equals the word last written at that address
+   * - fi_fft_capture
+     - fi_fft_capture whole, four events, free vectors, indexes, event fields and pages, events from the fi_loops rule
+     - prove
+     - an event never finds the queue full, and events_room is high only with at most three events held
+   * - fi_cpml
+     - fi_cpml whole with its register-file macros as black boxes, free vectors, indexes, windows and event fields, events from the fi_loops rule
+     - prove
+     - the same for the fi_cpml queue
    * - fi_ctrl_jobs invariants
      - 2 jobs, 6 symbols, 6 pages, 3 entries of up to 2 RS estimates, 4-bit slot numbers, 2-bit epochs
      - prove
@@ -66,7 +74,7 @@ Proofs
      - prove
      - with units that take and finish work at least every other cycle, a ready data symbol is sent within six cycles and a ready RS estimate within three
 
-The cover tasks reach: a full FIFO or slice passing the tracked word (depth 14 and 10), every reader of the ring served after the longest wait and a tracked word returned (depth 12), a page start and a page drop of an earlier epoch, one after the first event of the new placement and one with the slot and symbol of a queued job, and a placement that wraps the epoch (depth 12), and two data symbols of one job and data symbols of both jobs dispatched (depth 24).
+The cover tasks reach: a full FIFO or slice passing the tracked word (depth 14 and 10), every reader of the ring served after the longest wait and a tracked word returned (depth 12), a page start and a page drop of an earlier epoch, one after the first event of the new placement and one with the slot and symbol of a queued job, and a placement that wraps the epoch (depth 12), a full event queue of fi_fft with room withdrawn and an event announced into its last free entry (depth 16), a full event queue of fi_cpml (depth 24), and two data symbols of one job and data symbols of both jobs dispatched (depth 24).
 
 Environment of the fi_ctrl harnesses
 ------------------------------------
@@ -75,12 +83,17 @@ fi_ctrl_jobs is driven as fi_ctrl drives it, with its page table and the event, 
 
 The placement epoch is free within the placement rule. Every placement advances the epoch, and every timeline event carries the current one. A page start or drop carries the epoch of its event, which is either the current epoch, once an event of the current placement has been seen, or an earlier epoch that is still live. An earlier epoch becomes live when a placement leaves it and stays live until the harness settles it or fi_fft starts or drops a page of a later epoch, because fi_fft serves its events in order. A placement is taken only when the epoch it would reuse is not live and no page that is not free carries it, which is the hold of fi_ctrl seen from fi_ctrl_jobs. Pages of an earlier epoch therefore arrive with any slot and symbol, before and after the first event of the new placement. fi_ls, fi_eq and fi_ssb take work items and finish them in order, two at most at a time (one for fi_ssb). HOLD releases come only for active HOLD jobs. Flush, reset, ready signals and completion times are free.
 
+Environment of the event-queue harnesses
+----------------------------------------
+
+The fi_fft_capture and fi_cpml harnesses drive tl_valid as fi_loops does. One event is computed at a time. It starts in a cycle in which events_room is high, and it is announced two or more cycles later or dropped, as a placement or stop drops it. Everything else is free: the sample vectors and their indexes, the fields of every event, page_free and the page writes, the slip commands and the CP window, flush and reset. Capture starts, missed windows, late estimates and placements therefore fall at any time, and the proofs hold for every event spacing, not only for the spacing of a running timeline. That a running timeline never has to wait for room is shown in the front-end numerics (Event queues) and checked in simulation by the unit tests.
+
 fi_ctrl_dispatch is checked against a model of the job table that keeps the bookkeeping of fi_ctrl_jobs: jobs are committed to free tags, their symbols start, drop and are written in any order, the trigger follows the first RS page, the age matrix is kept as fi_ctrl_jobs keeps it, and a triggered job ends only once its work is back.
 
 Results
 -------
 
-Every task passes, and every formal checker of dv/sva builds in Verilator. The table gives the time of each task in one run of ``make formal`` with two tasks at a time on a loaded machine, 249 s in all. The times depend on the load of the machine.
+Every task passes, and every formal checker of dv/sva builds in Verilator. The table gives the time of each task in one run of ``make formal`` with two tasks at a time on a loaded machine, 249 s in all, except the four event-queue tasks, which were added later and were run one at a time with ``sby`` on the same task files, their Verilator builds run as ``make formal`` runs them. ``make formal`` as a whole has not been run since they were added. The times depend on the load of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -122,6 +135,22 @@ Every task passes, and every formal checker of dv/sva builds in Verilator. The t
      - cover, 12
      - pass
      - 4 s
+   * - fi_fft_capture
+     - prove
+     - pass
+     - 1 s
+   * - fi_fft_capture cover
+     - cover, 16
+     - pass
+     - 2 s
+   * - fi_cpml
+     - prove
+     - pass
+     - 3 s
+   * - fi_cpml cover
+     - cover, 24
+     - pass
+     - 3 s
    * - fi_ctrl_jobs invariants
      - prove
      - pass

@@ -208,7 +208,7 @@ def main():
     case.segment(12, ["ofdm12"], gap=GAP_FAST)
     # a placement whose first event comes 7 samples into the cp of a symbol while the
     # next one is announced, so three events wait
-    case.segment(8, ["tone", "uniform", "tone", "uniform", "tone"], backoff_max=2, place=2)
+    case.segment(8, ["signs"] * 5, backoff_max=2, place=2)
     case.write()
     print("cases: %d segments, %d symbols, %d vectors, %d words" % (
         len(case.segments), len(case.symbols), len(case.samples), len(case.words)))
