@@ -196,10 +196,10 @@ Every run writes build/gate/<unit>/ (build/gate/fi_eq.<part>/ for a part, with .
      - srch_busy, srch_done, rep_valid, srch_peaks
    * - fi_cpml
      - none
-     - est_valid, event_lost_valid, acq_valid, sco
+     - est_valid, events_room, acq_valid, sco
    * - fi_fft
      - none
-     - page_start_valid, page_written_valid, page_drop_valid, event_lost_valid, ssb_rd_ready, ssb_rd_rvalid, ls_rd_ready, ls_rd_rvalid, eq_rd_ready, eq_rd_rvalid
+     - page_start_valid, page_written_valid, page_drop_valid, events_room, ssb_rd_ready, ssb_rd_rvalid, ls_rd_ready, ls_rd_rvalid, eq_rd_ready, eq_rd_rvalid
    * - fi_ssb
      - m_pbch_tvalid
      - idle, wi_ready, done_valid, rd_valid, m_pbch_tvalid, rep_valid
@@ -369,7 +369,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search, fi_cpml, fi_loops and fi_eq were measured on the current RTL, and that of fi_fft before its lost-event report. The lines of fi_ctrl and fi_ls come from the revision before the placement hold, which adds about 90 flops of epoch tracking and 53 flops of requested placement to fi_ctrl and two ports and a clear of the kept RS symbol to fi_ls. fi_ingress, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. The lines of fi_finterp and fi_tinterp come from an earlier revision, and their own RTL has not changed since. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search and fi_eq were measured on the current RTL, those of fi_cpml and fi_loops before the event queues of fi_fft and fi_cpml grew to four entries with a room signal to fi_loops, and that of fi_fft before its lost-event report, which that change removed again. The lines of fi_ctrl and fi_ls come from the revision before the placement hold, which adds about 90 flops of epoch tracking and 53 flops of requested placement to fi_ctrl and two ports and a clear of the kept RS symbol to fi_ls. fi_ingress, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. The lines of fi_finterp and fi_tinterp come from an earlier revision, and their own RTL has not changed since. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~
@@ -1026,6 +1026,8 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
      - passed
      - failed
      - 3 s, 0 s, 48 MB
+
+The fi_cpml and fi_fft results below come from netlists with event_lost_valid, a pulse that is low after reset, where the testbenches now watch events_room, which is high after reset. They were not run again after that change.
 
 The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (14 s, 12 s, 952 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) pass as well with ``GATE_CONE=0``. Without reset, the testbench of every unit reports an unknown watched output in every checked cycle. The watched outputs of most fi_eq parts come from valid pipelines that the low input valid fills within a few dozen cycles, so without reset they are unknown in fewer cycles (u_gram 3, u_wgt 9, u_load 38 and u_fac 45 of the 65). Those of u_apply are known after the 16 reset cycles even without reset, so its check does not depend on reset. The fi_fft line comes from the netlist of the revision before fi_fft gained event_lost_valid, checked without that output. The timing step of that synthesis run was killed after the netlist had been written, and the complete netlist was checked.
 
