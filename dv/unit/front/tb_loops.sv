@@ -36,6 +36,7 @@ module tb_loops;
   reg                       fw_nco_valid = 1'b0;
   reg  [              31:0] fw_nco_word = '0;
   reg                       tl_stop = 1'b0;
+  reg                       events_room = 1'b1;
   reg                       acq_valid = 1'b0;
   reg  [             107:0] acq_data = '0;
   wire                      tl_valid;
@@ -90,7 +91,7 @@ module tb_loops;
       .fw_nco_valid    (fw_nco_valid),
       .fw_nco_word     (fw_nco_word),
       .tl_stop         (tl_stop),
-      .events_room     (1'b1),
+      .events_room     (events_room),
       .acq_valid       (acq_valid),
       .acq_data        (acq_data),
       .tl_valid        (tl_valid),
@@ -599,6 +600,52 @@ module tb_loops;
     cfg_loop_en = 2'b00;
   endtask
 
+  // events wait while fi_fft or fi_cpml has no room, none is skipped, and a placement is
+  // taken at once with its first event held back
+  task automatic room_test();
+    int seen;
+    int waited;
+    reset_all();
+    cfg_scs = 1;
+    cfg_fft_log2 = 4'd8;
+    sv_index = 32'h0000_1000;
+    stream_on = 1;
+    repeat (10) @(posedge aclk);
+    place(sv_index + 200, 3, 2);
+    run_events(3);
+    events_room <= 1'b0;
+    seen = events_seen;
+    repeat (2000) @(posedge aclk);
+    if (events_seen != seen) fail("event while no unit has room");
+    events_room <= 1'b1;
+    waited = 0;
+    while (events_seen == seen && waited < 200) begin
+      @(posedge aclk);
+      waited++;
+    end
+    if (events_seen == seen || waited > 64) fail("event late after room returned");
+    run_events(6);
+    for (int k = 1; k < ev_starts.size(); k++) begin
+      if (ev_starts[k] != ev_starts[k-1] + ev_lens[k-1])
+        fail("symbol skipped while waiting for room");
+    end
+
+    events_room <= 1'b0;
+    @(posedge aclk);
+    seen = ev_syms.size();
+    place(sv_index + 500, 6, 9);
+    repeat (300) @(posedge aclk);
+    if (ev_syms.size() != seen) fail("event of the new placement without room");
+    events_room <= 1'b1;
+    repeat (80) @(posedge aclk);
+    if (ev_syms.size() == seen) fail("first event of a placement not sent once room returned");
+    else if (ev_syms[seen] != 6 || ev_slots[seen] != 9 || ev_epochs[seen] != 2)
+      fail("first event after the wait is not that of the new placement");
+    tl_stop <= 1'b1;
+    @(posedge aclk);
+    tl_stop <= 1'b0;
+  endtask
+
   initial begin
     model = new();
     timeline_test(1, 8, 11);
@@ -614,6 +661,7 @@ module tb_loops;
     pilot_afc_test(-0.27);
     pilot_timing_test(2.6);
     pilot_timing_test(-1.4);
+    room_test();
 
     // flush and reset in mid-slot
     stream_on = 1;
