@@ -105,7 +105,7 @@ module fi_fft_capture (
   assign ann_window = ann_start_reg + {{(IDX_W - OFFSET_W) {ann_offset_reg[OFFSET_W-1]}}, ann_offset_reg};
   assign ann_entry = {ann_fields_reg, ann_window};
 
-  // four pending events, see the event spacing in the fft numerics
+  // four pending events, sized in the front-end numerics
   localparam EVENTS_LOG2 = 2;
   localparam EVENTS = 1 << EVENTS_LOG2;
 
@@ -132,7 +132,7 @@ module fi_fft_capture (
       .count  (events_count)
   );
 
-  // room for one more event, counting the two announced but not yet queued
+  // room for one more event, counting those announced and not yet queued
   reg [EVENTS_LOG2+1:0] events_held;
   reg                   room_reg;
 

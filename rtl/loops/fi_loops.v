@@ -270,11 +270,11 @@ module fi_loops (
 
   assign input_take = (state_reg == S_IDLE) && !place_pend_reg && !event_go && input_pending;
   assign count_clear = (state_reg == S_IDLE) && place_pend_reg;
+  assign table_clear = count_clear || (state_reg == S_CONV);
+  assign rec_valid = (state_reg == S_EMIT) && !abort;
 
   // a due event waits while fi_fft or fi_cpml has no room for it
   assign event_go = due_reg && running_reg && events_room;
-  assign table_clear = count_clear || (state_reg == S_CONV);
-  assign rec_valid = (state_reg == S_EMIT) && !abort;
 
   fi_loops_fuse u_fuse (
       .aclk         (aclk),
