@@ -182,9 +182,9 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
      - A GO written 7 samples into the cyclic prefix of a symbol at 12 cycles a sample: fi_fft's two-deep event queue is full, the first event of the new placement is dropped without a page start or drop, its count in fi_ctrl never returns to zero and the third later placement waits for ever.
      - hang
      - No event is dropped any more (CR9), so fi_ctrl counts every event until its page start, page drop or estimate, and the lost-event report of fi_fft and fi_cpml was removed.
-     - ``t_event_held`` in ``make test_ctrl`` (a placement held until the page drop of the event that fi_fft still holds, passes), the event counts of the fi_irx epoch checker, and the event-queue tasks of ``make formal`` (pass when run alone with sby)
+     - ``t_event_held`` in ``make test_ctrl`` (a placement held until the page drop of the event that fi_fft still holds, passes), the event counts of the fi_irx epoch checker, and the event-queue tasks of ``make formal`` (pass, run alone with ``FORMAL_ONLY``)
    * - CR9
      - The same GO: the dropped event is the first symbol of the new placement, which gets no page and no CP estimate.
      - corruption
      - fi_fft and fi_cpml queue four events and show events_room, and fi_loops starts an event only while both have room. Four entries cover a placement whose GO and first symbol fall in the cyclic prefix of a symbol after the next symbol is announced, so such a placement never waits (front-end numerics, Event queues). The first placed symbol gets its page and estimate whenever its window and region come after those of the old events still queued (interface specification, Requests that meet).
-     - ``n256_place`` in ``make test_front`` and the placement segment of ``make test_fft`` (pass, and fail on the two-entry queues), ``a_events_fit`` of the fi_fft and fi_cpml checkers in every simulation, the fi_fft_capture and fi_cpml tasks of ``make formal`` (pass when run alone with sby); no top-level test of the case yet
+     - ``n256_place`` in ``make test_front`` and the placement segment of ``make test_fft`` (pass, and fail on the two-entry queues), ``a_events_fit`` of the fi_fft and fi_cpml checkers in every simulation, the fi_fft_capture and fi_cpml tasks of ``make formal`` (pass, run alone with ``FORMAL_ONLY``); no top-level test of the case yet

@@ -93,7 +93,7 @@ fi_ctrl_dispatch is checked against a model of the job table that keeps the book
 Results
 -------
 
-Every task passes, and every formal checker of dv/sva builds in Verilator. The table gives the time of each task in one run of ``make formal`` with two tasks at a time on a loaded machine, 249 s in all, except the fi_ctrl_jobs rows, which come from a run of those tasks alone (``FORMAL_ONLY=fi_ctrl_jobs``, two at a time, 176 s) after the harness took the fi_loops report of loop inputs, and the four event-queue tasks, which were added later and were run one at a time with ``sby`` on the same task files, their Verilator builds run as ``make formal`` runs them. ``make formal`` as a whole has not been run since they were added. The times depend on the load of the machine.
+Every task passes, and every formal checker of dv/sva builds in Verilator. The table gives the time of each task in one run of ``make formal`` with two tasks at a time on a loaded machine, 249 s in all, except the fi_ctrl_jobs rows, which come from a run of those tasks alone (``FORMAL_ONLY=fi_ctrl_jobs``, two at a time, 176 s) after the harness took the fi_loops report of loop inputs, and the four event-queue tasks, which come from a run of those alone (``FORMAL_ONLY="fi_fft_capture fi_cpml"``, one at a time, 10 s with their two checker builds). ``make formal`` as a whole has not been run since they were added. The times depend on the load of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -146,11 +146,11 @@ Every task passes, and every formal checker of dv/sva builds in Verilator. The t
    * - fi_cpml
      - prove
      - pass
-     - 3 s
+     - 2 s
    * - fi_cpml cover
      - cover, 24
      - pass
-     - 3 s
+     - 2 s
    * - fi_ctrl_jobs invariants
      - prove
      - pass
