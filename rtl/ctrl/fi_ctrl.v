@@ -83,6 +83,7 @@ module fi_ctrl (
     input wire fpt_valid,
     input wire [15:0] fpt_timing,
     input wire [`FI_EPOCH_W-1:0] pil_epoch,
+    input wire [`FI_NEPOCH-1:0] loops_held,
     output wire [`FI_NPAGE-1:0] page_free,
     input wire page_start_valid,
     input wire [`FI_PAGE_W-1:0] page_start_page,
@@ -95,10 +96,6 @@ module fi_ctrl (
     input wire [`FI_SLOT_W-1:0] page_drop_slot,
     input wire [`FI_SYM_W-1:0] page_drop_sym,
     input wire [`FI_EPOCH_W-1:0] page_drop_epoch,
-    input wire fft_lost_valid,
-    input wire [`FI_EPOCH_W-1:0] fft_lost_epoch,
-    input wire cpml_lost_valid,
-    input wire [`FI_EPOCH_W-1:0] cpml_lost_epoch,
     output wire ssb_wi_valid,
     input wire ssb_wi_ready,
     output wire [`FI_SSBWI_W-1:0] ssb_wi,
@@ -411,15 +408,12 @@ module fi_ctrl (
       .page_drop_valid (page_drop_valid),
       .page_drop_epoch (page_drop_epoch),
       .page_free       (page_free),
-      .fft_lost_valid  (fft_lost_valid),
-      .fft_lost_epoch  (fft_lost_epoch),
       .est_valid       (est_valid),
       .est_epoch       (est[`FI_EST_EPOCH_LSB+:`FI_EPOCH_W]),
-      .cpml_lost_valid (cpml_lost_valid),
-      .cpml_lost_epoch (cpml_lost_epoch),
       .pil_cfo_valid   (pil_cfo_valid),
       .fpt_valid       (fpt_valid),
-      .pil_epoch       (pil_epoch)
+      .pil_epoch       (pil_epoch),
+      .loops_held      (loops_held)
   );
 
   fi_ctrl_check u_check (

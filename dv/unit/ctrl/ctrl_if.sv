@@ -69,6 +69,7 @@ interface ctrl_if (
   logic pil_cfo_valid, fpt_valid;
   logic [15:0] pil_cfo, fpt_timing;
   logic [1:0] pil_epoch;
+  logic [3:0] loops_held;
   logic [`FI_NPAGE-1:0] page_free;
   logic page_start_valid;
   logic [4:0] page_start_page;
@@ -81,10 +82,6 @@ interface ctrl_if (
   logic [15:0] page_drop_slot;
   logic [3:0] page_drop_sym;
   logic [1:0] page_drop_epoch;
-  logic fft_lost_valid;
-  logic [1:0] fft_lost_epoch;
-  logic cpml_lost_valid;
-  logic [1:0] cpml_lost_epoch;
   logic ssb_wi_valid, ssb_wi_ready;
   logic [`FI_SSBWI_W-1:0] ssb_wi;
   logic ssb_done_valid;

@@ -51,9 +51,11 @@ module tb_front_flush;
   wire                    est_valid;
   wire    [`FI_EST_W-1:0] est;
   wire                    acq_valid;
+  wire                    cpml_room;
   wire    [`FI_ACQ_W-1:0] acq_data;
   wire                    rep_valid;
   wire    [`FI_REP_W-1:0] rep_data;
+  wire    [          3:0] held_epochs;
   wire    [         15:0] slip_count;
   wire    [         15:0] insert_count;
 
@@ -136,8 +138,7 @@ module tb_front_flush;
       .est_valid   (est_valid),
       .est         (est),
       .sco         (),
-      .event_lost_valid(),
-      .event_lost_epoch(),
+      .events_room     (cpml_room),
       .acq_valid   (acq_valid),
       .acq_data    (acq_data)
   );
@@ -177,6 +178,7 @@ module tb_front_flush;
       .fw_nco_valid    (fw_nco_valid),
       .fw_nco_word     (32'd0),
       .tl_stop         (1'b0),
+      .events_room     (cpml_room),
       .tl_valid        (tl_valid),
       .tl_event        (tl_event),
       .tl_boundary     (tl_boundary),
@@ -192,7 +194,8 @@ module tb_front_flush;
       .tim_err         (tim_err),
       .rep_valid       (rep_valid),
       .rep_ready       (1'b1),
-      .rep_data        (rep_data)
+      .rep_data        (rep_data),
+      .held_epochs     (held_epochs)
   );
 
   integer errors = 0;
