@@ -1082,12 +1082,12 @@ Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a mak
      - not run
      - the build failed
 
-The netlist of fi_pilot passes, with every output equal to the model. The netlists of fi_ingress and fi_cpml fail, and the cause has not been found.
+The netlist of fi_pilot passes, with every output equal to the model. The netlists of fi_ingress and fi_cpml fail, and the cause has not been found. The fi_ssb build failed, and the other units were not run. The CPU times of these three builds were not recorded.
 
 Equivalence check
 ~~~~~~~~~~~~~~~~~
 
-Run on the fi_ingress netlist of ``make synth UNIT=fi_ingress`` of this revision (62,094 cells), the equivalence check with ``OUTPUTS="sv_index sv_valid"`` proves both outputs equal to the RTL in every cycle from the zero state, for any input sequence, in under a minute (754 flops and 2,285 AND nodes after reduction). The sample index that fi_search and fi_cpml receive is therefore the same in the netlist and the RTL, so the late peak indices of the gate-level top-level test do not come from the logic of the netlist, and neither the RTL nor the flow has been shown to cause them. The gate-level run differs from this check in the cell models (the Verilog models of the platform in Verilator instead of the Liberty functions) and in the start values of the flops, which are random in both runs and independent between the netlist and the RTL. The RTL of fi_ingress, as read by read_slang, also matched the RTL in Verilator on every output port (sv_valid, sv_index, sv_data included) over 20,000 cycles of random samples, NCO, slip and flush commands from random start values. Ports that carry data qualified by a valid (clip fields, pwr) differed there before they were first written. The whole-unit miter of fi_ingress (9,836 flops) and the netlist of fi_cpml were not proved. The fi_ssb build failed, and the other units were not run. The CPU times of these three builds were not recorded.
+Run on the fi_ingress netlist of ``make synth UNIT=fi_ingress`` of this revision (62,094 cells), the equivalence check with ``OUTPUTS="sv_index sv_valid"`` proves both outputs equal to the RTL in every cycle from the zero state, for any input sequence. The miter of these two cones holds 774 flops and 2,285 AND nodes, which scorr reduces to a constant in about 4 s. The sample index and its valid are therefore the same in the netlist and the RTL. The samples themselves (sv_data) were not proved, so a difference in them, which can move a correlation peak, is not excluded, and neither the RTL nor the flow has been shown to cause the failure. The gate-level run differs from this check in the cell models (the Verilog models of the platform in Verilator instead of the Liberty functions) and in the start values of the flops, which are random in both runs and independent between the netlist and the RTL. The RTL of fi_ingress, as read by read_slang, also matched the RTL in Verilator on every output port (sv_valid, sv_index, sv_data included) in three runs of 20,000 cycles each with random samples, NCO, slip and flush commands from random start values. Ports that carry data qualified by a valid (clip fields, pwr) differed there before they were first written. The whole-unit miter of fi_ingress (9,836 flops), and with it sv_data, was not proved within 20 minutes.
 
 Not run
 ~~~~~~~
