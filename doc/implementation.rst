@@ -279,13 +279,13 @@ The build time is the wall time of Verilator and the C++ compile with two jobs (
 Equivalence check
 -----------------
 
-syn/equiv.tcl checks a unit netlist against its RTL formally, without a simulator. The RTL is read as synthesis reads it (read_slang), flattened and its memories mapped to flops. The netlist is read with the combinational and flop functions of the ASAP7 Liberty files and the macros as blackboxes. Yosys builds a miter of the two, with every flop of both sides starting at zero, and writes it as AIGER. ABC then proves the miter output constant by signal correspondence (scorr) followed by dprove. The check passes only when ABC reports the networks equivalent, so an undecided proof fails. OUTPUTS restricts the miter to the cones of the named outputs, which keeps the proof small where the whole unit holds many multipliers.
+syn/equiv.tcl checks a unit netlist against its RTL formally, without a simulator. The RTL is read as synthesis reads it (read_slang), flattened and its memories mapped to flops. The netlist is read with the combinational and flop functions of the ASAP7 Liberty files. A macro is a blackbox on both sides and is turned into ports of its instance name, so that its outputs are common inputs of the two designs and its inputs are compared like outputs. Yosys builds a miter of the two, with every flop of both sides starting at zero, and writes it as AIGER. ABC then proves the miter output constant by signal correspondence (scorr) followed by dprove. The check passes only when ABC reports the networks equivalent, so an undecided proof fails. OUTPUTS restricts the miter to the cones of the named outputs, which keeps the proof small where the whole unit holds many multipliers.
 
 .. code-block:: sh
 
    UNIT=fi_ingress OUTPUTS="sv_index sv_valid" yosys -c syn/equiv.tcl
 
-The result is written to build/synth/<unit>/equiv.txt.
+The ABC log is written to equiv.txt beside the netlist (``NETLIST`` names another one).
 
 Results
 -------
@@ -1087,7 +1087,7 @@ The netlist of fi_pilot passes, with every output equal to the model. The netlis
 Equivalence check
 ~~~~~~~~~~~~~~~~~
 
-Run on the fi_ingress netlist of ``make synth UNIT=fi_ingress`` of this revision (62,094 cells), the equivalence check with ``OUTPUTS="sv_index sv_valid"`` proves both outputs equal to the RTL in every cycle from the zero state, for any input sequence. The miter of these two cones holds 774 flops and 2,285 AND nodes, which scorr reduces to a constant in about 4 s. The sample index and its valid are therefore the same in the netlist and the RTL. The samples themselves (sv_data) were not proved, so a difference in them, which can move a correlation peak, is not excluded, and neither the RTL nor the flow has been shown to cause the failure. The gate-level run differs from this check in the cell models (the Verilog models of the platform in Verilator instead of the Liberty functions) and in the start values of the flops, which are random in both runs and independent between the netlist and the RTL. The RTL of fi_ingress, as read by read_slang, also matched the RTL in Verilator on every output port (sv_valid, sv_index, sv_data included) in three runs of 20,000 cycles each with random samples, NCO, slip and flush commands from random start values. Ports that carry data qualified by a valid (clip fields, pwr) differed there before they were first written. The whole-unit miter of fi_ingress (9,836 flops), and with it sv_data, was not proved within 20 minutes.
+Run on the fi_ingress netlist of ``make synth UNIT=fi_ingress`` of this revision (62,094 cells), the equivalence check with ``OUTPUTS="sv_index sv_valid"`` proves both outputs equal to the RTL in every cycle from the zero state, for any input sequence. The miter of these two cones holds 774 flops and 2,285 AND nodes, which scorr reduces to a constant in about 4 s. The same check on a copy of that netlist in which one reset gate of hold_reg was turned from AND2 into OR2 fails with a counterexample in frame 10. The sample index and its valid are therefore the same in the netlist and the RTL. The samples themselves (sv_data) were not proved, so a difference in them, which can move a correlation peak, is not excluded, and neither the RTL nor the flow has been shown to cause the failure. The gate-level run differs from this check in the cell models (the Verilog models of the platform in Verilator instead of the Liberty functions) and in the start values of the flops, which are random in both runs and independent between the netlist and the RTL. The RTL of fi_ingress, as read by read_slang, also matched the RTL in Verilator on every output port (sv_valid, sv_index, sv_data included) in three runs of 20,000 cycles each with random samples, NCO, slip and flush commands from random start values. Ports that carry data qualified by a valid (clip fields, pwr) differed there before they were first written. The whole-unit miter of fi_ingress (9,836 flops), and with it sv_data, was not proved within 20 minutes.
 
 Not run
 ~~~~~~~

@@ -45,11 +45,17 @@ design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 if { [llength $outputs] > 0 } {
-  delete -port gold/o:* gate/o:*
-  foreach name $outputs {
-    expose gold/w:$name gate/w:$name
+  foreach side {gold gate} {
+    set dropped [list $side/o:*]
+    foreach name $outputs {
+      lappend dropped $side/o:$name %d
+    }
+    delete -port {*}$dropped
   }
 }
+
+# a macro becomes ports of its own name, its outputs shared and its inputs compared
+expose -evert gold/t:fake* gate/t:fake*
 
 # Both sides start from zero, as the flops of neither have a reset value of
 # their own, and ABC proves the miter output constant by signal correspondence.
@@ -64,9 +70,9 @@ setundef -undriven -zero
 dffunmap
 aigmap
 opt_clean
-set aig $repo/build/synth/$unit/equiv.aig
+set aig [file dirname $netlist]/equiv.aig
 write_aiger -zinit $aig
-set log $repo/build/synth/$unit/equiv.txt
+set log [file dirname $netlist]/equiv.txt
 catch { exec yosys-abc -c "read_aiger $aig; strash; scorr; dprove" >$log 2>@1 }
 # a miter that scorr empties of flops is finished by CEC
 if { ![regexp {Networks are equivalent|\nUNSATISFIABLE} [exec cat $log]] } {
