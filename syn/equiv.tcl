@@ -44,6 +44,7 @@ design -stash gate
 
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
+read_liberty -lib {*}$macro_libs
 if { [llength $outputs] > 0 } {
   foreach side {gold gate} {
     set dropped [list $side/o:*]
