@@ -248,7 +248,7 @@ The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them 
 Gate-level top-level test
 -------------------------
 
-``make gate_top GATE_UNIT=<unit>`` runs one top-level test on fi_irx with the synthesized netlist of one unit in place of its RTL, under the same scoreboard as the RTL runs, so every output must equal the bit-true model. The file list is rtl/fi_irx.f without the unit's own file list, followed by the unit's netlist.v from make synth, the ASAP7 RVT standard-cell models and empty.v of the platform, and the project's macro models. A unit synthesized in parts (fi_eq) also brings the netlist of every part (build/synth/fi_eq.u_*), whose modules its own netlist instantiates. Every other unit stays RTL. The target is outside CI.
+``make gate_top GATE_UNIT=<unit>`` runs one top-level test on fi_irx with the synthesized netlist of one unit in place of its RTL, under the same scoreboard as the RTL runs, so every output must equal the bit-true model. The file list is rtl/fi_irx.f without the unit's own file list, followed by the unit's netlist.v from make synth, cell models that syn/gate_cells.tcl writes with Yosys from the Liberty functions of the synthesis libraries (build/gate_top/<unit>/cells.v), and the project's macro models. The platform's Verilog cell models are not used, because under Verilator they put the sample index of the fi_ingress netlist one sample ahead of the RTL (see the results below). A unit synthesized in parts (fi_eq) also brings the netlist of every part (build/synth/fi_eq.u_*), whose modules its own netlist instantiates. Every other unit stays RTL. The target is outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -1087,7 +1087,9 @@ The netlist of fi_pilot passes, with every output equal to the model. The netlis
 Equivalence check
 ~~~~~~~~~~~~~~~~~
 
-Run on the fi_ingress netlist of ``make synth UNIT=fi_ingress`` of this revision (62,094 cells), the equivalence check with ``OUTPUTS="sv_index sv_valid"`` proves both outputs equal to the RTL in every cycle from the zero state, for any input sequence. The miter of these two cones holds 774 flops and 2,285 AND nodes, which scorr reduces to a constant in about 4 s. The same check on a copy of that netlist in which one reset gate of hold_reg was turned from AND2 into OR2 fails with a counterexample in frame 10. The sample index and its valid are therefore the same in the netlist and the RTL. The samples themselves (sv_data) were not proved, so a difference in them, which can move a correlation peak, is not excluded, and neither the RTL nor the flow has been shown to cause the failure. The gate-level run differs from this check in the cell models (the Verilog models of the platform in Verilator instead of the Liberty functions) and in the start values of the flops, which are random in both runs and independent between the netlist and the RTL. The RTL of fi_ingress, as read by read_slang, also matched the RTL in Verilator on every output port (sv_valid, sv_index, sv_data included) in three runs of 20,000 cycles each with random samples, NCO, slip and flush commands from random start values. Ports that carry data qualified by a valid (clip fields, pwr) differed there before they were first written. The whole-unit miter of fi_ingress (9,836 flops), and with it sv_data, was not proved within 20 minutes.
+Run on the fi_ingress netlist of ``make synth UNIT=fi_ingress`` of this revision (62,094 cells), the equivalence check with ``OUTPUTS="sv_index sv_valid"`` proves both outputs equal to the RTL in every cycle from the zero state, for any input sequence. The miter of these two cones holds 774 flops and 2,285 AND nodes, which scorr reduces to a constant in about 4 s. The same check on a copy of that netlist in which one reset gate of hold_reg was turned from AND2 into OR2 fails with a counterexample in frame 10. The sample index and its valid are therefore the same in the netlist and the RTL. The samples themselves (sv_data) were not proved, so a difference in them, which can move a correlation peak, is not excluded, and neither the RTL nor the flow has been shown to cause the failure. The gate-level run differs from this check in the cell models (the Verilog models of the platform in Verilator instead of the Liberty functions) and in the start values of the flops, which are random in both runs and independent between the netlist and the RTL. The RTL of fi_ingress, as read by read_slang, also matched the RTL in Verilator on every output port (sv_valid, sv_index, sv_data included) in three runs of 20,000 cycles each with random samples, NCO, slip and flush commands from random start values. Ports that carry data qualified by a valid (clip fields, pwr) differed there before they were first written. The whole-unit miter of fi_ingress (9,836 flops), and with it sv_data, was not proved within 20 minutes. On fi_cpml, whose netlist came from the revision before the four-entry event queues, the cones of est_valid, acq_valid and event_lost_valid (10,980 flops) were not proved within 30 minutes, so the check is undecided there.
+
+The fi_ingress netlist was then simulated beside its RTL in Verilator, unit alone, with the stimulus above for 20,000 cycles. With the platform's cell models (the UDP-based models of asap7sc7p5t_*_RVT_TT), sv_index of the netlist is one sample ahead of the RTL from the first output vector on, and sv_data differs with it, in 19,986 of the 20,000 cycles from a zero start. With cell models written by Yosys from the Liberty functions, the same netlist gives the RTL's outputs in every cycle from a zero start, and from random start values it differs only in the clip and pwr fields before they are first written, as the RTL does against itself. The failure of make gate_top on fi_ingress is therefore explained by the platform's cell models under Verilator and not by the RTL or the flow. DFFHQx4 is the only sequential cell of the netlist, and the combinational cell models had been found to match their Liberty functions, so the flop model is the likely one. make gate_top now takes the Liberty-derived models, and has not been rerun with them. The same cause is expected on fi_cpml and on every other unit, because every netlist uses the same flop, but it has not been shown there.
 
 Not run
 ~~~~~~~

@@ -7,7 +7,6 @@ unit=$1
 netlists=$2
 test=$3
 units="fi_ingress fi_search fi_cpml fi_loops fi_fft fi_ssb fi_pilot fi_ls fi_finterp fi_tinterp fi_eq fi_ctrl"
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 out=build/gate_top/$unit
 
 fail() {
@@ -43,8 +42,15 @@ grep -vx -- "-f rtl/$name/$name.f" rtl/fi_irx.f >"$out/rtl.f"
   for part in $parts; do
     echo "$part"
   done
-  ls "$cells"/*RVT*.v "$cells"/empty.v
+  echo "$out/cells.v"
 } >"$out/gate.f"
+
+# Cell models written by Yosys from the Liberty functions of the synthesis
+# libraries. Under Verilator the platform's UDP models put the sample index
+# of the fi_ingress netlist one sample ahead of the RTL, while the Liberty
+# functions give the RTL's outputs.
+TMPDIR=/tmp yosys -q -p "tcl syn/gate_cells.tcl $out/cells.v" >"$out/cells.log" 2>&1 ||
+  fail "no cell models, see $out/cells.log"
 
 # build
 eval "vflags=($GATE_VFLAGS)"
