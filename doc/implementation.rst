@@ -156,7 +156,7 @@ Gate-level check
 
 ``make gate_check`` simulates the netlist of each unit from make synth with the ASAP7 standard-cell models and the project's macro models in Icarus. Every flop starts at X and the data inputs stay X throughout. Valid inputs are low, ready inputs are high, and the configuration inputs (cfg_*) hold the reset values of their registers. Each testbench (dv/gate/tb_gate_<unit>.v) applies reset for 16 cycles and checks that the top-level ports the unit drives are idle. It then requires every watched output to be 0 or 1 in that reset cycle and in the 64 cycles after reset. The watched outputs are the valid and ready of every port, the interrupts and flags, and the state that fi_ctrl reads back through a register at any time. Data words and fields qualified by a valid are not watched. The target is outside CI.
 
-Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (408,351 cells) does not build within 4 GB. dv/gate/gate_cone.py therefore cuts each netlist to the cells in the fan-in cone of the watched outputs, through flops, macros and part boundaries back to the unit's inputs, and leaves the cells themselves unchanged. The walk also stops at flops more than 82 stages away from every watched output, because a value held there cannot reach a watched output within the 80 clock edges of a run. A cell outside the cut cannot change a watched output during the run, so the check gives the result of the whole netlist.
+Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (407,638 cells) does not build within 4 GB. Each netlist is therefore cut in Yosys (dv/gate/gate_cone.tcl) to the fan-in cone of the watched outputs. Yosys reads the slow-corner Liberty files of the cells and macros as boxes, for their pin directions, and for the own netlist of fi_eq also the part wrappers of dv/gate/fi_eq_parts.v. It then reads the unit netlist, selects the watched output ports, expands that selection with ``%ci*`` through cells, flops, macros and parts back to the unit's inputs, deletes every other cell and writes the netlist again with all its declarations. The cells in the cone are unchanged, and a cell outside it cannot reach a watched output, so the check gives the result of the whole netlist. The watched ports are the unit ports behind the ``watched`` and ``low_in_reset`` wires of the testbench, through its helper wires, so the testbench holds the only list of them. Reading a netlist of 400,000 cells takes Yosys about 3.5 GB, so the cut runs under a memory cap of its own.
 
 fi_eq is checked part by part. Linked with its ten parts, the cone of its watched outputs holds about a million cells (most of u_gram, u_wgt and u_load), and Icarus does not build it within 4 GB. Each part netlist (build/synth/fi_eq.<part>/netlist.v) therefore has its own testbench (dv/gate/tb_gate_eq_<part>.v) under the same rules, in which the inputs from the other parts are treated as ports (valids low, readies high, data X). The netlist of fi_eq's own logic runs the fi_eq testbench with the RTL of its parts, which dv/gate/fi_eq_parts.v wraps under the module names of the part netlists. A part is thus never checked against the gate-level outputs of its neighbours.
 
@@ -177,7 +177,9 @@ fi_eq is checked part by part. Linked with its ten parts, the cone of its watche
    * - ``GATE_CONE=0``
      - The whole netlist, without the cut
    * - ``GATE_MEM_GB``, ``GATE_TIMEOUT``
-     - Memory cap of every step (default 4) and time limit of a simulation (default 1,800 s)
+     - Memory cap of the Icarus build and run (default 4) and time limit of a simulation (default 1,800 s)
+   * - ``GATE_CONE_MEM_GB``
+     - Memory cap of the cut (default 6)
 
 Every run writes build/gate/<unit>/ (build/gate/fi_eq.<part>/ for a part, with .rtl or .no_reset appended for those runs), and prints the cells kept, the build and run times and the peak memory of each step.
 

@@ -10,6 +10,7 @@ rtl=${GATE_RTL:-0}
 cone=${GATE_CONE:-1}
 no_reset=${GATE_NO_RESET:-0}
 memory_kb=$((${GATE_MEM_GB:-4} * 1024 * 1024))
+cone_memory_kb=$((${GATE_CONE_MEM_GB:-6} * 1024 * 1024))
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models="$(ls "$cells"/*RVT*.v) $cells/empty.v"
 parts_fi_eq=$(ls dv/gate/tb_gate_eq_*.v | sed 's/.*tb_gate_eq_\(.*\)\.v/u_\1/')
@@ -17,6 +18,46 @@ status=0
 
 peak() {
   awk '/^peak/ { printf "peak %d MB", $2 / 1024 }' "$1"
+}
+
+# the unit ports behind the watched and low_in_reset wires of a testbench,
+# through its helper wires
+watched_ports() {
+  sed 's://.*$::' "$1" | tr '\n' ' ' | tr ';' '\n' | awk '
+    /^ *wire[^=]*=/ {
+      name = $0
+      sub(/ *=.*/, "", name)
+      sub(/.*[] ]/, "", name)
+      helper[name] = substr($0, index($0, "=") + 1)
+    }
+    {
+      text = $0
+      while (match(text, /\.[A-Za-z0-9_]+ *\( *[A-Za-z0-9_]+ *\)/)) {
+        pair = substr(text, RSTART + 1, RLENGTH - 2)
+        text = substr(text, RSTART + RLENGTH)
+        split(pair, names, /[ (]+/)
+        port[names[2]] = names[1]
+      }
+    }
+    END {
+      pending = "watched low_in_reset"
+      while (pending != "") {
+        name = pending
+        sub(/ .*/, "", name)
+        sub(/^[^ ]+ ?/, "", pending)
+        if (name in seen) continue
+        seen[name] = 1
+        if (name in helper) {
+          expression = helper[name]
+          gsub(/[^A-Za-z0-9_]+/, " ", expression)
+          pending = pending " " expression
+          gsub(/ +/, " ", pending)
+          gsub(/^ | $/, "", pending)
+        } else if (name in port) {
+          print port[name]
+        }
+      }
+    }' | sort
 }
 
 # one simulation: run name, testbench, top module, netlists, further sources
@@ -42,17 +83,22 @@ check() {
     flags="-g2005"
 
     # Icarus takes about 10 KB per cell instance, so the netlists are cut to
-    # the fan-in cone of the watched outputs to stay within the memory cap
+    # the fan-in cone of the watched outputs to stay within the memory cap.
+    # Yosys needs about 3.5 GB to read a netlist of 400,000 cells, so the cut
+    # has a cap of its own.
     design=$found
     if [ "$cone" = 1 ]; then
       design=$out/cone.v
-      if ! (ulimit -v $memory_kb && /usr/bin/time -f "peak %M KB" python3 dv/gate/gate_cone.py \
-        "dv/gate/$bench.v" "$top" "$design" $found -- $models rtl/lib/macros/*.v $extra) >"$out/cone.log" 2>&1; then
-        tail -n 5 "$out/cone.log"
+      if ! (ulimit -v $cone_memory_kb && CONE_TOP=$top CONE_NETLIST="$found" CONE_OUT=$design \
+        CONE_PORTS="$(watched_ports "dv/gate/$bench.v")" CONE_LIB="$(printf '%s\n' $extra | grep '_parts\.v$')" \
+        CONE_INCDIRS="rtl/include dv/gate $incdirs" \
+        /usr/bin/time -f "peak %M KB" yosys -q -l "$out/cone.log" -c dv/gate/gate_cone.tcl) >"$out/cone.out" 2>&1 ||
+        ! grep -q "^gate_cone $top: .*watched" "$out/cone.out"; then
+        tail -n 5 "$out/cone.out"
         echo "gate_check $run: FAILED, cone"
         return 1
       fi
-      grep "^gate_cone $top: .*watched" "$out/cone.log"
+      grep "^gate_cone $top: .*watched" "$out/cone.out"
     fi
   fi
 
@@ -71,7 +117,7 @@ check() {
   finished=$(date +%s)
   grep -v "^VCD\|\$finish\|^peak" "$out/run.log" | tail -n 20
   cut=""
-  [ "$rtl" != 1 ] && [ "$cone" = 1 ] && cut="cone $(peak "$out/cone.log"), "
+  [ "$rtl" != 1 ] && [ "$cone" = 1 ] && cut="cone $(peak "$out/cone.out"), "
   echo "gate_check $run: build $((built - start)) s, ${cut}iverilog $(peak "$out/build.log")," \
     "run $((finished - built)) s, $(peak "$out/run.log")"
 

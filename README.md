@@ -149,7 +149,7 @@ Features, targets and tests that are not finished, each with its reason.
 - A placement written while fi_fft or fi_cpml already holds two pending timeline events loses the first event of the new placement. Its symbol gets no page and no CP estimate, and the checker assertion `a_events_fit` of fi_fft fires. It happens when the GO falls in the cyclic prefix of a symbol while the next one is announced, about 5% of the time at the 30 kHz sample pace, and was shown in a simulation at 12 cycles a sample (GO 7 samples into the CP of symbol 7 of slot 3). No test of the suite reaches it. fi_ctrl counts the lost event out of its hold, so the placement hold does not wait for it.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) passes on the fi_pilot netlist but fails on the fi_ingress netlist with 120 of 206 checks wrong (the search peak indices are 7 to 9 samples late) and on the fi_cpml netlist with 102 wrong. The cause has not been found. The fi_ssb netlist did not build, and the other units were not run, because one build takes 37 to 51 minutes here.
-- `make gate_check` has run on the fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb, fi_pilot and fi_eq netlists only, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB. It cuts each netlist to the cone of its watched outputs with a script of its own (`dv/gate/gate_cone.py`) rather than with Yosys.
+- `make gate_check` has run on the fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb, fi_pilot and fi_eq netlists only, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB.
 - The placement hold rests on a timing bound for the inputs that fi_loops queues out of sight of fi_ctrl (256 quiet cycles), which the bound checker of fi_irx asserts in simulation and no proof covers. A placement on a timeline far in the past can therefore wait until fi_loops has caught up. The hold itself is checked in simulation only. The fi_ctrl_jobs harness proves the stale-page rule with a free epoch.
 - The specification does not say when an estimate entry that no data symbol lists is freed ("when the last data symbol that lists it is done, and when its job ends"). The RTL frees it once the estimate is complete and the model at the end of its job, so the fi_ls order differs when a waiting job could take the entry (dv/tb/FAILURES.md, entry 5). No test of the suite depends on it.
 - fi_eq is still the largest unit (1,500,030 cells). Its covariance path in fi_eq_fac (normalization, 16 shifters, trace) takes a covariance at most every other cycle and could be folded like the A loading. It is synthesized in parts, so constants are not propagated across part boundaries.
