@@ -18,6 +18,10 @@ proofs=(
   "fi_reg_slice:cover:cover 10"
   "fi_fft_ring:prove:prove"
   "fi_fft_ring:cover:cover 12"
+  "fi_fft_capture:prove:prove"
+  "fi_fft_capture:cover:cover 16"
+  "fi_cpml:prove:prove"
+  "fi_cpml:cover:cover 24"
   "fi_ctrl_jobs:invariants:prove"
   "fi_ctrl_jobs:bounded:bmc 10"
   "fi_ctrl_jobs:order:bmc 12"
@@ -27,6 +31,22 @@ proofs=(
   "fi_ctrl_dispatch:progress:prove"
   "fi_ctrl_dispatch:cover:cover 24"
 )
+
+# FORMAL_ONLY keeps the tasks and checker builds of the named harnesses (space separated)
+if [ -n "${FORMAL_ONLY:-}" ]; then
+  keep=()
+  for entry in "${proofs[@]}"; do
+    for name in $FORMAL_ONLY; do
+      [ "${entry%%:*}" = "$name" ] && keep+=("$entry")
+    done
+  done
+  if [ ${#keep[@]} -eq 0 ]; then
+    echo "formal: no task of $FORMAL_ONLY"
+    echo "formal: 0 passed, 1 failed"
+    exit 1
+  fi
+  proofs=("${keep[@]}")
+fi
 
 for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 verilator; do
   if ! command -v "$tool" >/dev/null 2>&1; then
@@ -81,11 +101,16 @@ sva=(
   "fi_fifo:-f rtl/lib/lib.f -f rtl/lib/macros/macros.f"
   "fi_reg_slice:-f rtl/lib/lib.f -f rtl/lib/macros/macros.f"
   "fi_fft_ring:+incdir+rtl/include -f rtl/lib/lib.f -f rtl/lib/macros/macros.f rtl/fft/fi_fft_ring.v"
+  "fi_fft_capture:+incdir+rtl/include +incdir+rtl/fft -f rtl/lib/lib.f -f rtl/lib/macros/macros.f rtl/fft/fi_fft_capture.v"
+  "fi_cpml:+incdir+rtl/include -f rtl/lib/lib.f -f rtl/lib/macros/macros.f -f rtl/cpml/cpml.f"
   "fi_ctrl_jobs:+incdir+rtl/include -f rtl/ctrl/ctrl.f"
   "fi_ctrl_dispatch:+incdir+rtl/include -f rtl/ctrl/ctrl.f"
 )
 for entry in "${sva[@]}"; do
   top=${entry%%:*}
+  if [ -n "${FORMAL_ONLY:-}" ] && ! [[ " $FORMAL_ONLY " == *" $top "* ]]; then
+    continue
+  fi
   sources=${entry#*:}
   log=$build/sva_$top.log
   # shellcheck disable=SC2086

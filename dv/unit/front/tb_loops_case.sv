@@ -56,6 +56,7 @@ module tb_loops_case;
   wire                      rep_valid;
   reg                       rep_ready = 1'b1;
   wire [     `FI_REP_W-1:0] rep_data;
+  wire [               3:0] held_epochs;
 
   always #1 aclk = !aclk;
 
@@ -92,6 +93,7 @@ module tb_loops_case;
       .fw_nco_valid    (fw_nco_valid),
       .fw_nco_word     (fw_nco_word),
       .tl_stop         (tl_stop),
+      .events_room     (1'b1),
       .acq_valid       (acq_valid),
       .acq_data        (acq_data),
       .tl_valid        (tl_valid),
@@ -109,7 +111,8 @@ module tb_loops_case;
       .tim_err         (tim_err),
       .rep_valid       (rep_valid),
       .rep_ready       (rep_ready),
-      .rep_data        (rep_data)
+      .rep_data        (rep_data),
+      .held_epochs     (held_epochs)
   );
 
   // one script command, anchored after a number of events
