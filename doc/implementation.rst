@@ -156,7 +156,9 @@ Gate-level check
 
 ``make gate_check`` simulates the netlist of each unit from make synth with the ASAP7 standard-cell models and the project's macro models in Icarus. Every flop starts at X and the data inputs stay X throughout. Valid inputs are low, ready inputs are high, and the configuration inputs (cfg_*) hold the reset values of their registers. Each testbench (dv/gate/tb_gate_<unit>.v) applies reset for 16 cycles and checks that the top-level ports the unit drives are idle. It then requires every watched output to be 0 or 1 in that reset cycle and in the 64 cycles after reset. The watched outputs are the valid and ready of every port, the interrupts and flags, and the state that fi_ctrl reads back through a register at any time. Data words and fields qualified by a valid are not watched. The target is outside CI.
 
-Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (407,638 cells) does not build within 4 GB. Each netlist is therefore cut in Yosys (dv/gate/gate_cone.tcl) to the fan-in cone of the watched outputs. Yosys reads the slow-corner Liberty files of the cells and macros as boxes, for their pin directions, and for the own netlist of fi_eq also the part wrappers of dv/gate/fi_eq_parts.v. It then reads the unit netlist, selects the watched output ports, expands that selection with ``%ci*`` through cells, flops, macros and parts back to the unit's inputs, deletes every other cell and writes the netlist again with all its declarations. The cells in the cone are unchanged, and a cell outside it cannot reach a watched output, so the check gives the result of the whole netlist. The watched ports are the unit ports behind the ``watched`` and ``low_in_reset`` wires of the testbench, through its helper wires, so the testbench holds the only list of them. Reading a netlist of 400,000 cells takes Yosys about 3.5 GB, so the cut runs under a memory cap of its own.
+Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (407,638 cells) does not build within 4 GB. Each netlist is therefore cut in Yosys (dv/gate/gate_cone.tcl) to the fan-in cone of the watched outputs. Yosys reads the slow-corner Liberty files of the cells and macros as boxes, for their pin directions, and for the own netlist of fi_eq also the part wrappers of dv/gate/fi_eq_parts.v. It then reads the unit netlist, selects the watched output ports, expands that selection with ``%ci*`` through cells, flops, macros and parts back to the unit's inputs, deletes every other cell and writes the netlist again with all its declarations. Yosys selects whole wires, so the cone is found on a copy with every port split into bits (splitnets -ports). Otherwise an output bus that the unit also reads would pull the drivers of all its bits into the cone. The cells in the cone are unchanged, and a cell outside it cannot reach a watched output, so the check gives the result of the whole netlist. The watched ports are the unit ports behind the ``watched`` and ``low_in_reset`` wires of the testbench, through its helper wires, so the testbench holds the only list of them. Reading a netlist of 400,000 cells takes Yosys about 3.5 GB, so the cut runs under a memory cap of its own.
+
+The cut was compared cell by cell with the netlist walk that it replaced, which in addition stopped at flops more than 82 stages from the watched outputs (the cut has no such limit). On the netlists of ``make synth UNIT=<unit>`` both keep the same watched ports and the same cells of fi_pilot (799 of 17,650), fi_ingress (9,583 of 62,094), fi_ctrl (91,226 of 125,016) and fi_fft (4,016 of 407,638, the netlist and testbench from before the event queues). Yosys took 6 s, 20 s, 59 s and 220 s for them and at most 4.0 GB.
 
 fi_eq is checked part by part. Linked with its ten parts, the cone of its watched outputs holds about a million cells (most of u_gram, u_wgt and u_load), and Icarus does not build it within 4 GB. Each part netlist (build/synth/fi_eq.<part>/netlist.v) therefore has its own testbench (dv/gate/tb_gate_eq_<part>.v) under the same rules, in which the inputs from the other parts are treated as ports (valids low, readies high, data X). The netlist of fi_eq's own logic runs the fi_eq testbench with the RTL of its parts, which dv/gate/fi_eq_parts.v wraps under the module names of the part netlists. A part is thus never checked against the gate-level outputs of its neighbours.
 
@@ -317,11 +319,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 40
      - +1,259.2
    * - fi_loops
-     - 38,128
-     - 5,191
-     - 5,469
+     - 37,868
+     - 5,175
+     - 5,485
      - 0
-     - +1,111.7
+     - +1,076.7
    * - fi_fft
      - 408,351
      - 421,717
@@ -341,11 +343,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 0
      - +1,321.8
    * - fi_ls
-     - 420,228
-     - 65,269
+     - 419,433
+     - 65,205
      - 32,683
      - 76
-     - +790.7
+     - +767.9
    * - fi_finterp
      - 398,090
      - 52,955
@@ -359,11 +361,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 396
      - +994.0
    * - fi_ctrl
-     - 124,566
-     - 16,495
-     - 12,567
+     - 125,016
+     - 16,583
+     - 12,699
      - 12
-     - +248.1
+     - +368.4
    * - fi_eq
      - 1,500,030
      - 223,658
@@ -371,7 +373,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search and fi_eq were measured on the current RTL, that of fi_cpml before its event queue grew to four entries with a room signal to fi_loops, that of fi_fft before its lost-event report (which that change removed again), and that of fi_loops before its report of the epochs of the loop inputs it holds, which adds 16 flops, and before it waited for room. The lines of fi_ctrl and fi_ls come from the revision before the placement hold, which adds about 80 flops of epoch tracking and 53 flops of requested placement to fi_ctrl and two ports and a clear of the kept RS symbol to fi_ls. fi_ingress, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. The lines of fi_finterp and fi_tinterp come from an earlier revision, and their own RTL has not changed since. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). fi_search had 501,338 cells before its redesign. The lines of fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress and fi_pilot were measured on the current RTL, one unit at a time on a machine shared with layout runs. Those runs took 112 s (fi_loops), 901 s (fi_ctrl), 1,773 s (fi_ls), 1,749 s (fi_finterp), 239 s (fi_ingress) and 76 s (fi_pilot), at most 2.7 GB. fi_finterp, fi_ingress and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells before the placement hold and fi_ls 420,228 cells before the placement hold. The line of fi_eq was measured on the current RTL. Those of fi_search and fi_ssb come from an earlier run, and their own RTL has not changed since. The line of fi_cpml is from before its event queue grew to four entries with a room signal to fi_loops, and that of fi_fft from before the placement hold, with a two-entry event queue. Neither was run again, because their RTL was still changing. The line of fi_tinterp comes from an earlier revision, and its own RTL has not changed since. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~

@@ -109,18 +109,18 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ingress | 62,094 | 8,245 | 4,919 | 0 | +1,292.2 |
 | fi_search | 154,943 | 29,903 | 14,496 | 29 | +837.3 |
 | fi_cpml | 91,020 | 17,320 | 8,171 | 40 | +1,259.2 |
-| fi_loops | 38,128 | 5,191 | 5,469 | 0 | +1,111.7 |
+| fi_loops | 37,868 | 5,175 | 5,485 | 0 | +1,076.7 |
 | fi_fft | 408,351 | 421,717 | 31,845 | 1,045 | +1,116.2 |
 | fi_ssb | 118,397 | 16,160 | 11,249 | 0 | +1,255.2 |
 | fi_pilot | 17,650 | 2,304 | 1,017 | 0 | +1,321.8 |
-| fi_ls | 420,228 | 65,269 | 32,683 | 76 | +790.7 |
+| fi_ls | 419,433 | 65,205 | 32,683 | 76 | +767.9 |
 | fi_finterp | 398,090 | 52,955 | 20,220 | 12 | +951.8 |
 | fi_tinterp | 410,374 | 496,585 | 16,311 | 396 | +994.0 |
 | fi_eq | 1,500,030 | 223,658 | 135,119 | 217 | +654.8 |
-| fi_ctrl | 124,566 | 16,495 | 12,567 | 12 | +248.1 |
+| fi_ctrl | 125,016 | 16,583 | 12,699 | 12 | +368.4 |
 | fi_irx, linked | 3,812,923 | 1,364,980 | 302,825 | 1,827 | +248.1 (+656.0 between units) |
 
-fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. fi_eq was measured on the current RTL. fi_loops was measured before its report of the epochs of the loop inputs it holds (16 flops) and before it waited for room in the event queues. fi_cpml was measured before its event queue grew from two to four entries with a room signal to fi_loops (91,116 cells with its lost-event report, which that change removed again). fi_fft was measured before the placement hold, with a two-entry event queue. fi_ctrl and fi_ls were measured before the placement hold (about 80 flops of epoch tracking and 53 flops of requested placement in fi_ctrl, two ports and a clear of the kept RS symbol in fi_ls), and the fi_ctrl path with the least slack has not been timed since. fi_finterp and fi_tinterp come from an earlier revision. Their own RTL has not changed since, but they were not synthesized again. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier fi_eq figures. fi_search had 501,338 cells before its redesign.
+fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress and fi_pilot were synthesized on the current RTL, one unit at a time. fi_finterp, fi_ingress and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells and +248.1 ps before the placement hold, and fi_ls 420,228 cells before the placement hold. The fi_ctrl path with the least slack runs from the input page_start_slot into the commit amount of u_jobs, and that of fi_ls from the input row_sc to the output row_ready, both through the input or output delay of the constraint file. fi_search and fi_ssb come from an earlier run, and their own RTL has not changed since. fi_fft and fi_cpml were not synthesized again, because their RTL was still changing. fi_fft was measured before the placement hold, with a two-entry event queue, and fi_cpml before its event queue grew from two to four entries with a room signal to fi_loops (91,116 cells with its lost-event report, which that change removed again). fi_tinterp comes from an earlier revision, and its own RTL has not changed since. fi_eq was measured on the current RTL and was not run again, because it takes about 1 h 45 min. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier figures of fi_eq, fi_loops, fi_ctrl and fi_ls. fi_search had 501,338 cells before its redesign.
 
 ### Layout
 
@@ -139,7 +139,7 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 
 - `make pnr` has not passed on any block of this revision (see Layout above).
 - The netlist checks are not complete. `make gate_check` has run on seven of the twelve unit netlists, and `make gate_top` passes on fi_pilot and fails on fi_ingress and fi_cpml (see below).
-- The synthesis lines of fi_cpml, fi_loops, fi_fft, fi_ls, fi_ctrl, fi_finterp and fi_tinterp and the linked design are not from the current RTL.
+- The synthesis lines of fi_cpml, fi_fft, fi_search, fi_ssb and fi_tinterp and the linked design are not from the current RTL.
 
 ## Known issues
 
