@@ -136,6 +136,11 @@ check() {
 
 for unit in $units; do
   bench=tb_gate_${unit#fi_}
+  if [ ! -f "dv/gate/$bench.v" ]; then
+    echo "gate_check $unit: FAILED, no testbench dv/gate/$bench.v"
+    status=1
+    continue
+  fi
   sources=$(python3 syn/flist.py "$PWD" "$unit")
   incdirs=$(python3 syn/flist.py "$PWD" "$unit" --incdirs)
   includes=$(printf -- '-I%s ' rtl/include dv/gate $incdirs)
