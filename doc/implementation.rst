@@ -373,7 +373,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). fi_search had 501,338 cells before its redesign. The lines of fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress and fi_pilot were measured on the current RTL, one unit at a time on a machine shared with layout runs. Those runs took 112 s (fi_loops), 901 s (fi_ctrl), 1,773 s (fi_ls), 1,749 s (fi_finterp), 239 s (fi_ingress) and 76 s (fi_pilot), at most 2.7 GB. fi_finterp, fi_ingress and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells before the placement hold and fi_ls 420,228 cells before the placement hold. The line of fi_eq was measured on the current RTL. Those of fi_search and fi_ssb come from an earlier run, and their own RTL has not changed since. The line of fi_cpml is from before its event queue grew to four entries with a room signal to fi_loops, and that of fi_fft from before the placement hold, with a two-entry event queue. Neither was run again, because their RTL was still changing. The line of fi_tinterp comes from an earlier revision, and its own RTL has not changed since. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). fi_search had 501,338 cells before its redesign. The lines of fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were measured on the current RTL, one unit at a time on a machine shared with layout runs. Those runs took 112 s (fi_loops), 901 s (fi_ctrl), 1,773 s (fi_ls), 1,749 s (fi_finterp), 239 s (fi_ingress), 530 s (fi_search), 453 s (fi_ssb) and 76 s (fi_pilot), at most 2.7 GB. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells before the placement hold and fi_ls 420,228 cells before the placement hold. The line of fi_eq was measured on the current RTL. The line of fi_cpml is from before its event queue grew to four entries with a room signal to fi_loops, and that of fi_fft from before the placement hold, with a two-entry event queue. Neither was run again, because their RTL was still changing. The line of fi_tinterp comes from an earlier revision, and its own RTL has not changed since. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~

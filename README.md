@@ -120,7 +120,7 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ctrl | 125,016 | 16,583 | 12,699 | 12 | +368.4 |
 | fi_irx, linked | 3,812,923 | 1,364,980 | 302,825 | 1,827 | +248.1 (+656.0 between units) |
 
-fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress and fi_pilot were synthesized on the current RTL, one unit at a time. fi_finterp, fi_ingress and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells and +248.1 ps before the placement hold, and fi_ls 420,228 cells before the placement hold. The fi_ctrl path with the least slack runs from the input page_start_slot into the commit amount of u_jobs, and that of fi_ls from the input row_sc to the output row_ready, both through the input or output delay of the constraint file. fi_search and fi_ssb come from an earlier run, and their own RTL has not changed since. fi_fft and fi_cpml were not synthesized again, because their RTL was still changing. fi_fft was measured before the placement hold, with a two-entry event queue, and fi_cpml before its event queue grew from two to four entries with a room signal to fi_loops (91,116 cells with its lost-event report, which that change removed again). fi_tinterp comes from an earlier revision, and its own RTL has not changed since. fi_eq was measured on the current RTL and was not run again, because it takes about 1 h 45 min. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier figures of fi_eq, fi_loops, fi_ctrl and fi_ls. fi_search had 501,338 cells before its redesign.
+fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized on the current RTL, one unit at a time. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells and +248.1 ps before the placement hold, and fi_ls 420,228 cells before the placement hold. The fi_ctrl path with the least slack runs from the input page_start_slot into the commit amount of u_jobs, and that of fi_ls from the input row_sc to the output row_ready, both through the input or output delay of the constraint file. fi_fft and fi_cpml were not synthesized again, because their RTL was still changing. fi_fft was measured before the placement hold, with a two-entry event queue, and fi_cpml before its event queue grew from two to four entries with a room signal to fi_loops (91,116 cells with its lost-event report, which that change removed again). fi_tinterp comes from an earlier revision, and its own RTL has not changed since. fi_eq was measured on the current RTL and was not run again, because it takes about 1 h 45 min. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier figures of fi_eq, fi_loops, fi_ctrl and fi_ls. fi_search had 501,338 cells before its redesign.
 
 ### Layout
 
@@ -139,7 +139,7 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 
 - `make pnr` has not passed on any block of this revision (see Layout above).
 - The netlist checks are not complete. `make gate_check` has run on seven of the twelve unit netlists, and `make gate_top` passes on fi_pilot and fails on fi_ingress and fi_cpml (see below).
-- The synthesis lines of fi_cpml, fi_fft, fi_search, fi_ssb and fi_tinterp and the linked design are not from the current RTL.
+- The synthesis lines of fi_cpml, fi_fft and fi_tinterp and the linked design are not from the current RTL.
 
 ## Known issues
 
