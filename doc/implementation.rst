@@ -158,7 +158,7 @@ Gate-level check
 
 Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (407,638 cells) does not build within 4 GB. Each netlist is therefore cut in Yosys (dv/gate/gate_cone.tcl) to the fan-in cone of the watched outputs. Yosys reads the slow-corner Liberty files of the cells and macros as boxes, for their pin directions, and for the own netlist of fi_eq also the part wrappers of dv/gate/fi_eq_parts.v. It then reads the unit netlist, selects the watched output ports, expands that selection with ``%ci*`` through cells, flops, macros and parts back to the unit's inputs, deletes every other cell and writes the netlist again with all its declarations. Yosys selects whole wires, so the cone is found on a copy with every port split into bits (splitnets -ports). Otherwise an output bus that the unit also reads would pull the drivers of all its bits into the cone. The cells in the cone are unchanged, and a cell outside it cannot reach a watched output, so the check gives the result of the whole netlist. The watched ports are the unit ports behind the ``watched`` and ``low_in_reset`` wires of the testbench, through its helper wires, so the testbench holds the only list of them. Reading a netlist of 400,000 cells takes Yosys about 3.5 GB, so the cut runs under a memory cap of its own.
 
-The cut was compared cell by cell with the netlist walk that it replaced, which in addition stopped at flops more than 82 stages from the watched outputs (the cut has no such limit). On the netlists of ``make synth UNIT=<unit>`` both keep the same watched ports and the same cells of fi_pilot (799 of 17,650), fi_ingress (9,583 of 62,094), fi_ctrl (91,226 of 125,016) and fi_fft (4,016 of 407,638, the netlist and testbench from before the event queues). Yosys took 6 s, 20 s, 59 s and 220 s for them and at most 4.0 GB.
+The cut was compared cell by cell with the netlist walk that it replaced, which in addition stopped at flops more than 82 stages from the watched outputs (the cut has no such limit). On the netlists of ``make synth UNIT=<unit>`` both keep the same watched ports and the same cells of fi_pilot (799 of 17,650), fi_ingress (9,583 of 62,094), fi_ctrl (91,226 of 125,016) and fi_fft (4,016 of 407,638, the netlist and testbench from before the event queues). Yosys took 6 s, 20 s, 59 s and 220 s for them and at most 4.0 GB. On fi_ssb the cut keeps 85,311 of 118,397 cells and the walk kept 84,960. The 351 cells more are all more than 82 flop stages from the watched outputs, so they cannot change the result of a run, and without its stage limit the walk keeps the same 85,311 cells.
 
 fi_eq is checked part by part. Linked with its ten parts, the cone of its watched outputs holds about a million cells (most of u_gram, u_wgt and u_load), and Icarus does not build it within 4 GB. Each part netlist (build/synth/fi_eq.<part>/netlist.v) therefore has its own testbench (dv/gate/tb_gate_eq_<part>.v) under the same rules, in which the inputs from the other parts are treated as ports (valids low, readies high, data X). The netlist of fi_eq's own logic runs the fi_eq testbench with the RTL of its parts, which dv/gate/fi_eq_parts.v wraps under the module names of the part netlists. A part is thus never checked against the gate-level outputs of its neighbours.
 
@@ -373,7 +373,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). fi_search had 501,338 cells before its redesign. The lines of fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were measured on the current RTL, one unit at a time on a machine shared with layout runs. Those runs took 112 s (fi_loops), 901 s (fi_ctrl), 1,773 s (fi_ls), 1,749 s (fi_finterp), 239 s (fi_ingress), 530 s (fi_search), 453 s (fi_ssb) and 76 s (fi_pilot), at most 2.7 GB. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells before the placement hold and fi_ls 420,228 cells before the placement hold. The line of fi_eq was measured on the current RTL. The line of fi_cpml is from before its event queue grew to four entries with a room signal to fi_loops, and that of fi_fft from before the placement hold, with a two-entry event queue. Neither was run again, because their RTL was still changing. The line of fi_tinterp comes from an earlier revision, and its own RTL has not changed since. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). fi_search had 501,338 cells before its redesign. The lines of fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were measured on the current RTL, one unit at a time on a machine shared with layout runs. Those runs took 112 s (fi_loops), 901 s (fi_ctrl), 1,773 s (fi_ls), 1,749 s (fi_finterp), 239 s (fi_ingress), 530 s (fi_search), 453 s (fi_ssb) and 76 s (fi_pilot), at most 2.7 GB. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells before the placement hold and fi_ls 420,228 cells before the placement hold. The line of fi_eq was measured on the current RTL. The line of fi_cpml is from before its event queue grew to four entries with a room signal to fi_loops, and that of fi_fft from before the placement hold, with a two-entry event queue. Neither was run again, because their RTL was still changing. fi_tinterp was synthesized again on the current RTL (1,204 s) and gave the same cells, area, flops and macros, but its timing step was stopped from outside the run, so its slack comes from an earlier revision, whose own RTL was the same. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~
@@ -916,7 +916,7 @@ fi_pilot and fi_loops are laid out whole. Of fi_ingress, u_align, u_nco and the 
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<unit>`` of the current RTL. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
+The lines of fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl were run on the netlists of ``make synth UNIT=<unit>`` of the current RTL with the Yosys cut, one unit at a time (``make gate_check GATE_UNITS=<unit> GATE_NETLISTS=build/synth``). The lines of fi_cpml, fi_fft and fi_eq come from netlists of earlier revisions and the earlier cut. fi_fft and fi_cpml were not synthesized again because their RTL was still changing, and the fi_eq synthesis of the current RTL had not finished. fi_loops, fi_ls, fi_finterp and fi_tinterp have no gate-level testbench, so make gate_check fails them. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
 
 .. list-table::
    :header-rows: 1
@@ -933,7 +933,7 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
      - 9,583
      - passed
      - failed
-     - 6 s, 1 s, 139 MB
+     - 20 s, 1 s, 608 MB
    * - fi_search
      - 154,943
      - 154,830
@@ -954,16 +954,22 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
      - 21 s, 1 s, 453 MB
    * - fi_ssb
      - 118,397
-     - 84,960
+     - 85,311
      - passed
-     - failed
-     - 25 s, 14 s, 896 MB
+     - not run
+     - 229 s, 14 s, 1,139 MB
    * - fi_pilot
      - 17,650
      - 799
      - passed
      - failed
-     - 2 s, 0 s, 42 MB
+     - 7 s, 0 s, 190 MB
+   * - fi_ctrl
+     - 125,016
+     - 91,226
+     - passed
+     - not run
+     - 76 s, 12 s, 1,262 MB
    * - fi_eq, own logic
      - 48
      - 48
@@ -1033,7 +1039,7 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
 
 The fi_cpml and fi_fft results below come from netlists with event_lost_valid, a pulse that is low after reset, where the testbenches now watch events_room, which is high after reset. They were not run again after that change.
 
-The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (14 s, 12 s, 952 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) pass as well with ``GATE_CONE=0``. Without reset, the testbench of every unit reports an unknown watched output in every checked cycle. The watched outputs of most fi_eq parts come from valid pipelines that the low input valid fills within a few dozen cycles, so without reset they are unknown in fewer cycles (u_gram 3, u_wgt 9, u_load 38 and u_fac 45 of the 65). Those of u_apply are known after the 16 reset cycles even without reset, so its check does not depend on reset. The fi_fft line comes from the netlist of the revision before fi_fft gained event_lost_valid, checked without that output. The timing step of that synthesis run was killed after the netlist had been written, and the complete netlist was checked.
+The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (14 s, 12 s, 952 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) passed as well with ``GATE_CONE=0`` on earlier netlists. Without reset (``GATE_NO_RESET=1``), the testbench of every unit run reports an unknown watched output in every checked cycle. On the current netlists the run without reset was repeated for fi_pilot and fi_ingress only, for lack of time. The watched outputs of most fi_eq parts come from valid pipelines that the low input valid fills within a few dozen cycles, so without reset they are unknown in fewer cycles (u_gram 3, u_wgt 9, u_load 38 and u_fac 45 of the 65). Those of u_apply are known after the 16 reset cycles even without reset, so its check does not depend on reset. The fi_fft line comes from the netlist of the revision before fi_fft gained event_lost_valid, checked without that output. The timing step of that synthesis run was killed after the netlist had been written, and the complete netlist was checked.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -120,7 +120,7 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ctrl | 125,016 | 16,583 | 12,699 | 12 | +368.4 |
 | fi_irx, linked | 3,812,923 | 1,364,980 | 302,825 | 1,827 | +248.1 (+656.0 between units) |
 
-fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized on the current RTL, one unit at a time. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells and +248.1 ps before the placement hold, and fi_ls 420,228 cells before the placement hold. The fi_ctrl path with the least slack runs from the input page_start_slot into the commit amount of u_jobs, and that of fi_ls from the input row_sc to the output row_ready, both through the input or output delay of the constraint file. fi_fft and fi_cpml were not synthesized again, because their RTL was still changing. fi_fft was measured before the placement hold, with a two-entry event queue, and fi_cpml before its event queue grew from two to four entries with a room signal to fi_loops (91,116 cells with its lost-event report, which that change removed again). fi_tinterp comes from an earlier revision, and its own RTL has not changed since. fi_eq was measured on the current RTL and was not run again, because it takes about 1 h 45 min. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier figures of fi_eq, fi_loops, fi_ctrl and fi_ls. fi_search had 501,338 cells before its redesign.
+fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized on the current RTL, one unit at a time. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells and +248.1 ps before the placement hold, and fi_ls 420,228 cells before the placement hold. The fi_ctrl path with the least slack runs from the input page_start_slot into the commit amount of u_jobs, and that of fi_ls from the input row_sc to the output row_ready, both through the input or output delay of the constraint file. fi_fft and fi_cpml were not synthesized again, because their RTL was still changing. fi_fft was measured before the placement hold, with a two-entry event queue, and fi_cpml before its event queue grew from two to four entries with a room signal to fi_loops (91,116 cells with its lost-event report, which that change removed again). fi_tinterp was synthesized again on the current RTL and gave the same cells, area, flops and macros, but its timing step was stopped from outside the run, so its slack comes from an earlier revision, whose own RTL was the same. fi_eq was measured on the current RTL. Its run on this revision (`make synth UNIT=fi_eq SYNTH_JOBS=2`, about 1 h 45 min) had not finished when the revision was committed. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier figures of fi_eq, fi_loops, fi_ctrl and fi_ls. fi_search had 501,338 cells before its redesign.
 
 ### Layout
 
@@ -138,7 +138,7 @@ fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot
 Release 1.0 is not declared. The design has every feature of the specification, and the placement-epoch wrap is closed in the RTL, but these remain before the release:
 
 - `make pnr` has not passed on any block of this revision (see Layout above).
-- The netlist checks are not complete. `make gate_check` has run on seven of the twelve unit netlists, and `make gate_top` passes on fi_pilot and fails on fi_ingress and fi_cpml (see below).
+- The netlist checks are not complete. `make gate_check` passes on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of this revision and has not run on the others of this revision, and `make gate_top` passes on fi_pilot and fails on fi_ingress and fi_cpml (see below).
 - The synthesis lines of fi_cpml, fi_fft and fi_tinterp and the linked design are not from the current RTL.
 
 ## Known issues
@@ -148,7 +148,7 @@ Features, targets and tests that are not finished, each with its reason.
 - A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, a second placement before the events of the first have left, or a placement within two symbols of a boundary at which the FFT size shrank. No event is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). The top-level suite has no test of that case yet.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) passes on the fi_pilot netlist but fails on the fi_ingress netlist with 120 of 206 checks wrong (the search peak indices are 7 to 9 samples late) and on the fi_cpml netlist with 102 wrong. The cause has not been found. The fi_ssb netlist did not build, and the other units were not run, because one build takes 37 to 51 minutes here.
-- `make gate_check` has run on the fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb, fi_pilot and fi_eq netlists only, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB.
+- `make gate_check` passes on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of the current RTL. It passed on the fi_cpml, fi_fft and fi_eq netlists of earlier revisions (fi_eq part by part, because its linked netlists do not build in Icarus within 4 GB) and was not run again on them, because fi_fft and fi_cpml were not synthesized again and the fi_eq synthesis had not finished. fi_loops, fi_ls, fi_finterp and fi_tinterp have no gate-level testbench.
 - The placement hold is checked in simulation only, by the epoch checkers of fi_ctrl, fi_loops_fuse and fi_irx. The fi_ctrl_jobs harness proves the stale-page rule with a free epoch and a free fi_loops report of the loop inputs. A placement on a timeline far in the past waits until fi_loops has served the inputs that it holds of the reused epoch.
 - The specification does not say when an estimate entry that no data symbol lists is freed ("when the last data symbol that lists it is done, and when its job ends"). The RTL frees it once the estimate is complete and the model at the end of its job, so the fi_ls order differs when a waiting job could take the entry (dv/tb/FAILURES.md, entry 5). No test of the suite depends on it.
 - fi_eq is still the largest unit (1,500,030 cells). Its covariance path in fi_eq_fac (normalization, 16 shifters, trace) takes a covariance at most every other cycle and could be folded like the A loading. It is synthesized in parts, so constants are not propagated across part boundaries.
