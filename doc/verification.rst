@@ -163,6 +163,12 @@ Tests
    * - ``epoch_pending_flush``
      - The start of ``epoch_wrap`` with a second GO while the fourth placement is pending, after which only the second is taken and serves the job numbered by it. A second round flushes while the placement is pending, after which TL_POS reads neither running nor pending, the held job ends FLUSHED with an aborted packet and a new placement is taken at once
      -
+   * - ``place_cp_cr9``
+     - At 12 cycles a sample, with a rank 2 PDSCH in every slot, the samples are stopped 7 samples into the CP of symbol 7 of slot 3, where fi_fft and fi_cpml still hold the events of symbols 7 and 8, and the timeline is placed again with symbol 9 first. A PDSCH job with data in symbol 9 and its DMRS in symbol 10, and a PDCCH job with its DMRS in symbol 9, are committed on the new timeline. m_eq, every record, the front-end registers, the LOOPS records and the TL_POS reads equal the model, and the first symbol of the placement must have its CP estimate (``EST_POS`` in the middle of the next window), its m_eq data without the failed flag and its RS record
+     - CR9
+   * - ``place_random``
+     - Four rounds from reset, at 30 and 15 kHz in turn, each with six placements one slot apart. Each GO falls in the CP or the body of a symbol with even chance, uniform within it, and places the symbol two or three later, with the samples stopped at the GO and a random sample pace of 2.9 to 8 cycles between GOs. A PDSCH job reads the placed symbol and the rest of its slot, with its DMRS in the placed symbol or one or two later. The fifth and sixth placement of a round reuse an epoch. The checks are those of ``place_cp_cr9`` for every placement
+     - CR9
    * - ``flush_clip``
      - A clipping burst from slot 0 into slot 1 and a flush under traffic inside it. CLIP0 to CLIP3, PWR0 to PWR3 (a 256-vector window), SV_INDEX and NCO_PHASE are compared with the model before the flush, after it and after a search over the SSB of slot 1, and the peak list, the SEARCH record, m_eq of the slot 0 job and its records as well. At least one vector must leave fi_ingress while the flush is high
      - CR6
@@ -369,6 +375,8 @@ The points above are reached by construction of the tests. The covergroups of ``
      - Stall length on m_eq, m_pbch and m_meas: 1 cycle, 2 to 15, 16 to 255, 256 or more
    * - ``cg_event``
      - Reset and flush crossed with the main state seen at the ports: idle, search running, timeline placed, jobs queued, output in the last 2,000 cycles
+   * - ``cg_place``
+     - A GO of ``PLACE_CMD`` in the CP or in the body of a symbol of the previous placement's grid, counted from the latest vector index that left fi_ingress without the slips, and a GO between two ``TL_POS`` reads that both show PLACE_PENDING
 
 ``make cover_top`` builds ``build/top_cover`` with ``--coverage-user``, runs the random seeds and the directed tests that reach the other bins (each writes its own data file), merges them with ``verilator_coverage`` and reports the bins hit with ``dv/tb/cover_report.py``. The target fails when the merged file is missing, cannot be parsed or holds no covergroup bins. A test that fails still counts, and one stopped by an assertion writes no data. ``.ci/run`` runs it last and prints the bins hit and missed.
 

@@ -37,6 +37,7 @@ class fi_cover;
   int   stall;
   int   event_kind;
   int   main_state;
+  int   go_where;
 
   covergroup cg_kind;
     cp_kind: coverpoint kind {
@@ -148,6 +149,10 @@ class fi_cover;
     x_event_state: cross cp_event, cp_state;
   endgroup
 
+  covergroup cg_place;
+    cp_go: coverpoint go_where {bins cp = {0}; bins body = {1}; bins pending = {2};}
+  endgroup
+
   // what the monitor knows of the block
   bit [31:0] staged[24];
   int n_prb = 273;
@@ -162,6 +167,19 @@ class fi_cover;
   bit [31:0] job_state;
   bit [31:0] resources;
   bit [31:0] tl_pos;
+  int scs = 1;
+  int log2 = 12;
+  int shadow_scs = 1;
+  int shadow_log2 = 12;
+  bit [31:0] vector_index;
+  bit vectors_seen;
+  bit [31:0] place_index;
+  bit [31:0] place_pos;
+  bit grid_valid;
+  bit [31:0] grid_index;
+  int grid_sym;
+  bit pending_read;
+  bit go_after_pending;
 
   function new(vif_t vif);
     this.vif = vif;
@@ -174,6 +192,7 @@ class fi_cover;
     cg_reserve = new;
     cg_stall = new;
     cg_event = new;
+    cg_place = new;
   endfunction
 
   function int state_now();
@@ -192,10 +211,53 @@ class fi_cover;
 
   function void forget();
     placed = 0;
+    grid_valid = 0;
+    pending_read = 0;
+    go_after_pending = 0;
     searching = 0;
     open_jobs = 0;
     pending = null;
     foreach (by_tag[t]) by_tag[t] = null;
+  endfunction
+
+  function int symbol_length(int sym);
+    int units = sym == 0 || (!scs && sym == 7) ? (scs ? 11 : 10) : 9;
+    return (1 << log2) + (1 << log2) / 128 * units;
+  endfunction
+
+  // A GO against the symbol grid of the previous GO, from the latest vector out of fi_ingress.
+  // Slips move the grid by a sample each, so a GO within a sample or two of a CP boundary can
+  // be counted on the wrong side.
+  function void go_written();
+    longint offset;
+    longint slot_length = 0;
+    int sym = 0;
+    if (grid_valid && vectors_seen && $signed(vector_index + 1 - grid_index) >= 0) begin
+      for (int l = 0; l < 14; l++) slot_length += symbol_length(l);
+      offset = longint'(vector_index + 1 - grid_index);
+      for (int l = 0; l < grid_sym; l++) offset += symbol_length(l);
+      offset = offset % slot_length;
+      while (offset >= symbol_length(sym)) begin
+        offset -= symbol_length(sym);
+        sym++;
+      end
+      go_where = offset < symbol_length(sym) - (1 << log2) ? 0 : 1;
+      cg_place.sample();
+    end
+    go_after_pending = pending_read;
+    grid_valid = 1;
+    grid_index = place_index;
+    grid_sym = int'(place_pos[3:0]);
+  endfunction
+
+  // a GO between two TL_POS reads that both show PLACE_PENDING
+  function void pending_seen(bit pending);
+    if (pending && go_after_pending) begin
+      go_where = 2;
+      cg_place.sample();
+    end
+    go_after_pending = 0;
+    pending_read = pending;
   endfunction
 
   // an accepted commit of the staged descriptor
@@ -281,6 +343,7 @@ class fi_cover;
       R_TL_POS: begin
         tl_pos = data;
         check_waiting();
+        pending_seen(data[5]);
       end
       default: ;
     endcase
@@ -302,9 +365,24 @@ class fi_cover;
         if (data[1]) searching = 1;
         if (data[2]) placed = 0;
       end
-      R_PLACE_CMD: if (data[0]) placed = 1;
-      R_SH_NUMER: shadow_n_prb = int'(data[24:16]);
-      R_SH_ARM: if (data[0] && resp == RESP_OKAY) n_prb = shadow_n_prb;
+      R_PLACE_CMD:
+      if (data[0]) begin
+        placed = 1;
+        go_written();
+      end
+      R_PLACE_INDEX: place_index = data;
+      R_PLACE_POS: place_pos = data;
+      R_SH_NUMER: begin
+        shadow_n_prb = int'(data[24:16]);
+        shadow_scs = int'(data[0]);
+        shadow_log2 = int'(data[7:4]);
+      end
+      R_SH_ARM:
+      if (data[0] && resp == RESP_OKAY) begin
+        n_prb = shadow_n_prb;
+        scs = shadow_scs;
+        log2 = shadow_log2;
+      end
       default: ;
     endcase
   endfunction
@@ -341,9 +419,19 @@ class fi_cover;
         first_word = 1;
         n_prb = 273;
         shadow_n_prb = 273;
+        scs = 1;
+        log2 = 12;
+        shadow_scs = 1;
+        shadow_log2 = 12;
+        vectors_seen = 0;
         continue;
       end
       was_reset = 0;
+
+      if (vif.sv_valid) begin
+        vector_index = vif.sv_index;
+        vectors_seen = 1;
+      end
 
       // bus
       if (vif.awvalid && vif.awready) begin

@@ -32,8 +32,9 @@ $(TOP_BUILD)/replay: dv/model/replay.cpp $(TOP_MODEL_SRC) $(TOP_MODEL_HDR)
 
 build_top: $(TOP_SIM) $(TOP_BUILD)/seqdump $(TOP_BUILD)/model_check $(TOP_BUILD)/replay
 
+# TESTS="a b" runs only the named tests
 test_top:
-	$(PYTHON) dv/tb/run_tests.py --jobs $(JOBS)
+	$(PYTHON) dv/tb/run_tests.py --jobs $(JOBS) $(if $(TESTS),--only $(TESTS))
 
 # the EVM floor target on the bit-true model, outside CI
 evm_floor: $(TOP_BUILD)/model_check
