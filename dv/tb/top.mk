@@ -52,7 +52,8 @@ COVER_SIM := $(COVER_BUILD)/obj/Vtb_top
 COVER_TESTS := random_1 random_2 random_3 random_4 random_5 random_numerology random_flush \
   random_reset commit_random status_cover reg_commit commit_fuzz hold_late flush_front flush_holdoff \
   reset_jobs reset_traffic page_overflow deadlock_two meas_drop pdsch_r4_perre acq_ssb \
-  flush_streaming reset_queued pbch_holdoff kernel_one_prb bundle_carrier
+  flush_streaming reset_queued pbch_holdoff kernel_one_prb bundle_carrier place_random \
+  epoch_pending_flush
 
 $(COVER_SIM): $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_MODEL_SRC) $(TOP_MODEL_HDR) $(TOP_SVA) $(TOP_RTL_DEPS)
 	mkdir -p $(COVER_BUILD)
