@@ -187,4 +187,4 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
      - The same GO: the dropped event is the first symbol of the new placement, which gets no page and no CP estimate.
      - corruption
      - None yet. The loss is listed in the README.
-     - no test; the fi_fft checker assertion ``a_events_fit`` fires in the case
+     - ``place_cp_cr9`` and ``place_random`` in ``make test_top`` (fail, listed as known failures), and the fi_fft checker assertion ``a_events_fit``, which fires in the case

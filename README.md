@@ -88,7 +88,7 @@ Each figure names the make target that measured it.
 | the same on the RTL under the scoreboard, N = 4096, 273 PRBs, rank 4, MMSE-IRC, the double model's EVM waveform | -53.85 dB, every output equal to the bit-true model | at most -40 dB | `make test_top` (`loss_evm_4096`) |
 | fi_loops residual CFO after convergence, 0 dB SNR, 300 ns exponential profile, 100 Hz Doppler | at most 130 Hz (0.43% of the spacing), rms 62 Hz | under 2% of the spacing | `make test_top` (`loops_fading`) |
 
-`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. `dv/tb/KNOWN_FAILING` is empty.
+`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. `dv/tb/KNOWN_FAILING` lists `place_cp_cr9` and `place_random`, which fail on the placement fault of design review CR9 (see Known issues).
 
 | check | last result | requirement | measured by |
 | --- | --- | --- | --- |
@@ -146,7 +146,7 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 
 Features, targets and tests that are not finished, each with its reason.
 
-- A placement written while fi_fft or fi_cpml already holds two pending timeline events loses the first event of the new placement. Its symbol gets no page and no CP estimate, and the checker assertion `a_events_fit` of fi_fft fires. It happens when the GO falls in the cyclic prefix of a symbol while the next one is announced, about 5% of the time at the 30 kHz sample pace, and was shown in a simulation at 12 cycles a sample (GO 7 samples into the CP of symbol 7 of slot 3). No test of the suite reaches it. fi_ctrl counts the lost event out of its hold, so the placement hold does not wait for it.
+- A placement written while fi_fft or fi_cpml already holds two pending timeline events loses the first event of the new placement. Its symbol gets no page and no CP estimate, and the checker assertion `a_events_fit` of fi_fft fires. It happens when the GO falls in the cyclic prefix of a symbol while the next one is announced, about 5% of the time at the 30 kHz sample pace, and is shown at 12 cycles a sample by `place_cp_cr9` (GO 7 samples into the CP of symbol 7 of slot 3), whose two jobs on the placed slot end LATE with no output. `place_random` meets it too. Both tests fail and are listed in `dv/tb/KNOWN_FAILING`. fi_ctrl counts the lost event out of its hold, so the placement hold does not wait for it.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) passes on the fi_pilot netlist but fails on the fi_ingress netlist with 120 of 206 checks wrong (the search peak indices are 7 to 9 samples late) and on the fi_cpml netlist with 102 wrong. The cause has not been found. The fi_ssb netlist did not build, and the other units were not run, because one build takes 37 to 51 minutes here.
 - `make gate_check` has run on the fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb, fi_pilot and fi_eq netlists only, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB. It cuts each netlist to the cone of its watched outputs with a script of its own (`dv/gate/gate_cone.py`) rather than with Yosys.

@@ -34,3 +34,18 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    through the mean-delay slope. With the model changed to free such an entry once it is
    complete, every output of that round agrees with the RTL. epoch_wrap uses Wiener weights,
    which list every estimate, so that its fi_ls order does not depend on this.
+
+6. registers, Placement hold, against interface, Jobs
+   Stimulus: place_cp_cr9. At 12 cycles a sample the samples stop 7 samples into the CP of
+   symbol 7 of slot 3, and PLACE_CMD.GO places slot 23 symbol 9 at index 14590, the first CP
+   sample of the waveform's symbol 9 of slot 3. A PDSCH job of slot 23 (DMRS in symbol 10,
+   data in 9, 11, 12 and 13) and a PDCCH job (DMRS and data in symbol 9) are committed after
+   the GO.
+   Expected: the placed symbol is announced, started and estimated like every other symbol, so
+   both jobs end DONE with the m_eq data, RS and EQ records of the model. The Placement hold
+   section instead lets fi_fft drop an event that finds both of its entries taken.
+   Seen: the fi_fft checker assertion a_events_fit fires, symbol 9 of slot 23 gets no page
+   start, and both jobs are retired LATE (JOB word 0 00100301 and 00111301) with nothing on
+   m_eq and no RS record. Its CP estimate arrives (EST_POS 00170009 in the middle of the next
+   window, as in the model), and the LOOPS records and front-end registers equal the model.
+   place_random fails the same way at the GOs that fall in a CP before the FFT window.
