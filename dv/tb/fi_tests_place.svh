@@ -266,12 +266,14 @@ class fi_test_place extends fi_test_pdsch;
     fi_log::info($sformatf("round %0d: %0d pages, %0d m_eq beats, %0d CP estimates", round,
                            fm_top_npages(), sb.total_expected(), fm_top_nest()));
     fi_log::check(sb.total_expected() > 0, "the model expects no output");
+
+    // before the record checks, which take the records they compare
+    check_first_symbols();
     compare_front();
     check_rs_records();
     compare_pbch(env.pbch, env.meas);
     sb.compare(env.eq);
     check_job_records();
-    check_first_symbols();
     fi_log::check(fm_top_nreads() == tl_values.size(), $sformatf(
                   "%0d TL_POS reads, model %0d", tl_values.size(), fm_top_nreads()));
     foreach (tl_values[k]) begin
