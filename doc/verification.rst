@@ -562,6 +562,8 @@ On the last run of every test in ``dv/tb/TESTS`` other than the two epoch tests,
 
 ``epoch_wrap`` and ``epoch_pending_flush`` are not in that run. Against the RTL before the placement hold both fail as expected. That RTL takes the fourth placement at once, PLACE_PENDING reads 0, and in the TRS round the pilot CFO and first-path timing of the first placement reach fi_loops after the fourth placement and are counted in word 7 of its LOOPS records. m_eq, the RS, EQ and JOB records and the TL_POS reads after each take still agree with the model. Against the RTL with the placement hold both tests pass, and so do ``replace_jobs``, ``loops_replace``, ``flush_front``, ``flush_holdoff``, ``acq_ssb``, ``random_flush`` and ``reset_traffic``.
 
+``place_cp_cr9`` and ``place_random`` fail on this RTL and are listed as known failures. fi_fft drops the event of the placed symbol when the GO falls in a CP before the FFT window (design review CR9), so its page never starts and the jobs of the placed slot are retired LATE with no output. Against the RTL with four-entry event queues in fi_fft and fi_cpml both tests pass (238 and 2,012 checks), every placed symbol with its page and CP estimate as in the model. ``place_random`` takes about 180 s of CPU, 14 of its 24 GOs in a CP. The model gives every symbol of a placement its page and CP estimate and does not follow a placed symbol whose FFT window or CP region overlaps those of the old timeline, so both tests place the symbol two or three after the GO on the waveform's own grid.
+
 Disagreements
 -------------
 
