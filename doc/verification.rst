@@ -69,7 +69,7 @@ A GO of PLACE_CMD is taken at once when the epoch that it would reuse has not be
 Running
 -------
 
-``make test_top`` builds ``build/top`` (about four minutes for the whole design) and runs every test of ``dv/tb/TESTS`` in parallel, each from random initial state (``+verilator+rand+reset+2``) on its own fixed seed. A test passes when its log ends with ``TEST name PASS`` and the simulation exits cleanly. A crash, a timeout, a missing result line or an assertion counts as a failure. Logs are written to ``build/top/logs``. The closing line is ``top: N passed, M failed``. Tests listed in ``dv/tb/KNOWN_FAILING`` are run and printed separately as known failures, and they do not count in the closing line or the exit status. ``python3 dv/tb/run_tests.py --only NAME`` runs single tests. A test can also be run directly as ``build/top/obj/Vtb_top +test=NAME +seed=N``. ``pdsch_custom`` takes one job from plusargs (``+log2``, ``+nprb``, ``+type``, ``+rank``, ``+start``, ``+count``, ``+rs``, ``+eqmode``, ``+kernel``, ``+bundle``, ``+tmode``, ``+perre``, ``+snr``, ``+fading``) to narrow a disagreement down, ``+debug_front`` and ``+debug_rs`` log the CP estimates and RS records next to the model's, and ``+dry`` answers every register access without the bus, so that a test's model and waveform run alone.
+``make test_top`` builds ``build/top`` (about four minutes for the whole design) and runs every test of ``dv/tb/TESTS`` in parallel, each from random initial state (``+verilator+rand+reset+2``) on its own fixed seed. A test passes when its log ends with ``TEST name PASS`` and the simulation exits cleanly. A crash, a timeout, a missing result line or an assertion counts as a failure. Logs are written to ``build/top/logs``. The closing line is ``top: N passed, M failed``. Tests listed in ``dv/tb/KNOWN_FAILING`` are run and printed separately as known failures, and they do not count in the closing line or the exit status. ``python3 dv/tb/run_tests.py --only NAME`` or ``make test_top TESTS="NAME ..."`` runs single tests. A test can also be run directly as ``build/top/obj/Vtb_top +test=NAME +seed=N``. ``pdsch_custom`` takes one job from plusargs (``+log2``, ``+nprb``, ``+type``, ``+rank``, ``+start``, ``+count``, ``+rs``, ``+eqmode``, ``+kernel``, ``+bundle``, ``+tmode``, ``+perre``, ``+snr``, ``+fading``) to narrow a disagreement down, ``+debug_front`` and ``+debug_rs`` log the CP estimates and RS records next to the model's, and ``+dry`` answers every register access without the bus, so that a test's model and waveform run alone.
 
 Tests of kind ``loss`` in ``dv/tb/TESTS`` name a sweep point (``point=sinr:...``). The runner writes its case folder into ``build/top/cases/NAME`` with the double model's export before the simulation and passes it as ``+case``. After the simulation it runs ``compare-eq`` on the m_eq beats that the test dumped (``+beats``), and the test fails when either the simulation or the comparison fails. The log closes with the comparison, and the result line gives the loss of every counted slot.
 
@@ -163,6 +163,12 @@ Tests
    * - ``epoch_pending_flush``
      - The start of ``epoch_wrap`` with a second GO while the fourth placement is pending, after which only the second is taken and serves the job numbered by it. A second round flushes while the placement is pending, after which TL_POS reads neither running nor pending, the held job ends FLUSHED with an aborted packet and a new placement is taken at once
      -
+   * - ``place_cp_cr9``
+     - At 12 cycles a sample, with a rank 2 PDSCH in every slot, the samples are stopped 7 samples into the CP of symbol 7 of slot 3, where fi_fft and fi_cpml still hold the events of symbols 7 and 8, and the timeline is placed again with symbol 9 first. A PDSCH job with data in symbol 9 and its DMRS in symbol 10, and a PDCCH job with its DMRS in symbol 9, are committed on the new timeline. m_eq, every record, the front-end registers, the LOOPS records and the TL_POS reads equal the model, and the first symbol of the placement must have its CP estimate (``EST_POS`` in the middle of the next window), its m_eq data without the failed flag and its RS record
+     - CR9
+   * - ``place_random``
+     - Four rounds from reset, at 30 and 15 kHz in turn, each with six placements one slot apart. Each GO falls in the CP or the body of a symbol with even chance, uniform within it, and places the symbol two or three later, with the samples stopped at the GO and a random sample pace of 2.9 to 8 cycles between GOs. A PDSCH job reads the placed symbol and the rest of its slot, with its DMRS in the placed symbol or one or two later. The fifth and sixth placement of a round reuse an epoch. The checks are those of ``place_cp_cr9`` for every placement
+     - CR9
    * - ``flush_clip``
      - A clipping burst from slot 0 into slot 1 and a flush under traffic inside it. CLIP0 to CLIP3, PWR0 to PWR3 (a 256-vector window), SV_INDEX and NCO_PHASE are compared with the model before the flush, after it and after a search over the SSB of slot 1, and the peak list, the SEARCH record, m_eq of the slot 0 job and its records as well. At least one vector must leave fi_ingress while the flush is high
      - CR6
@@ -369,6 +375,8 @@ The points above are reached by construction of the tests. The covergroups of ``
      - Stall length on m_eq, m_pbch and m_meas: 1 cycle, 2 to 15, 16 to 255, 256 or more
    * - ``cg_event``
      - Reset and flush crossed with the main state seen at the ports: idle, search running, timeline placed, jobs queued, output in the last 2,000 cycles
+   * - ``cg_place``
+     - A GO of ``PLACE_CMD`` in the CP or in the body of a symbol of the previous placement's grid, counted from the latest vector index that left fi_ingress without the slips, and a GO between two ``TL_POS`` reads that both show PLACE_PENDING
 
 ``make cover_top`` builds ``build/top_cover`` with ``--coverage-user``, runs the random seeds and the directed tests that reach the other bins (each writes its own data file), merges them with ``verilator_coverage`` and reports the bins hit with ``dv/tb/cover_report.py``. The target fails when the merged file is missing, cannot be parsed or holds no covergroup bins. A test that fails still counts, and one stopped by an assertion writes no data. ``.ci/run`` runs it last and prints the bins hit and missed.
 
@@ -553,6 +561,8 @@ Results
 On the last run of every test in ``dv/tb/TESTS`` other than the two epoch tests, all pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -52.0 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
 
 ``epoch_wrap`` and ``epoch_pending_flush`` are not in that run. Against the RTL before the placement hold both fail as expected. That RTL takes the fourth placement at once, PLACE_PENDING reads 0, and in the TRS round the pilot CFO and first-path timing of the first placement reach fi_loops after the fourth placement and are counted in word 7 of its LOOPS records. m_eq, the RS, EQ and JOB records and the TL_POS reads after each take still agree with the model. Against the RTL with the placement hold both tests pass, and so do ``replace_jobs``, ``loops_replace``, ``flush_front``, ``flush_holdoff``, ``acq_ssb``, ``random_flush`` and ``reset_traffic``.
+
+``place_cp_cr9`` and ``place_random`` pass (238 and 2,012 checks), every placed symbol with its page and CP estimate as in the model. Against the RTL with two-entry event queues in fi_fft and fi_cpml both fail, because fi_fft drops the event of the placed symbol when the GO falls in a CP before the FFT window (design review CR9), so its page never starts and the jobs of the placed slot are retired LATE with no output. ``place_random`` takes about 180 s of CPU, 14 of its 24 GOs in a CP. The model gives every symbol of a placement its page and CP estimate and does not follow a placed symbol whose FFT window or CP region overlaps those of the old timeline, so both tests place the symbol two or three after the GO on the waveform's own grid.
 
 Disagreements
 -------------
