@@ -103,7 +103,9 @@ Layout
 
 ``make pnr`` runs the stock OpenROAD flow on the blocks listed in syn/pnr_blocks.txt, every block from syn/config.mk and syn/constraint.sdc. The whole design is far above the 40,000 cells that the flow lays out in reasonable time. The list therefore holds every unit that the flow synthesizes to fewer than 40,000 cells, and for each larger unit the sub-module that holds its worst setup paths in ``make synth``, at its size in the design or at a size reduced by its parameters. Two blocks (fi_fft_bank and fi_tinterp_bank) hold RAM macros, so that macro placement, halos and the timing arcs of the macros are exercised.
 
-A line of the list gives the block name, the unit whose file list is read, the top module and any top-level parameters (``NAME=VALUE``) or defines (``-DNAME``). The parameters reach the flow through VERILOG_TOP_PARAMS. The block name becomes DESIGN_NICKNAME, so every block has its own work folder build/pnr/<block>/. A whole unit is listed with its own name as block and top module and runs with exactly the settings below.
+A line of the list gives the block name, the unit whose file list is read, the top module and any top-level parameters (``NAME=VALUE``), defines (``-DNAME``) or flow settings of that block alone (``@NAME=VALUE``). The parameters reach the flow through VERILOG_TOP_PARAMS. The block name becomes DESIGN_NICKNAME, so every block has its own work folder build/pnr/<block>/. A whole unit is listed with its own name as block and top module and runs with exactly the settings below.
+
+Three blocks carry flow settings of their own, and none of them touches the constraint file. fi_fft_bank is placed at 15% utilization, because its eight macros with their halos do not tile in the floorplan of 40%. fi_ctrl_commit is placed at 25%, because its 2,400 port pins need a die perimeter of 230 um. fi_fft_bank, fi_tinterp_bank and fi_eq_qnorm source syn/pnr_hold.tcl before clock-tree synthesis and global routing. Their ports reach macro pins or flops with no logic between, so every input bit needs its own hold padding once the clock tree adds its insertion delay, and the flow's repair stops at a buffer count of 20% of the instances, far short of that in a block made mostly of macros or of one register row. The script lets the repair add up to as many buffers as there are instances.
 
 .. list-table::
    :header-rows: 1
@@ -653,9 +655,9 @@ The blocks of syn/pnr_blocks.txt are listed below with the cells of the flow's o
      - Twiddle multiplier of the second SDF stage, from the RTL structure
    * - fi_fft_bank
      - fi_fft
-     - fi_ram_sp, WIDTH 128, DEPTH 3276, ADDR_W 12
-     - 2,824
-     - One bank of the page ring, 52 fakeram7_256x32
+     - fi_ram_sp, WIDTH 128, DEPTH 512, ADDR_W 12
+     - 300
+     - One bank of the page ring at 512 of its 3,276 words, 8 fakeram7_256x32 in two rows
    * - fi_ssb_sss
      - fi_ssb
      - fi_ssb_sss
@@ -673,9 +675,9 @@ The blocks of syn/pnr_blocks.txt are listed below with the cells of the flow's o
      - Phase plan with its phasor, from the RTL structure
    * - fi_tinterp_bank
      - fi_tinterp
-     - fi_ram_sp, WIDTH 512, DEPTH 3276, ADDR_W 12
-     - 10,989
-     - One entry of the row store (u_rows), 26 fakeram7_256x256, from the RTL structure
+     - fi_ram_sp, WIDTH 512, DEPTH 512, ADDR_W 12
+     - 1,150
+     - One entry of the row store (u_rows) at 512 of its 3,276 words, 4 fakeram7_256x256, from the RTL structure
    * - fi_eq_qnorm
      - fi_eq
      - fi_eq_bnorm, N 16, W 36, TRUNC 0
