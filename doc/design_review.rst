@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed twice before and during design, and its later changes once more, by engineers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. The last column names the tests and says whether they pass. A known failure is listed in the README with its reason.
+The architecture was reviewed twice before and during design, and its later changes once more, each time independently of its design. Concrete cases were worked through the architecture, and only faults that could be shown were reported. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. The last column names the tests and says whether they pass. A known failure is listed in the README with its reason.
 
 First review
 ------------

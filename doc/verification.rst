@@ -46,7 +46,7 @@ The C++ side is in ``dv/model``.
    * - File
      - Contents
    * - ``wave_seq.cpp``
-     - Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS c_init, QAM mapping of TS 38.211
+     - Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS c_init, QAM mapping of TS 38.211 (clauses 5.2.1, 7.4.2.2, 7.4.2.3, 7.4.1.4, 7.4.1.1 and 5.1)
    * - ``wave_build.cpp``
      - Resource grids of SSB bursts and RS occasions in the descriptor's generic pattern form, OFDM modulation with the normal and long cyclic prefixes, the per-symbol carrier phase of TS 38.211 clause 5.4, a tapped-delay-line channel with an exponential power-delay profile and Jakes Doppler, AWGN, CFO, SCO and fractional delay, clipping bursts and 16-bit quantization
    * - ``model_ingress.cpp``, ``model_front.cpp``, ``model_search.cpp``

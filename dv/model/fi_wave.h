@@ -25,7 +25,7 @@ struct Rng {
   uint32_t bits(int n) { return n >= 32 ? (uint32_t)next() : (uint32_t)(next() >> (64 - n)); }
 };
 
-// sequences of TS 38.211
+// sequences of TS 38.211 clauses 5.2.1, 7.4.1 and 7.4.2
 std::vector<uint8_t> gold(uint32_t c_init, int length, int offset = 0);
 std::vector<int> pss(int n_id2);
 std::vector<int> sss(int n_id1, int n_id2);

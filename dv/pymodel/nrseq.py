@@ -1,5 +1,6 @@
-"""NR sequences of TS 38.211 written from the specification: Gold sequence,
-PSS, SSS, PBCH DMRS and the SS/PBCH block layout."""
+"""NR sequences of TS 38.211 written from the specification: Gold sequence
+(clause 5.2.1), PSS and SSS (7.4.2.2, 7.4.2.3), PBCH DMRS (7.4.1.4) and the
+SS/PBCH block layout (7.4.3.1)."""
 
 import numpy as np
 

@@ -162,8 +162,8 @@ Features, targets and tests that are not finished, each with its reason.
 - The bit-true model takes cycle-dependent outcomes from the block where it cannot predict them: where a flush falls and which vectors left fi_ingress during it, the order in which fi_loops takes CP estimates and pilot inputs (from irq_event), dropped pages, and the fi_ls order when a job waits for estimate entries. The random plans therefore keep the estimates of two neighbouring slots within the six entries, and waits are covered by `deadlock_two` only.
 - fi_search uses register-file macros with padded depth for its half-band taps (7,168 declared bits each, 3,584 used in all), so that the RAM wrapper does not build them from flops. The overrun rule (no drop while at most n + 3 decimated samples arrive in any n x 44 cycles) is covered by one burst test, not by a proof.
 - fi_ingress does not reset its `pwr` output register. PWR0 to PWR3 read zero after reset because fi_ctrl captures the value with `pwr_valid`.
-- The page-release check of fi_ctrl (`dv/sva/fi_ctrl_reader_sva.sv`) runs in simulation only, not in a formal task. The fi_ctrl proofs are bounded except the invariants, on two jobs (doc/formal.rst).
+- The page-release check of fi_ctrl (`dv/sva/fi_ctrl_reader_sva.sv`) runs in simulation only, not in a formal task. The fi_ctrl proofs are bounded except for the invariants and the dispatch progress, on two jobs (doc/formal.rst).
 - fi_ssb averages the PBCH channel over the DMRS of symbols 1 and 3 only and assumes the residual CFO was removed before the job.
 - fi_fft needs up to 3,813 cycles to drain after a change from 4096 to 256 points.
-- The unit models in `dv/unit` are written by the unit's designer from its numerics document, so the independent check is the top-level C++ model.
+- The unit models in `dv/unit` follow the numerics document of their unit and are not independent of its design, so the independent check is the top-level C++ model.
 - Comb spacing 4 with frequency cover codes is refused at commit, and double-symbol DMRS is limited to two estimates, because the descriptor holds four RS symbols of c_init.
