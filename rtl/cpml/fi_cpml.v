@@ -32,7 +32,8 @@ module fi_cpml (
   localparam LOG2_W = `FI_FFT_LOG2_W;
   localparam SYM_W = `FI_SYM_W;
   localparam SLOT_W = `FI_SLOT_W;
-  localparam ID_W = `FI_EPOCH_W + SLOT_W;
+  localparam EPOCH_W = `FI_EPOCH_W;
+  localparam ID_W = EPOCH_W + SLOT_W;
   localparam ADJ_W = 2;
   localparam EVENT_W = ADJ_W + IDX_W + CP_W + LOG2_W + SYM_W + ID_W;
 
@@ -112,6 +113,17 @@ module fi_cpml (
 
   assign events_room = room_reg;
 
+  // epoch of the latest announced event
+  reg [EPOCH_W-1:0] epoch_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      epoch_reg <= {EPOCH_W{1'b0}};
+    end else if (tl_valid) begin
+      epoch_reg <= event_id[SLOT_W+:EPOCH_W];
+    end
+  end
+
   // writer context: the cp region plus the window
   localparam W_IDLE = 2'd0;
   localparam W_LOAD = 2'd1;
@@ -130,18 +142,24 @@ module fi_cpml (
   reg  [ IDX_W-1:0] w_hi_reg;
   reg               w_seen_reg;
   reg               w_late_reg;
+  reg               w_begun_reg;
 
   wire [ IDX_W-1:0] w_from_lo;
   wire [ IDX_W-1:0] w_from_hi;
   wire              w_in_region;
   wire              w_done;
+  wire              w_stale;
   wire              hand_ok;
+  wire [       2:0] ticket_count;
+  wire [       3:0] ticket_held;
+  wire              ticket_room;
 
   assign queue_pop   = (w_state_reg == W_IDLE) && (queue_count_reg != {(QUEUE_LOG2 + 1) {1'b0}});
   assign w_from_lo   = sv_index - w_lo_reg;
   assign w_from_hi   = sv_index - w_hi_reg;
   assign w_in_region = !w_from_lo[IDX_W-1] && w_from_hi[IDX_W-1];
   assign w_done      = sv_valid && (!w_from_hi[IDX_W-1] || (w_from_hi == {IDX_W{1'b1}}));
+  assign w_stale     = (w_id_reg[SLOT_W+:EPOCH_W] != epoch_reg) && !w_begun_reg;
 
   // sample ram write, one cycle after the vector
   reg                 wr_en_reg;
@@ -153,6 +171,7 @@ module fi_cpml (
       w_state_reg <= W_IDLE;
       w_seen_reg  <= 1'b0;
       w_late_reg  <= 1'b0;
+      w_begun_reg <= 1'b0;
       wr_en_reg   <= 1'b0;
     end else begin
       wr_en_reg <= 1'b0;
@@ -166,6 +185,7 @@ module fi_cpml (
           w_state_reg <= W_ACTIVE;
           w_seen_reg  <= 1'b0;
           w_late_reg  <= 1'b0;
+          w_begun_reg <= 1'b0;
         end
         W_ACTIVE: begin
           if (sv_valid) begin
@@ -176,9 +196,19 @@ module fi_cpml (
               w_late_reg <= 1'b1;
             end
             wr_en_reg <= w_in_region;
+            if (!w_from_lo[IDX_W-1]) begin
+              w_begun_reg <= 1'b1;
+            end
           end
           if (w_done) begin
             w_state_reg <= W_HAND;
+          end
+
+          // a placement retires an event of an earlier epoch whose region has not begun
+          if (w_stale) begin
+            w_late_reg  <= 1'b1;
+            w_state_reg <= W_HAND;
+            wr_en_reg   <= 1'b0;
           end
         end
         default: begin
@@ -227,7 +257,8 @@ module fi_cpml (
   wire              r_request;
   wire [ IDX_W-1:0] fft_len;
 
-  assign hand_ok   = (w_state_reg == W_HAND) && (r_state_reg == R_IDLE);
+  // the reader starts only while its ticket will find room, so no ticket is ever lost
+  assign hand_ok   = (w_state_reg == W_HAND) && (r_state_reg == R_IDLE) && ticket_room;
   assign fft_len   = {{(IDX_W - 1) {1'b0}}, 1'b1} << r_log2_reg;
   assign r_from_lo = sv_index - r_lo_reg;
   assign r_request = (r_state_reg == R_ACTIVE) && sv_valid && !r_from_lo[IDX_W-1];
@@ -315,6 +346,10 @@ module fi_cpml (
     rq_data_reg <= sv_data;
   end
 
+  // ticket room, counting the ticket on its way
+  assign ticket_held = {1'b0, ticket_count} + {3'b000, ticket_valid_reg};
+  assign ticket_room = (ticket_held < 4'd4);
+
   // products, window sums, candidate search and the estimate
   wire                    prod_valid;
   wire        [TAG_W-1:0] prod_tag;
@@ -384,6 +419,7 @@ module fi_cpml (
       .ticket_sym  (ticket_sym_reg),
       .ticket_id   (ticket_id_reg),
       .ticket_adj  (ticket_adj_reg),
+      .ticket_count(ticket_count),
       .best_valid  (best_valid),
       .best_time   (best_time),
       .best_angle  (best_angle),

@@ -12,6 +12,7 @@ module fi_cpml_final (
     input  wire        [             `FI_SYM_W-1:0] ticket_sym,
     input  wire        [`FI_EPOCH_W+`FI_SLOT_W-1:0] ticket_id,
     input  wire        [                       1:0] ticket_adj,
+    output wire        [                       2:0] ticket_count,
     input  wire                                     best_valid,
     input  wire signed [                       7:0] best_time,
     input  wire        [                      15:0] best_angle,
@@ -52,9 +53,8 @@ module fi_cpml_final (
   wire                ticket_head_valid;
   wire [TICKET_W-1:0] ticket_head;
   reg                 ticket_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // at most two tickets are ever waiting
+  /* verilator lint_off UNUSEDSIGNAL */  // the reader starts only with room for its ticket
   wire                ticket_ready;
-  wire [         2:0] ticket_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   fi_fifo #(
