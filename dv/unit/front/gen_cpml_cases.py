@@ -30,17 +30,32 @@ CRB_CASES = {
     "n256_crb10": (1, 8, 1, 300, 0, 10.0, -1, False, 200),
 }
 
-# A placement whose first event comes GO_DELAY vectors into the cp of symbol PLACE_AFTER, once
-# the next symbol is announced. The placed timeline starts PLACE_OFFSET vectors into that cp, so
-# its second event follows while the first two still wait, and its first LATE_PLACED symbols
-# have passed by the time the unit takes them.
+# Placements, each given by its first event (the old timeline keeps the symbols before it), the
+# old symbol whose start the go follows, the go delay and the start of the placed timeline in
+# vectors from that symbol's start, and the number of placed symbols that have passed by the
+# time the unit takes them.
+#
+# n256_place: the go comes 7 vectors into the cp of symbol 3, once symbol 4 is announced, and
+# the placed timeline starts 9 vectors into that cp, so its second event follows while the
+# first two still wait.
+# n256_place_past: the go comes 12 vectors after the start of symbol 7, with the placed timeline
+# 600 vectors in the past. Four late tickets follow the estimate of symbol 7 while it is on its
+# way, and the placed symbols after them get estimates.
+# n256_place_abandon: a placement far ahead, 4 vectors after the start of symbol 6, replaced 100
+# vectors later by one that resumes at the old symbol 8. The event of the abandoned placement
+# gets a late estimate at the second go, and every later symbol gets its estimate.
 PLACE_CASES = {
     "n256_place": (1, 8, 2, 12, 8, 15.0, -1, False, 200),
+    "n256_place_abandon": (1, 8, 2, 14, 8, 15.0, -1, False, 200),
+    "n256_place_past": (1, 8, 2, 16, 8, 15.0, -1, False, 200),
 }
-PLACE_AFTER = 3
-GO_DELAY = 7
-PLACE_OFFSET = 9
-LATE_PLACED = 3
+# first placed event, go reference symbol, go delay, placed start, late placed symbols
+PLACE_SETUP = {
+    "n256_place": (5, 3, 7, 9, 3),
+    "n256_place_abandon": (7, 6, 4, 100000, 1),
+    "n256_place_past": (8, 7, 12, -600, 4),
+}
+ABANDON_GO_DELAY = 100
 
 # the flush case stops in the middle of this symbol's second half and resumes three symbols later
 FLUSH_SYMBOL = 6
@@ -91,13 +106,28 @@ def write_case(out_dir, name, seed):
         flush_at = flush_start + (1 << log2n) + flush_cp // 2
         resume = FLUSH_SYMBOL + RESUME_AFTER
     place = -1
+    go_at = -1
+    go2_at = -1
     late_events = set()
-    if placed:
-        # the old timeline ends after the symbol announced at the go, the placed one follows
-        place = PLACE_AFTER + 2
-        shift = starts[PLACE_AFTER][0] + PLACE_OFFSET - starts[place][0]
+    epochs = [0] * len(starts)
+    if name == "n256_place_abandon":
+        # one event far ahead in epoch 1, then the old timeline resumes at place + 1 in epoch 2
+        place, go_ref, go_delay, ahead, late_placed = PLACE_SETUP[name]
+        go_at = starts[go_ref][0] + go_delay
+        go2_at = starts[go_ref][0] + ABANDON_GO_DELAY
+        start, cp, sym = starts[place]
+        starts = starts[:place] + [(start + ahead, cp, 0)] + starts[place + 1:-1]
+        late_events = {place}
+        epochs = [0] * place + [1] + [2] * (len(starts) - place - 1)
+    elif placed:
+        # the old timeline ends at the symbol before place, the placed one follows in epoch 1
+        place, go_ref, go_delay, offset, late_placed = PLACE_SETUP[name]
+        go_at = starts[go_ref][0] + go_delay
+        shift = starts[go_ref][0] + offset - starts[place][0]
         starts = starts[:place] + [(start + shift, cp, sym) for start, cp, sym in starts[place:-1]]
-        late_events = set(range(place, place + LATE_PLACED))
+        late_events = set(range(place, place + late_placed))
+        if name != "n256_place":
+            epochs = [0] * place + [1] * (len(starts) - place)
     base = (0xFFFFFFFF - prng.randint(0, 3 * len(re) // 2)) & 0xFFFFFFFF
     nvec = re.shape[0]
 
@@ -122,7 +152,7 @@ def write_case(out_dir, name, seed):
         if sym == 0 and index > 0:
             slot = (slot + 1) & 0xFFFF
         is_late = (late and index == 0) or index in late_events
-        events.append(((base + start) & 0xFFFFFFFF, cp, log2n, scs, sym, slot, slips[index]))
+        events.append(((base + start) & 0xFFFFFFFF, cp, log2n, scs, sym, slot, slips[index], epochs[index]))
         if flush_at >= 0 and FLUSH_SYMBOL <= index < resume:
             continue
         if flush_at >= 0 and index == resume:
@@ -139,7 +169,8 @@ def write_case(out_dir, name, seed):
     with open(os.path.join(case_dir, "case.txt"), "w", encoding="ascii") as handle:
         handle.write(
             f"{base} {win} {gate} {acq_len} {nvec} {len(events)} {len(acqs)} {1 if late else 0} "
-            f"{len(expect)} {flush_at} {resume} {1 if bound_check else 0} {place} {GO_DELAY}\n"
+            f"{len(expect)} {flush_at} {resume} {1 if bound_check else 0} {place} "
+            f"{(base + go_at) & 0xFFFFFFFF if go_at >= 0 else 0} {(base + go2_at) & 0xFFFFFFFF if go2_at >= 0 else 0}\n"
         )
     if bound_check:
         with open(os.path.join(case_dir, "crb.txt"), "w", encoding="ascii") as handle:
@@ -163,7 +194,7 @@ def write_case(out_dir, name, seed):
     if flush_at >= 0:
         extra = f", flush at vector {flush_at}, {len(expect)} estimates"
     if placed:
-        extra = f", placed {PLACE_OFFSET} vectors into the cp of symbol {PLACE_AFTER}"
+        extra = f", placed at event {place}, {len(late_events)} late"
     print(
         f"{name}: {len(events)} symbols, {gated} gated, cfo {cfo:+.4f}, delay {delay}, "
         f"level {level:.1f} dBFS{extra}"

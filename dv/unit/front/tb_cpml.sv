@@ -24,6 +24,7 @@ module tb_cpml;
   wire                 est_valid;
   wire [`FI_EST_W-1:0] est;
   wire [         15:0] sco;
+  wire                 events_room;
   wire                 acq_valid;
   wire [        111:0] acq_data;
 
@@ -47,6 +48,7 @@ module tb_cpml;
       .est_valid   (est_valid),
       .est         (est),
       .sco         (sco),
+      .events_room (events_room),
       .acq_valid   (acq_valid),
       .acq_data    (acq_data)
   );
@@ -146,6 +148,7 @@ module tb_cpml;
   int unsigned ev_sym[MAX_EVENT];
   int unsigned ev_slot[MAX_EVENT];
   int ev_slip[MAX_EVENT];
+  int ev_epoch[MAX_EVENT];
 
   int unsigned base;
   int unsigned win;
@@ -160,7 +163,8 @@ module tb_cpml;
   int resume;
   int unsigned bound_check;
   int place;
-  int unsigned go_delay;
+  int unsigned go_at;
+  int unsigned go2_at;
   real bound;
   int announced;
   int requests;
@@ -184,7 +188,7 @@ module tb_cpml;
     end
     code = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         base,
         win,
         gate,
@@ -198,11 +202,12 @@ module tb_cpml;
         resume,
         bound_check,
         place,
-        go_delay
+        go_at,
+        go2_at
     );
     $fclose(fd);
-    if (code != 14) begin
-      $display("ERROR: %s/case.txt has %0d of 14 fields", case_dir, code);
+    if (code != 15) begin
+      $display("ERROR: %s/case.txt has %0d of 15 fields", case_dir, code);
       $display("cpml %s: FAIL", case_dir);
       $finish;
     end
@@ -224,14 +229,15 @@ module tb_cpml;
     for (int k = 0; k < nevent; k++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d",
           ev_start[k],
           ev_cp[k],
           ev_log2[k],
           ev_scs[k],
           ev_sym[k],
           ev_slot[k],
-          ev_slip[k]
+          ev_slip[k],
+          ev_epoch[k]
       );
     end
     $fclose(fd);
@@ -273,10 +279,18 @@ module tb_cpml;
     value[`FI_TL_SCS_LSB] = ev_scs[k][0];
     value[`FI_TL_SYM_LSB+:4] = ev_sym[k][3:0];
     value[`FI_TL_SLOT_LSB+:16] = ev_slot[k][15:0];
+    value[`FI_TL_EPOCH_LSB+:`FI_EPOCH_W] = ev_epoch[k][`FI_EPOCH_W-1:0];
     return value;
   endfunction
 
-  // events go out one per cycle; a slip goes with its event on even symbols and a cycle
+  // index a comes before index b, modulo 2^32
+  function automatic bit earlier(int unsigned a, int unsigned b);
+    int unsigned difference;
+    difference = a - b;
+    return difference[31];
+  endfunction
+
+  // events go out one per cycle while the unit shows room; a slip goes with its event on even symbols and a cycle
   // ahead of it on odd ones, as both orders are allowed
   bit slip_early = 0;
 
@@ -287,7 +301,7 @@ module tb_cpml;
     if (flush) begin
       announced  <= resume;
       slip_early <= 0;
-    end else if (announced < requests && announced < nevent) begin
+    end else if (announced < requests && announced < nevent && events_room) begin
       if (ev_slip[announced] != 0 && ev_sym[announced][0] && !slip_early) begin
         slip_valid  <= 1'b1;
         slip_insert <= ev_slip[announced] < 0;
@@ -357,12 +371,20 @@ module tb_cpml;
       sv_index <= base + k;
       @(posedge aclk);
       sv_valid <= 1'b0;
-      // the first event of a placement goes out in the cp of the symbol before the last one
+      // the first event of a placement goes out at its go, and a second placement replaces
+      // one far ahead at the second go; a placed timeline in the past catches up one event a
+      // vector
       if (requests == place) begin
-        if ((base + k) == ev_start[place-2] + go_delay) begin
+        if ((base + k) == go_at) begin
           requests = requests + 1;
         end
-      end else if (requests > 0 && requests < nevent && (base + k) == ev_start[requests-1]) begin
+      end else if (go2_at != 0 && requests == place + 1) begin
+        if ((base + k) == go2_at) begin
+          requests = requests + 1;
+        end
+      end else if (requests > 0 && requests < nevent && !earlier(
+              base + k, ev_start[requests-1]
+          )) begin
         requests = requests + 1;
       end
       gap = 1 + (($urandom % 4 == 0) ? ($urandom % 3) : 0);
