@@ -14,6 +14,8 @@ cover_mode: smtbmc yices
 
 [script]
 read_slang --single-unit +incdir+rtl/include +incdir+rtl/lib rtl/include/fi_defs.vh rtl/lib/fi_ram_1r1w.v rtl/lib/fi_ram_1r1w_tile.v rtl/lib/fi_cordic.v rtl/lib/fi_recip.v rtl/lib/fi_norm.v rtl/lib/fi_cmul.v rtl/lib/fi_fifo.v rtl/cpml/fi_cpml_corr.v rtl/cpml/fi_cpml_search.v rtl/cpml/fi_cpml_final.v rtl/cpml/fi_cpml.v regfile_blackbox.v fi_cpml_formal.sv --top fi_cpml_formal
+hierarchy -top fi_cpml_formal
+cutpoint w:dut.best_*
 prep -flatten -top fi_cpml_formal
 cutpoint -blackbox
 memory_map
