@@ -44,11 +44,11 @@ Proofs
    * - fi_fft_capture
      - fi_fft_capture whole, four events, free vectors, indexes, event fields and pages, events from the fi_loops rule
      - prove
-     - an event never finds the queue full, and events_room is high only with at most three events held
+     - an event never finds the queue full, events_room is high only with at most three events held, and a queued event of an epoch other than the latest one announced leaves the queue in the cycle it reaches the head, as a drop
    * - fi_cpml
-     - fi_cpml whole with its register-file macros as black boxes, free vectors, indexes, windows and event fields, events from the fi_loops rule
+     - fi_cpml whole with its register-file macros as black boxes and the outputs of its candidate search free, free vectors, indexes, windows and event fields, events from the fi_loops rule
      - prove
-     - the same for the fi_cpml queue
+     - the same for the fi_cpml queue, no ticket finds the ticket FIFO full, and an event of an earlier epoch in the writer before its region leaves the writer as late in the next cycle
    * - fi_ctrl_jobs invariants
      - 2 jobs, 6 symbols, 6 pages, 3 entries of up to 2 RS estimates, 4-bit slot numbers, 2-bit epochs
      - prove
@@ -86,7 +86,7 @@ The placement epoch is free within the placement rule. Every placement advances 
 Environment of the event-queue harnesses
 ----------------------------------------
 
-The fi_fft_capture and fi_cpml harnesses drive tl_valid as fi_loops does. One event is computed at a time. It starts in a cycle in which events_room is high, and it is announced two or more cycles later or dropped, as a placement or stop drops it. Everything else is free: the sample vectors and their indexes, the fields of every event, page_free and the page writes, the slip commands and the CP window, flush and reset. Capture starts, missed windows, late estimates and placements therefore fall at any time, and the proofs hold for every event spacing, not only for the spacing of a running timeline. That a running timeline never has to wait for room is shown in the front-end numerics (Event queues) and checked in simulation by the unit tests.
+The fi_fft_capture and fi_cpml harnesses drive tl_valid as fi_loops does. One event is computed at a time. It starts in a cycle in which events_room is high, and it is announced two or more cycles later or dropped, as a placement or stop drops it. Everything else is free: the sample vectors and their indexes, the fields of every event, page_free and the page writes, the slip commands and the CP window, flush and reset. Capture starts, missed windows, late estimates and placements therefore fall at any time, and the proofs hold for every event spacing, not only for the spacing of a running timeline. The fi_cpml task also takes the results of the candidate search as free inputs, so estimates come back at any time and the ticket FIFO drains at any rate. That a running timeline never has to wait for room is shown in the front-end numerics (Event queues) and checked in simulation by the unit tests.
 
 fi_ctrl_dispatch is checked against a model of the job table that keeps the bookkeeping of fi_ctrl_jobs: jobs are committed to free tags, their symbols start, drop and are written in any order, the trigger follows the first RS page, the age matrix is kept as fi_ctrl_jobs keeps it, and a triggered job ends only once its work is back.
 
