@@ -192,14 +192,14 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
      - A placement 600 samples in the past at N = 256, 30 kHz, one vector every 3 cycles: GO at index 2022, the start of symbol 7, with PLACE_INDEX 1422. fi_loops announces placed symbols 0 to 3 at indexes 2034 to 2084 while the reader of fi_cpml works on old symbol 7, so the writer holds placed symbol 0 and three more are queued, all late. At index 2303 the ticket of symbol 7 enters the four-entry ticket FIFO of fi_cpml_final and waits about 80 cycles for its estimate. The late tickets of placed symbols 0, 1 and 2 follow 6 cycles apart, and the ticket of symbol 3 finds the FIFO full and is discarded. Symbol 3 never gets an estimate, the fi_cpml event count of its epoch in fi_ctrl stays at 1, and the fourth placement after it, which would reuse that epoch, waits for ever (PLACE_PENDING reads 1 until a flush or reset). The statement that fi_cpml turns every queued event into exactly one estimate (register section, Placement hold) no longer holds. The same happens after one placement at or before its first symbol while the last window before a slot boundary at which the FFT size shrank from 4096 to 256 is captured (GO at index 12752 with PLACE_INDEX 12802, old symbol 13 at 13252), and after placements 100 samples apart.
      - hang
      - The reader of fi_cpml takes an event from the writer only while the ticket FIFO, counted with the ticket on its way, has room, so a late ticket behind an estimate on its way waits in the writer, the event queue and fi_loops instead of being discarded. The FIFO keeps four entries, and a comparator is the only added logic (front-end numerics, Event queues).
-     - ``n256_place_past`` in ``make test_front`` (the case above at the unit, fails with ``a_ticket_room`` on the earlier RTL, passes), ``a_ticket_room`` of the fi_cpml checker in every simulation, and ``a_ticket_room`` of the fi_cpml task of ``make formal`` (passes, run alone with ``FORMAL_ONLY``, and fails on the earlier RTL); no top-level test in the suite yet
+     - ``n256_place_past`` in ``make test_front`` (the case above at the unit, fails with ``a_ticket_room`` on the earlier RTL, passes), ``a_ticket_room`` of the fi_cpml checker in every simulation and of the fi_cpml task of ``make formal`` (passes, run alone with ``FORMAL_ONLY``, and fails on the earlier RTL); no top-level test in the suite yet
    * - CR11
      - A placement far ahead corrected by a second one, at N = 256 and one vector every 3 cycles: GO at index 2000 with PLACE_INDEX 102000, then GO at index 2300 with PLACE_INDEX 2500. The first event of the first placement stays at the head of the fi_fft queue and in the writer of fi_cpml until its window and region arrive at index 102000, because both units serve events in the order announced. The second timeline fills both queues behind it, fi_loops waits for room from index 3053, and every symbol of the current placement gets a page drop and a late estimate until index 109213, after about 390 events of catch-up. The offset can be up to 2^31 samples. The interface section on requests that meet says that the old timeline keeps at most the symbol whose start the sample index last reached and the next one, which does not hold here.
      - hang
-     - fi_fft and fi_cpml keep the epoch of the latest announced event. A queued event of another epoch whose window or region has not begun is retired when it reaches the head of the fi_fft queue or the fi_cpml writer: fi_fft drops it at once with its slot, symbol and epoch, and fi_cpml gives it a late estimate once its reader is free. An event whose window or region has begun finishes normally (interface specification, Requests that meet).
-     - ``n256_place_abandon`` in ``make test_front`` and the abandoned-placement segment of ``make test_fft`` (fail on the earlier RTL, pass), ``a_stale_retired`` of the fi_fft_capture and fi_cpml checkers in every simulation and in the fi_fft_capture and fi_cpml tasks of ``make formal`` (pass, run alone with ``FORMAL_ONLY``); no top-level test in the suite yet
+     - Open. A placement could retire the queued events of earlier epochs whose window or region has not begun, each with a page drop and a late estimate, so that the counts of fi_ctrl still close. Such a retirement passed the fi_fft and fi_cpml unit tests and proofs, but it changes the pages and estimates of the old timeline after every placement taken before the next window, and ``loops_replace`` and ``replace_jobs`` of ``make test_top`` then differ from the C++ model, which keeps those events. The rule needs the model first.
+     - none yet. Shown in the same simulation outside the suite, which also loses four estimates as in CR10 after index 102000.
    * - CR12
-     - A stop, a smaller FFT size and a placement while the old windows run: N = 4096 with backoff 0 at one vector every 2 cycles, TL_STOP at index 4555 (71 samples into symbol 2, after symbol 3 was announced), N = 256 with backoff 4 made active at once because the timeline is stopped, then GO at index 4571 with PLACE_INDEX 4670. The two old windows keep fi_fft capturing until index 13251, the queue fills, and fi_loops waits for room from index 5219 to 13254 apart from two short breaks. It then catches up at one event per 27 vectors. Slot 11 symbols 5, 6 and 7, whose windows start at 13460, 13734 and 14008, after every earlier window, are announced at 14017, 14044 and 14071 and dropped, although the interface section on requests that meet gives each such symbol a page. The list of waiting cases in the front-end numerics (Event queues) lacks a placement after a stop with a smaller FFT size, and after any wait the symbols whose windows start during the catch-up are lost, not only those whose windows have passed. Since the fix of CR11, the first placed event retires both old windows, which had not begun at the GO, so this sequence should no longer keep fi_fft capturing. The figures above come from the RTL before that fix and were not taken again.
+     - A stop, a smaller FFT size and a placement while the old windows run: N = 4096 with backoff 0 at one vector every 2 cycles, TL_STOP at index 4555 (71 samples into symbol 2, after symbol 3 was announced), N = 256 with backoff 4 made active at once because the timeline is stopped, then GO at index 4571 with PLACE_INDEX 4670. The two old windows keep fi_fft capturing until index 13251, the queue fills, and fi_loops waits for room from index 5219 to 13254 apart from two short breaks. It then catches up at one event per 27 vectors. Slot 11 symbols 5, 6 and 7, whose windows start at 13460, 13734 and 14008, after every earlier window, are announced at 14017, 14044 and 14071 and dropped, although the interface section on requests that meet gives each such symbol a page. The list of waiting cases in the front-end numerics (Event queues) lacks a placement after a stop with a smaller FFT size, and after any wait the symbols whose windows start during the catch-up are lost, not only those whose windows have passed.
      - documentation
      - Open. The interface row, the Event queues section and the README known issue need the case and the loss during the catch-up.
      - none yet. Shown in the same simulation outside the suite.

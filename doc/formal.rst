@@ -44,11 +44,11 @@ Proofs
    * - fi_fft_capture
      - fi_fft_capture whole, four events, free vectors, indexes, event fields and pages, events from the fi_loops rule
      - prove
-     - an event never finds the queue full, events_room is high only with at most three events held, and a queued event of an epoch other than the latest one announced leaves the queue in the cycle it reaches the head, as a drop
+     - an event never finds the queue full, and events_room is high only with at most three events held
    * - fi_cpml
      - fi_cpml whole with its register-file macros as black boxes and the outputs of its candidate search free, free vectors, indexes, windows and event fields, events from the fi_loops rule
      - prove
-     - the same for the fi_cpml queue, no ticket finds the ticket FIFO full, and an event of an earlier epoch in the writer before its region leaves the writer as late in the next cycle
+     - the same for the fi_cpml queue, and no ticket finds the ticket FIFO full
    * - fi_ctrl_jobs invariants
      - 2 jobs, 6 symbols, 6 pages, 3 entries of up to 2 RS estimates, 4-bit slot numbers, 2-bit epochs
      - prove

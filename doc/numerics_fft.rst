@@ -266,7 +266,7 @@ The last page word is written within N + 80 cycles of the last window vector (N 
 Page events
 ~~~~~~~~~~~
 
-The unit queues up to four announced events in the order announced and shows events_room to fi_loops (front-end numerics, Event queues). In the cycle after the first vector of the window at the head arrives, the lowest-numbered page that page_free shows free and that the unit is not still writing is claimed, and page_start_valid pulses in the cycle after that with the page, slot and symbol. If no page is free, page_drop_valid pulses instead and the symbol is not transformed. A window whose first index has passed before its event reaches the head of the queue also gives page_drop_valid, with no page. So does an event of an epoch other than that of the latest announced event when it reaches the head, at once and also while a window is captured, so a placement retires the windows of earlier placements that have not begun (interface specification, Requests that meet). page_written_valid pulses in the first cycle in which the header shows the exponents and the valid bit. The last word was written two cycles earlier.
+The unit queues up to four announced events in the order announced and shows events_room to fi_loops (front-end numerics, Event queues). In the cycle after the first vector of the window at the head arrives, the lowest-numbered page that page_free shows free and that the unit is not still writing is claimed, and page_start_valid pulses in the cycle after that with the page, slot and symbol. If no page is free, page_drop_valid pulses instead and the symbol is not transformed. A window whose first index has passed before its event reaches the head of the queue also gives page_drop_valid, with no page. page_written_valid pulses in the first cycle in which the header shows the exponents and the valid bit. The last word was written two cycles earlier.
 
 .. list-table:: Page header
    :header-rows: 1

@@ -752,11 +752,7 @@ into exactly one page start or drop and fi_cpml turns every event it queues
 into exactly one estimate, late ones included. No event is dropped, because
 fi_loops starts an event only while both units have room for it, and no
 estimate ticket of fi_cpml is discarded, because its reader starts only with
-room for the ticket (front-end numerics, Event queues). An event of an earlier
-epoch whose window or region has not begun when a placement is taken is
-retired, with a page drop at once and a late estimate once the reader of
-fi_cpml is free, so the counts of an abandoned placement close without
-waiting for its windows. fi_ls pulses
+room for the ticket (front-end numerics, Event queues). fi_ls pulses
 ``pil_cfo_valid`` and ``fpt_valid`` of an RS item before it reports the item
 done, and the pages of the item keep their fi_ls reader until that report.
 An fi_ls RS item is therefore covered by its pages until its outputs have

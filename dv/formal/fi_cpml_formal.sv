@@ -83,19 +83,10 @@ module fi_cpml_formal (
     assume (!tl_valid || (computing && age != 2'd0));
   end
 
-  // an event of an earlier epoch in the writer before its region
-  logic stale_seen = 1'b0;
-
-  always @(posedge aclk) begin
-    stale_seen <= aresetn && !flush && (dut.w_state_reg == 2'd2) && dut.w_stale;
-  end
-
   always @(posedge aclk) begin
     if (live && aresetn && !flush) begin
       a_events_fit : assert (!tl_valid || dut.queue_count_reg < 3'(EVENTS));
       a_ticket_room : assert (!dut.ticket_valid_reg || dut.u_final.ticket_ready);
-      a_stale_retired : assert (!stale_seen || ((dut.w_state_reg == 2'd3) && dut.w_late_reg));
-      c_stale : cover (stale_seen);
       c_tickets_full : cover (dut.u_final.ticket_count == 3'd4);
       a_room_promise : assert (!events_room || dut.queue_count_reg < 3'(EVENTS));
       c_full : cover (dut.queue_count_reg == 3'(EVENTS) && !events_room);

@@ -105,9 +105,6 @@ module fi_fft_capture_formal (
       a_room_promise : assert (!events_room || held < EVENTS);
       c_full : cover (dut.events_count == 3'(EVENTS) && !events_room);
       c_refill : cover (held == EVENTS - 1 && events_room && tl_valid);
-      a_stale_retired :
-      assert (!(dut.head_valid && dut.head_stale) || (dut.head_pop && !dut.begin_window));
-      c_retire_in_capture : cover (dut.retire && dut.capture_reg);
     end
   end
 

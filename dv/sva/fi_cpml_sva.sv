@@ -13,9 +13,6 @@ module fi_cpml_sva (
     input logic        side_pop,
     input logic        ticket_push,
     input logic        ticket_ready,
-    input logic [ 1:0] w_state,
-    input logic        w_stale,
-    input logic        w_late,
     input logic        acq_valid
 );
 
@@ -40,12 +37,6 @@ module fi_cpml_sva (
   a_ticket_room :
   assert property (@(posedge aclk) disable iff (!aresetn || flush) ticket_push |-> ticket_ready)
   else $error("fi_cpml: ticket discarded");
-
-  // an event of an earlier epoch whose region has not begun leaves the writer as late
-  a_stale_retired :
-  assert property (@(posedge aclk) disable iff (!aresetn || flush)
-      (w_state == 2'd2) && w_stale |=> (w_state == 2'd3) && w_late)
-  else $error("fi_cpml: event of an earlier epoch kept waiting for its region");
 
   // estimates are single pulses and the gate follows the metric
   a_est_pulse :
@@ -77,8 +68,5 @@ bind fi_cpml fi_cpml_sva u_fi_cpml_sva (
     .side_pop    (u_search.cordic_valid),
     .ticket_push (ticket_valid_reg),
     .ticket_ready(u_final.ticket_ready),
-    .w_state     (w_state_reg),
-    .w_stale     (w_stale),
-    .w_late      (w_late_reg),
     .acq_valid   (acq_valid)
 );

@@ -7,9 +7,6 @@ module fi_fft_capture_sva (
     input logic                  ann_valid_reg,
     input logic                  events_ready,
     input logic                  begin_window,
-    input logic                  head_valid,
-    input logic                  head_stale,
-    input logic                  head_pop,
     input logic                  any_free,
     input logic [ `FI_NPAGE-1:0] page_free,
     input logic [ `FI_NPAGE-1:0] busy_reg,
@@ -27,12 +24,6 @@ module fi_fft_capture_sva (
   a_events_fit :
   assert property (@(posedge aclk) disable iff (!aresetn || flush) ann_valid_reg |-> events_ready)
   else $error("fi_fft_capture: more than four pending events");
-
-  // a window of an earlier epoch that has not begun leaves the queue at once as a drop
-  a_stale_retired :
-  assert property (@(posedge aclk) disable iff (!aresetn || flush)
-      head_valid && head_stale |-> head_pop && !begin_window)
-  else $error("fi_fft_capture: event of an earlier epoch kept queued");
 
   a_claim_lowest :
   assert property (@(posedge aclk) disable iff (!aresetn || flush)
@@ -61,9 +52,6 @@ bind fi_fft_capture fi_fft_capture_sva u_fi_fft_capture_sva (
     .ann_valid_reg(ann_valid_reg),
     .events_ready (events_ready),
     .begin_window (begin_window),
-    .head_valid   (head_valid),
-    .head_stale   (head_stale),
-    .head_pop     (head_pop),
     .any_free     (any_free),
     .page_free    (page_free),
     .busy_reg     (busy_reg),

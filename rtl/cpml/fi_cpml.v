@@ -32,8 +32,7 @@ module fi_cpml (
   localparam LOG2_W = `FI_FFT_LOG2_W;
   localparam SYM_W = `FI_SYM_W;
   localparam SLOT_W = `FI_SLOT_W;
-  localparam EPOCH_W = `FI_EPOCH_W;
-  localparam ID_W = EPOCH_W + SLOT_W;
+  localparam ID_W = `FI_EPOCH_W + SLOT_W;
   localparam ADJ_W = 2;
   localparam EVENT_W = ADJ_W + IDX_W + CP_W + LOG2_W + SYM_W + ID_W;
 
@@ -113,17 +112,6 @@ module fi_cpml (
 
   assign events_room = room_reg;
 
-  // epoch of the latest announced event
-  reg [EPOCH_W-1:0] epoch_reg;
-
-  always @(posedge aclk) begin
-    if (!aresetn || flush) begin
-      epoch_reg <= {EPOCH_W{1'b0}};
-    end else if (tl_valid) begin
-      epoch_reg <= event_id[SLOT_W+:EPOCH_W];
-    end
-  end
-
   // writer context: the cp region plus the window
   localparam W_IDLE = 2'd0;
   localparam W_LOAD = 2'd1;
@@ -142,13 +130,11 @@ module fi_cpml (
   reg  [ IDX_W-1:0] w_hi_reg;
   reg               w_seen_reg;
   reg               w_late_reg;
-  reg               w_begun_reg;
 
   wire [ IDX_W-1:0] w_from_lo;
   wire [ IDX_W-1:0] w_from_hi;
   wire              w_in_region;
   wire              w_done;
-  wire              w_stale;
   wire              hand_ok;
   wire [       2:0] ticket_count;
   wire [       3:0] ticket_held;
@@ -159,7 +145,6 @@ module fi_cpml (
   assign w_from_hi   = sv_index - w_hi_reg;
   assign w_in_region = !w_from_lo[IDX_W-1] && w_from_hi[IDX_W-1];
   assign w_done      = sv_valid && (!w_from_hi[IDX_W-1] || (w_from_hi == {IDX_W{1'b1}}));
-  assign w_stale     = (w_id_reg[SLOT_W+:EPOCH_W] != epoch_reg) && !w_begun_reg;
 
   // sample ram write, one cycle after the vector
   reg                 wr_en_reg;
@@ -171,7 +156,6 @@ module fi_cpml (
       w_state_reg <= W_IDLE;
       w_seen_reg  <= 1'b0;
       w_late_reg  <= 1'b0;
-      w_begun_reg <= 1'b0;
       wr_en_reg   <= 1'b0;
     end else begin
       wr_en_reg <= 1'b0;
@@ -185,7 +169,6 @@ module fi_cpml (
           w_state_reg <= W_ACTIVE;
           w_seen_reg  <= 1'b0;
           w_late_reg  <= 1'b0;
-          w_begun_reg <= 1'b0;
         end
         W_ACTIVE: begin
           if (sv_valid) begin
@@ -196,19 +179,9 @@ module fi_cpml (
               w_late_reg <= 1'b1;
             end
             wr_en_reg <= w_in_region;
-            if (!w_from_lo[IDX_W-1]) begin
-              w_begun_reg <= 1'b1;
-            end
           end
           if (w_done) begin
             w_state_reg <= W_HAND;
-          end
-
-          // a placement retires an event of an earlier epoch whose region has not begun
-          if (w_stale) begin
-            w_late_reg  <= 1'b1;
-            w_state_reg <= W_HAND;
-            wr_en_reg   <= 1'b0;
           end
         end
         default: begin

@@ -151,17 +151,6 @@ module fi_fft_capture (
 
   assign events_room = room_reg;
 
-  // epoch of the latest announced event
-  reg [EPOCH_W-1:0] epoch_reg;
-
-  always @(posedge aclk) begin
-    if (!clear_n) begin
-      epoch_reg <= {EPOCH_W{1'b0}};
-    end else if (tl_valid) begin
-      epoch_reg <= tl_event[`FI_TL_EPOCH_LSB+:EPOCH_W];
-    end
-  end
-
   // sample input
   reg                 in_valid_reg;
   reg [`FI_VEC_W-1:0] in_data_reg;
@@ -194,8 +183,6 @@ module fi_fft_capture (
   wire                  passed;
   wire                  begin_window;
   wire                  miss_window;
-  wire                  head_stale;
-  wire                  retire;
   wire    [  NPAGE-1:0] candidates;
   reg     [ PAGE_W-1:0] lowest;
   wire                  any_free;
@@ -210,14 +197,9 @@ module fi_fft_capture (
   assign distance = in_index_reg - head_start;
   assign at_start = (distance == {IDX_W{1'b0}});
   assign passed = !distance[IDX_W-1] && !at_start;
-  assign head_stale = (head[EV_EPOCH_LSB+:EPOCH_W] != epoch_reg);
-  assign begin_window = in_valid_reg && head_valid && !head_stale && !capture_reg && at_start;
-  assign miss_window = in_valid_reg && head_valid && !head_stale && !capture_reg && passed;
-  assign head_pop = begin_window || miss_window || retire;
-
-  // a placement drops the queued windows of earlier epochs at once, also while a window is
-  // captured, because the event register is needed only in the cycle after a pop
-  assign retire = head_valid && head_stale;
+  assign begin_window = in_valid_reg && head_valid && !capture_reg && at_start;
+  assign miss_window = in_valid_reg && head_valid && !capture_reg && passed;
+  assign head_pop = begin_window || miss_window;
 
   // lowest free page that is not still being written
   assign candidates = page_free & ~busy_reg;
@@ -282,7 +264,7 @@ module fi_fft_capture (
       wr_last_reg     <= 1'b0;
     end else begin
       claim_valid_reg <= begin_window && any_free;
-      drop_valid_reg  <= (begin_window && !any_free) || miss_window || retire;
+      drop_valid_reg  <= (begin_window && !any_free) || miss_window;
       wr_valid_reg    <= take;
       wr_first_reg    <= begin_window && any_free;
       wr_last_reg     <= last;

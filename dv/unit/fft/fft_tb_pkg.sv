@@ -11,7 +11,6 @@ package fft_tb_pkg;
   localparam int FLUSH_CYCLES = 8;
   localparam int RESET_CYCLES = 6;
   localparam int PLACE_DELAY = 7;
-  localparam int ABANDON_AHEAD = 100000;
 
   // segment modes and actions, as written by gen_fft_cases.py
   localparam int MODE_NORMAL = 0;
@@ -89,15 +88,12 @@ package fft_tb_pkg;
     int action;
     int gap;
     int place;
-    int abandon;
-    int phantom;
     int syms[$];
   endclass
 
   class SymbolRec;
     int id;
     int seg;
-    int epoch;
     int log2;
     int scs;
     int cp;
@@ -159,7 +155,6 @@ package fft_tb_pkg;
     int unsigned cur_index;
     int gap_left;
     int ev_next;
-    bit phantom_sent;
     int action_left;
     int settle_left;
     longint probe_cycle;
@@ -205,20 +200,9 @@ package fft_tb_pkg;
       code = $fscanf(fd, "%d", n);
       for (int i = 0; i < n; i++) begin
         Segment seg = new();
-        code = $fscanf(
-            fd,
-            "%d %d %d %d %d %d %d %d",
-            seg.first,
-            seg.count,
-            seg.offset,
-            seg.mode,
-            seg.action,
-            seg.gap,
-            seg.place,
-            seg.abandon
-        );
-        if (code != 8) $fatal(1, "bad segment line %0d", i);
-        seg.phantom = -1;
+        code = $fscanf(fd, "%d %d %d %d %d %d %d", seg.first, seg.count, seg.offset, seg.mode,
+                       seg.action, seg.gap, seg.place);
+        if (code != 7) $fatal(1, "bad segment line %0d", i);
         segs.push_back(seg);
       end
       $fclose(fd);
@@ -257,7 +241,6 @@ package fft_tb_pkg;
         );
         if (code != 22) $fatal(1, "bad symbol line %0d", i);
         s.id = i;
-        s.epoch = s.seg % 4;
         s.late = late[0];
         s.state = SYM_PENDING;
         s.page = -1;
@@ -265,31 +248,6 @@ package fft_tb_pkg;
         segs[s.seg].syms.push_back(i);
       end
       $fclose(fd);
-
-      // the abandoned placement of a segment: one event far ahead, in the epoch before the
-      // segment's own, which the first event of the segment must retire with a page drop
-      foreach (segs[i]) begin
-        if (segs[i].abandon != 0) begin
-          SymbolRec first = syms[segs[i].syms[0]];
-          SymbolRec s = new();
-          s.id = syms.size();
-          s.seg = i;
-          s.epoch = (i + 3) % 4;
-          s.log2 = first.log2;
-          s.scs = first.scs;
-          s.cp = first.cp;
-          s.backoff = 0;
-          s.n_prb = first.n_prb;
-          s.slot = first.slot + 2;
-          s.sym = 0;
-          s.start = first.start + ABANDON_AHEAD;
-          s.late = 1'b1;
-          s.state = SYM_PENDING;
-          s.page = -1;
-          syms.push_back(s);
-          segs[i].phantom = s.id;
-        end
-      end
 
       fd = $fopen({cases, "/samples.hex"}, "r");
       if (fd == 0) $fatal(1, "missing %s/samples.hex", cases);
@@ -359,7 +317,6 @@ package fft_tb_pkg;
       cur_index = seg.first;
       gap_left = 0;
       ev_next = 0;
-      phantom_sent = 1'b0;
       arb_prev_sym = -1;
     endfunction
 
@@ -448,26 +405,15 @@ package fft_tb_pkg;
       SymbolRec s;
       bit go;
       if (ev_next >= seg.syms.size()) return;
-      if (ev_next == 0 && seg.phantom >= 0 && !phantom_sent) begin
-        send_event(syms[seg.phantom]);
-        phantom_sent = 1'b1;
-        return;
-      end
       s = syms[seg.syms[ev_next]];
       if (ev_next == 0) go = s.late ? (cur_index == s.window() + 2) : 1'b1;
       else if (ev_next == seg.place)
         go = int'(cur_index - syms[seg.syms[ev_next-2]].start) >= PLACE_DELAY;
       else go = int'(cur_index - syms[seg.syms[ev_next-1]].start) >= 0;
       if (!go) return;
-      rep.check("events_room", vif.events_room, $sformatf(
-                "no room for the event of symbol %0d", s.id));
+      rep.check("events_room", vif.events_room, $sformatf("no room for the event of symbol %0d",
+                                                          s.id));
       if (ev_next == seg.place) rep.check("place_in_cp", 1'b1);
-      if (ev_next == 0 && seg.phantom >= 0) rep.check("place_abandoned", 1'b1);
-      send_event(s);
-      ev_next++;
-    endfunction
-
-    function void send_event(SymbolRec s);
       vif.tl_valid = 1'b1;
       vif.tl_event = '0;
       vif.tl_event[`FI_TL_START_LSB+:32] = s.start;
@@ -480,7 +426,8 @@ package fft_tb_pkg;
       vif.tl_event[`FI_TL_CPE_LSB+:16] = s.cpe[15:0];
       vif.tl_event[`FI_TL_BACKOFF_LSB+:`FI_BACKOFF_W] = s.backoff[`FI_BACKOFF_W-1:0];
       vif.tl_event[`FI_TL_NPRB_LSB+:`FI_PRB_W] = s.n_prb[`FI_PRB_W-1:0];
-      vif.tl_event[`FI_TL_EPOCH_LSB+:`FI_EPOCH_W] = s.epoch[`FI_EPOCH_W-1:0];
+      vif.tl_event[`FI_TL_EPOCH_LSB+:`FI_EPOCH_W] = s.id[`FI_EPOCH_W-1:0];
+      ev_next++;
     endfunction
 
     function void clip_reports(Segment seg);
@@ -641,15 +588,8 @@ package fft_tb_pkg;
     endfunction
 
     function int find_symbol(int slot, int sym, sym_state_e state);
-      int phantom;
       foreach (segs[seg_index].syms[k]) begin
         SymbolRec s = syms[segs[seg_index].syms[k]];
-        if (s.slot[`FI_SLOT_W-1:0] == slot && s.sym[`FI_SYM_W-1:0] == sym && s.state == state)
-          return s.id;
-      end
-      phantom = segs[seg_index].phantom;
-      if (phantom >= 0) begin
-        SymbolRec s = syms[phantom];
         if (s.slot[`FI_SLOT_W-1:0] == slot && s.sym[`FI_SYM_W-1:0] == sym && s.state == state)
           return s.id;
       end
@@ -686,7 +626,7 @@ package fft_tb_pkg;
           rep.check("page_select_lowest_free", expected == int'(vif.page_start_page), $sformatf(
                     "symbol %0d got page %0d, expected %0d", id, vif.page_start_page, expected));
           rep.check("late_window_drop", !s.late, "late window was claimed");
-          rep.check("page_epoch", vif.page_start_epoch == s.epoch[`FI_EPOCH_W-1:0], $sformatf(
+          rep.check("page_epoch", vif.page_start_epoch == s.id[`FI_EPOCH_W-1:0], $sformatf(
                     "symbol %0d started with epoch %0d", id, vif.page_start_epoch));
           s.state = SYM_STARTED;
           s.page = vif.page_start_page;
@@ -701,7 +641,7 @@ package fft_tb_pkg;
         rep.check("page_events", id >= 0, "page drop for an unknown symbol");
         if (id >= 0) begin
           SymbolRec s = syms[id];
-          rep.check("page_epoch", vif.page_drop_epoch == s.epoch[`FI_EPOCH_W-1:0], $sformatf(
+          rep.check("page_epoch", vif.page_drop_epoch == s.id[`FI_EPOCH_W-1:0], $sformatf(
                     "symbol %0d dropped with epoch %0d", id, vif.page_drop_epoch));
           if (s.late) begin
             rep.check("late_window_drop", 1'b1);
@@ -935,7 +875,6 @@ package fft_tb_pkg;
       rep.expect_seen("reset_first_cycle_access", 2);
       rep.expect_seen("events_complete", 40);
       rep.expect_seen("place_in_cp", 1);
-      rep.expect_seen("place_abandoned", 1);
       $fclose(dump_fd);
       rep.summary();
     endtask

@@ -95,8 +95,7 @@ class Case:
         self.samples.extend(pack(v) for v in vectors)
 
     def segment(self, log2, kinds, mode=MODE_NORMAL, gap=GAP_RANDOM, action=ACT_NONE, action_symbol=-1,
-                late_first=False, scs=1, first_sym=0, clip=False, backoff_max=None, place=-1,
-                abandon=False):
+                late_first=False, scs=1, first_sym=0, clip=False, backoff_max=None, place=-1):
         n_fft = 1 << log2
         seg_id = len(self.segments)
         lead = 6
@@ -151,8 +150,7 @@ class Case:
         if action_index >= 0:
             count = action_index - first_index
         self.segments.append(dict(first=first_index, count=count, offset=sample_offset, mode=mode,
-                                  action=action, gap=gap, place=place,
-                                  abandon=int(abandon)))
+                                  action=action, gap=gap, place=place))
         self.index = first_index + count
         # samples past a cut are dropped
         del self.samples[sample_offset + count:]
@@ -167,8 +165,8 @@ class Case:
         with open(os.path.join(self.out_dir, "segments.txt"), "w") as handle:
             handle.write("%d\n" % len(self.segments))
             for seg in self.segments:
-                handle.write("%d %d %d %d %d %d %d %d\n" % (seg["first"], seg["count"], seg["offset"], seg["mode"],
-                                                            seg["action"], seg["gap"], seg["place"], seg["abandon"]))
+                handle.write("%d %d %d %d %d %d %d\n" % (seg["first"], seg["count"], seg["offset"], seg["mode"],
+                                                         seg["action"], seg["gap"], seg["place"]))
         with open(os.path.join(self.out_dir, "symbols.txt"), "w") as handle:
             handle.write("%d\n" % len(self.symbols))
             for sym in self.symbols:
@@ -207,9 +205,6 @@ def main():
     case.segment(10, ["ofdm12", "ofdm12", "ofdm12"], action=ACT_RESET, action_symbol=2)
     # first event in the first cycle after reset, clip reports
     case.segment(8, ["ofdm12", "tone", "ofdm24"], clip=True)
-    # a placement far ahead, replaced before its window: its event is dropped at the first
-    # event of the new placement, whose windows all get pages
-    case.segment(8, ["ofdm12"] * 5, abandon=True)
     case.segment(12, ["ofdm12"], gap=GAP_FAST)
     # a placement whose first event comes 7 samples into the cp of a symbol while the
     # next one is announced, so three events wait

@@ -41,21 +41,15 @@ CRB_CASES = {
 # n256_place_past: the go comes 12 vectors after the start of symbol 7, with the placed timeline
 # 600 vectors in the past. Four late tickets follow the estimate of symbol 7 while it is on its
 # way, and the placed symbols after them get estimates.
-# n256_place_abandon: a placement far ahead, 4 vectors after the start of symbol 6, replaced 100
-# vectors later by one that resumes at the old symbol 8. The event of the abandoned placement
-# gets a late estimate at the second go, and every later symbol gets its estimate.
 PLACE_CASES = {
     "n256_place": (1, 8, 2, 12, 8, 15.0, -1, False, 200),
-    "n256_place_abandon": (1, 8, 2, 14, 8, 15.0, -1, False, 200),
     "n256_place_past": (1, 8, 2, 16, 8, 15.0, -1, False, 200),
 }
 # first placed event, go reference symbol, go delay, placed start, late placed symbols
 PLACE_SETUP = {
     "n256_place": (5, 3, 7, 9, 3),
-    "n256_place_abandon": (7, 6, 4, 100000, 1),
     "n256_place_past": (8, 7, 12, -600, 4),
 }
-ABANDON_GO_DELAY = 100
 
 # the flush case stops in the middle of this symbol's second half and resumes three symbols later
 FLUSH_SYMBOL = 6
@@ -107,19 +101,9 @@ def write_case(out_dir, name, seed):
         resume = FLUSH_SYMBOL + RESUME_AFTER
     place = -1
     go_at = -1
-    go2_at = -1
     late_events = set()
     epochs = [0] * len(starts)
-    if name == "n256_place_abandon":
-        # one event far ahead in epoch 1, then the old timeline resumes at place + 1 in epoch 2
-        place, go_ref, go_delay, ahead, late_placed = PLACE_SETUP[name]
-        go_at = starts[go_ref][0] + go_delay
-        go2_at = starts[go_ref][0] + ABANDON_GO_DELAY
-        start, cp, sym = starts[place]
-        starts = starts[:place] + [(start + ahead, cp, 0)] + starts[place + 1:-1]
-        late_events = {place}
-        epochs = [0] * place + [1] + [2] * (len(starts) - place - 1)
-    elif placed:
+    if placed:
         # the old timeline ends at the symbol before place, the placed one follows in epoch 1
         place, go_ref, go_delay, offset, late_placed = PLACE_SETUP[name]
         go_at = starts[go_ref][0] + go_delay
@@ -170,7 +154,7 @@ def write_case(out_dir, name, seed):
         handle.write(
             f"{base} {win} {gate} {acq_len} {nvec} {len(events)} {len(acqs)} {1 if late else 0} "
             f"{len(expect)} {flush_at} {resume} {1 if bound_check else 0} {place} "
-            f"{(base + go_at) & 0xFFFFFFFF if go_at >= 0 else 0} {(base + go2_at) & 0xFFFFFFFF if go2_at >= 0 else 0}\n"
+            f"{(base + go_at) & 0xFFFFFFFF if go_at >= 0 else 0}\n"
         )
     if bound_check:
         with open(os.path.join(case_dir, "crb.txt"), "w", encoding="ascii") as handle:

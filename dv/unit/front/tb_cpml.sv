@@ -164,7 +164,6 @@ module tb_cpml;
   int unsigned bound_check;
   int place;
   int unsigned go_at;
-  int unsigned go2_at;
   real bound;
   int announced;
   int requests;
@@ -188,7 +187,7 @@ module tb_cpml;
     end
     code = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         base,
         win,
         gate,
@@ -202,12 +201,11 @@ module tb_cpml;
         resume,
         bound_check,
         place,
-        go_at,
-        go2_at
+        go_at
     );
     $fclose(fd);
-    if (code != 15) begin
-      $display("ERROR: %s/case.txt has %0d of 15 fields", case_dir, code);
+    if (code != 14) begin
+      $display("ERROR: %s/case.txt has %0d of 14 fields", case_dir, code);
       $display("cpml %s: FAIL", case_dir);
       $finish;
     end
@@ -371,15 +369,10 @@ module tb_cpml;
       sv_index <= base + k;
       @(posedge aclk);
       sv_valid <= 1'b0;
-      // the first event of a placement goes out at its go, and a second placement replaces
-      // one far ahead at the second go; a placed timeline in the past catches up one event a
-      // vector
+      // the first event of a placement goes out at its go, and a placed timeline in the past
+      // catches up one event a vector
       if (requests == place) begin
         if ((base + k) == go_at) begin
-          requests = requests + 1;
-        end
-      end else if (go2_at != 0 && requests == place + 1) begin
-        if ((base + k) == go2_at) begin
           requests = requests + 1;
         end
       end else if (requests > 0 && requests < nevent && !earlier(

@@ -120,7 +120,7 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ctrl | 124,566 | 16,495 | 12,567 | 12 | +248.1 |
 | fi_irx, linked | 3,812,923 | 1,364,980 | 302,825 | 1,827 | +248.1 (+656.0 between units) |
 
-fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. fi_eq was measured on the current RTL. fi_loops was measured before its report of the epochs of the loop inputs it holds (16 flops) and before it waited for room in the event queues. fi_cpml was measured before its event queue grew from two to four entries with a room signal to fi_loops, and before its reader waited for ticket room and it retired events of earlier placements (91,116 cells with its lost-event report, which that change removed again). fi_fft was measured before the placement hold, with a two-entry event queue. fi_ctrl and fi_ls were measured before the placement hold (about 80 flops of epoch tracking and 53 flops of requested placement in fi_ctrl, two ports and a clear of the kept RS symbol in fi_ls), and the fi_ctrl path with the least slack has not been timed since. fi_finterp and fi_tinterp come from an earlier revision. Their own RTL has not changed since, but they were not synthesized again. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier fi_eq figures. fi_search had 501,338 cells before its redesign.
+fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. fi_eq was measured on the current RTL. fi_loops was measured before its report of the epochs of the loop inputs it holds (16 flops) and before it waited for room in the event queues. fi_cpml was measured before its event queue grew from two to four entries with a room signal to fi_loops, and before its reader waited for ticket room (91,116 cells with its lost-event report, which that change removed again). fi_fft was measured before the placement hold, with a two-entry event queue. fi_ctrl and fi_ls were measured before the placement hold (about 80 flops of epoch tracking and 53 flops of requested placement in fi_ctrl, two ports and a clear of the kept RS symbol in fi_ls), and the fi_ctrl path with the least slack has not been timed since. fi_finterp and fi_tinterp come from an earlier revision. Their own RTL has not changed since, but they were not synthesized again. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier fi_eq figures. fi_search had 501,338 cells before its redesign.
 
 ### Layout
 
@@ -145,7 +145,8 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 
 Features, targets and tests that are not finished, each with its reason.
 
-- A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, after a second placement before the begun events of the first have left, or after a placement within two symbols of a boundary at which the FFT size shrank. No event and no ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`). A placement retires the queued events of earlier placements whose window or region has not begun, so a placement far ahead that is replaced holds nothing (`n256_place_abandon` in `make test_front`, the abandoned-placement segment of `make test_fft`). A placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place`, the placement segment of `make test_fft`). The top-level suite has no test of these cases yet.
+- A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, or a placement within two symbols of a boundary at which the FFT size shrank. No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). The top-level suite has no test of that case yet.
+- A placement far ahead that is corrected by a second one before its first window keeps that event at the head of the fi_fft queue and in the fi_cpml writer until its window arrives, up to 2^31 samples later, and fi_loops waits for room meanwhile, so the current placement gets page drops and late estimates (design review CR11). A retirement of such events needs the C++ model to follow it first.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) passes on the fi_pilot netlist but fails on the fi_ingress netlist with 120 of 206 checks wrong (the search peak indices are 7 to 9 samples late) and on the fi_cpml netlist with 102 wrong. The cause has not been found. The fi_ssb netlist did not build, and the other units were not run, because one build takes 37 to 51 minutes here.
 - `make gate_check` has run on the fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb, fi_pilot and fi_eq netlists only, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB. It cuts each netlist to the cone of its watched outputs with a script of its own (`dv/gate/gate_cone.py`) rather than with Yosys.
