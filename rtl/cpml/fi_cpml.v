@@ -136,6 +136,9 @@ module fi_cpml (
   wire              w_in_region;
   wire              w_done;
   wire              hand_ok;
+  wire [       2:0] ticket_count;
+  wire [       3:0] ticket_held;
+  wire              ticket_room;
 
   assign queue_pop   = (w_state_reg == W_IDLE) && (queue_count_reg != {(QUEUE_LOG2 + 1) {1'b0}});
   assign w_from_lo   = sv_index - w_lo_reg;
@@ -227,7 +230,8 @@ module fi_cpml (
   wire              r_request;
   wire [ IDX_W-1:0] fft_len;
 
-  assign hand_ok   = (w_state_reg == W_HAND) && (r_state_reg == R_IDLE);
+  // the reader starts only while its ticket will find room, so no ticket is ever lost
+  assign hand_ok   = (w_state_reg == W_HAND) && (r_state_reg == R_IDLE) && ticket_room;
   assign fft_len   = {{(IDX_W - 1) {1'b0}}, 1'b1} << r_log2_reg;
   assign r_from_lo = sv_index - r_lo_reg;
   assign r_request = (r_state_reg == R_ACTIVE) && sv_valid && !r_from_lo[IDX_W-1];
@@ -315,6 +319,10 @@ module fi_cpml (
     rq_data_reg <= sv_data;
   end
 
+  // ticket room, counting the ticket on its way
+  assign ticket_held = {1'b0, ticket_count} + {3'b000, ticket_valid_reg};
+  assign ticket_room = (ticket_held < 4'd4);
+
   // products, window sums, candidate search and the estimate
   wire                    prod_valid;
   wire        [TAG_W-1:0] prod_tag;
@@ -384,6 +392,7 @@ module fi_cpml (
       .ticket_sym  (ticket_sym_reg),
       .ticket_id   (ticket_id_reg),
       .ticket_adj  (ticket_adj_reg),
+      .ticket_count(ticket_count),
       .best_valid  (best_valid),
       .best_time   (best_time),
       .best_angle  (best_angle),
