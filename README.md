@@ -124,14 +124,27 @@ fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized again on the current
 
 ### Layout
 
-`make pnr` lays out the blocks of `syn/pnr_blocks.txt` one or two at a time (`PNR_PARALLEL`), every block from `syn/config.mk` and `syn/constraint.sdc`. The whole block has about 3.8 million cells in `make synth`, far above the 40,000 cells that the flow lays out in hours on these machines, so the list holds fi_pilot and fi_loops whole, one sub-module of every other unit (the one with its worst setup paths in `make synth` where that report existed, at a reduced size where its parameters allow) and two RAM banks with their macros. doc/implementation.rst gives the list, the paths that leave each block and the parts of each unit that are not laid out. A block passes with every net routed, no detailed-router violation and no negative setup or hold slack at WC and BC from extracted parasitics.
+`make pnr` lays out the blocks of `syn/pnr_blocks.txt` one or two at a time (`PNR_PARALLEL`), every block from `syn/config.mk` and `syn/constraint.sdc`. It runs unit by unit at reduced sizes because the whole block has about 3.8 million cells in `make synth`, far above the 40,000 cells that the flow lays out in hours on these machines. The list holds fi_pilot and fi_loops whole, one sub-module of every other unit (the one with its worst setup paths in `make synth` where that report existed, at a reduced size where its parameters allow) and two RAM banks with their macros at 512 words. doc/implementation.rst gives the list, the paths that leave each block, the attempts behind each result and the parts of each unit that are not laid out. A block passes with every net routed, no detailed-router violation and no negative setup or hold slack at WC and BC from extracted parasitics.
 
-| block | unit | cells | result |
-| --- | --- | --- | --- |
-| fi_pilot | fi_pilot | 17,959 (flow synthesis) | not finished: the first run was stopped by the kernel for lack of memory in detailed routing (5.1 GB peak, 310 violations at 50%), the second was still routing when this revision was committed |
-| fi_loops | fi_loops | 37,402 | not finished: stopped in global routing after 3 h 7 min for lack of time; after clock-tree synthesis, with estimated parasitics, +429.7 ps setup at WC and +0.07 ps hold at BC |
-| fi_search_peak | fi_search | 4,342 | not finished: stopped in detailed routing with 164 violations after three passes, to keep two layouts on the machine |
-| the other ten blocks | every other unit | 2,824 to 22,681 | not run |
+The figures below are from `make pnr` with `NUM_CORES=2`, two blocks at a time. Slack is given at WC and BC.
+
+| block | unit | cells | area (um2) | util. (%) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | router violations | run time | peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| fi_pilot | fi_pilot | 17,730 | 2,352 | 41.0 | +1,156.6 / +1,468.6 | +67.9 / +27.7 | 0 | 0 | 1 h 16 min | 11.1 GB |
+| fi_loops | fi_loops | not run (RTL changed, two earlier attempts, see below) | | | | | | | | |
+| fi_ingress_meas | fi_ingress | not run | | | | | | | | |
+| fi_search_peak | fi_search | 4,664 | 702 | 43.1 | +1,519.6 / +1,894.0 | +10.3 / +11.3 | 0 | 0 | 33 min | 2.1 GB |
+| fi_cpml_final | fi_cpml | 7,014 | 899 | 45.8 | +1,593.7 / +1,938.8 | +33.5 / +14.6 | 0 | 0 | 30 min | 2.5 GB |
+| fi_fft_twmul | fi_fft | not run | | | | | | | | |
+| fi_fft_bank | fi_fft | 2,651 | 3,068 | 16.2 | +1,525.3 / +1,778.1 | +67.5 / +25.5 | 0 | 0 | 27 min | 3.1 GB |
+| fi_ssb_sss | fi_ssb | not run | | | | | | | | |
+| fi_ls_cordic | fi_ls | not run | | | | | | | | |
+| fi_finterp_plan | fi_finterp | 6,103 | 754 | 41.2 | +1,049.6 / +1,518.3 | +20.4 / +13.2 | 0 | 0 | 36 min | 3.2 GB |
+| fi_tinterp_bank | fi_tinterp | failed in clock-tree synthesis (hold -275.6 ps, see below) | | | | | | | | |
+| fi_eq_qnorm | fi_eq | not finished (stopped in detailed routing, see below) | | | | | | | | |
+| fi_ctrl_commit | fi_ctrl | not finished (stopped in detailed routing, see below) | | | | | | | | |
+
+Five blocks pass. fi_tinterp_bank fails hold in clock-tree synthesis after two attempts (-370.1 ps, then -275.6 ps with the hold repair allowed as many buffers as instances), because its ports reach the macro pins with no register against the 20 ps minimum input delay. fi_eq_qnorm and fi_ctrl_commit met setup and hold after global routing, with parasitics estimated from the routes, and were stopped in detailed routing (3,499 and 4,063 violations left) to leave the machine to the netlist checks. fi_loops was not laid out on this revision because its RTL changed during the runs, and fi_ingress_meas, fi_fft_twmul, fi_ssb_sss and fi_ls_cordic were not run for lack of time. So fi_ingress, fi_loops, fi_ssb, fi_ls, fi_tinterp, fi_eq and fi_ctrl have no passing layout block on this revision.
 
 ## Release status
 
