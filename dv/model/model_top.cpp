@@ -261,6 +261,16 @@ void Top::run(int vectors) {
     return epoch;
   };
 
+  // a placement after that of the epoch, taken at or before the index
+  auto retired = [&](int epoch, uint32_t index) {
+    size_t own = epoch_from.size();
+    for (size_t k = 0; k < epoch_from.size(); k++)
+      if (epoch_from[k].first == epoch) own = k;
+    for (size_t k = own + 1; k < epoch_from.size(); k++)
+      if ((int32_t)(index - epoch_from[k].second) >= 0) return true;
+    return false;
+  };
+
   // page of an event whose vectors are all in, clip flags from the symbol's own vectors. A page
   // that starts after the timeline was placed again belongs to no job.
   size_t next_page = 0;
@@ -270,12 +280,15 @@ void Top::run(int vectors) {
       uint32_t w0 = e.start + (uint32_t)e.cp - (uint32_t)e.backoff;
       int n = 1 << e.log2;
       uint32_t need = final_pass ? w0 + (uint32_t)n : e.start + (uint32_t)(e.cp + n);
-      if ((int32_t)(end - need) < 0) break;
+
+      // a later placement taken before the window began retires the event at once, however far
+      // ahead its window lies
       if (e.epoch != epoch_at(w0)) {
         stale_pages++;
         next_page++;
         continue;
       }
+      if ((int32_t)(end - need) < 0) break;
       check_fit(e);
       Page p;
       p.slot = e.slot;
@@ -478,8 +491,22 @@ void Top::run(int vectors) {
     while (next_est < events.size()) {
       const TlEvent& e = events[next_est];
       uint32_t end = e.start + (uint32_t)(e.cp + w - 1 + (1 << e.log2));
+      Estimate est;
+
+      // an event of an earlier placement whose region had not begun is retired with a late
+      // estimate, all zero and ungated
+      if (retired(e.epoch, e.start - (uint32_t)w)) {
+        est.sym = e.sym;
+        est.slot = e.slot;
+        est.event = (int)next_est;
+        est.epoch = e.epoch;
+        est.drift = front.drift(est, e.slip);
+        estimates.push_back(est);
+        next_est++;
+        continue;
+      }
       if ((int32_t)(last - end) < 0) break;
-      Estimate est = cpml_estimate(vec, e, w, rho, cfg.gate);
+      est = cpml_estimate(vec, e, w, rho, cfg.gate);
       est.event = (int)next_est;
       est.epoch = e.epoch;
       rho = est.metric;
@@ -539,9 +566,10 @@ void Top::run(int vectors) {
       std::vector<int> list = Chest::entry_list(job, l);
       std::vector<const Entry*> ents;
       bool failed = pages[it->second].dropped;
+      // an entry whose RS symbol never had a page was never made
       for (int k : list) {
         ents.push_back(&entries[j][k]);
-        failed = failed || entries[j][k].failed;
+        failed = failed || entries[j][k].failed || !est_done[j][k];
       }
       bool isrs = (job.rs_mask >> l) & 1;
       Packet pk;

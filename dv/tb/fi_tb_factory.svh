@@ -75,6 +75,8 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_epoch, "epoch_pending_flush")
     `FI_TEST_CASE(fi_test_place, "place_cp_cr9")
     `FI_TEST_CASE(fi_test_place, "place_random")
+    `FI_TEST_CASE(fi_test_place, "place_past")
+    `FI_TEST_CASE(fi_test_place, "place_correct")
     `FI_TEST_CASE(fi_test_lane_skew, "lane_skew")
     `FI_TEST_CASE(fi_test_lane_error, "lane_error")
     `FI_TEST_CASE(fi_test_meas_drop, "meas_drop")

@@ -13,12 +13,20 @@ class fi_test_place extends fi_test_pdsch;
   int dmrs_offset[$];
   int place_slot[$];
   int job_tag[$];
+
+  // placements off the waveform's symbol grid, by sample index: no jobs and no checks of their
+  // symbols
+  int go_index[$];
+  longint place_index[$];
+  bit on_grid[$];
+  int go_reads[$];
   longint commit_cycle[$];
   int cp_hits;
 
   int paused_at;
   bit [31:0] tl_values[$];
   bit [31:0] est_values[$];
+  bit [31:0] metric_values[$];
 
   // model steps in order: 0 GO, 1 pause, 2 TL_POS read, 3 take
   int step_kind[$];
@@ -57,7 +65,10 @@ class fi_test_place extends fi_test_pdsch;
     log2 = 8;
     n_prb = 17;
     backoff = 3;
-    loop_en = 1;
+    // The late estimate of the fourth symbol of a placement into the past depends on the cycle
+    // in which the reader of fi_cpml frees, which the model does not follow, so the loops stay
+    // off there.
+    loop_en = name == "place_past" ? 0 : 1;
     check_front = 1;
     snr = 20.0;
     fading = 1;
@@ -68,18 +79,18 @@ class fi_test_place extends fi_test_pdsch;
       int k = -1;
       int rs = 2;
       int rank = 1;
-      foreach (go_symbol[i]) if (place_flat[i] / 14 == sl) k = i;
+      foreach (go_symbol[i]) if (on_grid[i] && place_flat[i] / 14 == sl) k = i;
       if (k >= 0) begin
         rs = place_flat[k] % 14 + dmrs_offset[k];
-        rank = name == "place_cp_cr9" ? 2 : 1 + int'(rng.range(0, 1));
+        rank = name != "place_random" ? 2 : 1 + int'(rng.range(0, 1));
       end
-      d = pdsch(1, rank, 0, 14'(1 << rs), 0, k >= 0 && name == "place_cp_cr9" ? 11 : 17);
+      d = pdsch(1, rank, 0, 14'(1 << rs), 0, k >= 0 && name != "place_random" ? 11 : 17);
       d.slot = 16'(sl);
       jobs.push_back(d);
       qm.push_back(4);
       late_flag.push_back(sl != 0);
-      // the CR9 case adds a PDCCH whose DMRS lies in the first symbol of the placement
-      if (k >= 0 && name == "place_cp_cr9") begin
+      // the fixed cases add a PDCCH whose DMRS lies in the first symbol of the placement
+      if (k >= 0 && name != "place_random") begin
         d = new;
         d.make_pdcch(14'(1 << (place_flat[k] % 14)), 11, 6);
         d.eqmode = `FI_EQ_MMSE;
@@ -101,6 +112,51 @@ class fi_test_place extends fi_test_pdsch;
     go_offset.push_back(7);
     place_flat.push_back(3 * 14 + 9);
     dmrs_offset.push_back(1);
+    on_grid.push_back(1);
+  endfunction
+
+  function void add_off_grid(int go, longint index);
+    go_symbol.push_back(0);
+    go_offset.push_back(0);
+    place_flat.push_back(0);
+    dmrs_offset.push_back(0);
+    on_grid.push_back(0);
+    go_index.push_back(go);
+    place_index.push_back(index);
+  endfunction
+
+  function void add_on_grid(int sym, int offset, int f, int dmrs);
+    go_symbol.push_back(sym);
+    go_offset.push_back(offset);
+    place_flat.push_back(f);
+    dmrs_offset.push_back(dmrs);
+    on_grid.push_back(1);
+    go_index.push_back(0);
+    place_index.push_back(0);
+  endfunction
+
+  // The first placement lies 600 samples in the past, its GO at the start of symbol 7 with
+  // symbol 7 and later ones announced while fi_cpml still works on the old symbol 7, so that
+  // four late estimates follow one on its way. The fourth placement after it reuses its epoch.
+  function void plan_past();
+    scs = 1;
+    lead = 100;
+    paces.push_back(3.0);
+    add_off_grid(2022, 1422);
+    add_on_grid(14 + 3, 100, 14 + 5, 1);
+    add_on_grid(2 * 14 + 4, 10, 2 * 14 + 6, 1);
+    add_on_grid(3 * 14 + 2, 200, 3 * 14 + 4, 1);
+    add_on_grid(4 * 14 + 5, 30, 4 * 14 + 7, 1);
+  endfunction
+
+  // a placement 100,000 samples ahead, replaced 300 samples later by one at symbol 8 of slot 0
+  function void plan_correct();
+    scs = 1;
+    log2 = 8;
+    lead = 304;
+    paces.push_back(3.0);
+    add_off_grid(2000, 102000);
+    add_on_grid(7, 2300 - int'(symbol_start(0, 7)), 8, 1);
   endfunction
 
   // one placement in each of slots 1 to 6, its GO in the CP or the body of a symbol with even
@@ -117,6 +173,7 @@ class fi_test_place extends fi_test_pdsch;
                           int'(rng.range(cp, cp + (1 << log2) - 1)));
       place_flat.push_back(f);
       dmrs_offset.push_back(int'(rng.range(0, 12 - f % 14 < 2 ? 12 - f % 14 : 2)));
+      on_grid.push_back(1);
     end
     for (int k = 0; k < 8; k++) paces.push_back(2.9 + $itor(rng.range(0, 51)) / 10.0);
   endfunction
@@ -156,27 +213,35 @@ class fi_test_place extends fi_test_pdsch;
     int f = place_flat[k];
     int slot = 20 * (k + 1) + f / 14;
     int tag;
+    int reads = 1;
+    longint index = on_grid[k] ? flat_start(f) : place_index[k];
     fi_desc d;
-    pause_at(flat_start(go_symbol[k]) + go_offset[k]);
+    pause_at(on_grid[k] ? flat_start(go_symbol[k]) + go_offset[k] : longint'(go_index[k]));
     if (go_offset[k] < cp_samples(go_symbol[k] % 14)) cp_hits++;
-    fw.wr(R_PLACE_INDEX, 32'(flat_start(f)));
+    fw.wr(R_PLACE_INDEX, 32'(index));
     fw.wr(R_PLACE_POS, {16'(slot), 12'd0, 4'(f % 14)});
     fw.wr(R_PLACE_CMD, 32'd1);
-    add_step(0, paused_at, int'(flat_start(f)), f % 14, slot);
+    add_step(0, paused_at, int'(index), f % 14, slot);
     place_slot.push_back(slot);
     fi_log::info($sformatf(
-                 "placement %0d: GO %0d samples into symbol %0d of slot %0d (CP %0d), slot %0d symbol %0d at index %0d",
-                 k + 1, go_offset[k], go_symbol[k] % 14, go_symbol[k] / 14,
-                 cp_samples(go_symbol[k] % 14), slot, f % 14, flat_start(f)));
+                 "placement %0d: GO at index %0d, slot %0d symbol %0d at index %0d", k + 1,
+                 paused_at, slot, f % 14, index));
     unconfirmed = 1;
     env.cycles(150);
     read_tl(v);
     for (int waited = 0; v[5] && waited < 20000; waited += 1000) begin
       env.cycles(1000);
       read_tl(v);
+      reads++;
     end
+    go_reads.push_back(reads);
     fi_log::check(!v[5], $sformatf(
                   "TL_POS %08h: placement %0d still pending with the block idle", v, k + 1));
+    if (!on_grid[k]) begin
+      est_values.push_back(0);
+      metric_values.push_back(0);
+      return;
+    end
 
     // the jobs of the placed slot that read its first symbols
     foreach (jobs[j]) begin
@@ -195,6 +260,8 @@ class fi_test_place extends fi_test_pdsch;
     pause_at(flat_mid(f + 1));
     fw.rd(R_EST_POS, v);
     est_values.push_back(v);
+    fw.rd(R_EST_METRIC, v);
+    metric_values.push_back(v);
   endtask
 
   virtual task automatic model_setup();
@@ -217,6 +284,7 @@ class fi_test_place extends fi_test_pdsch;
       int model_est = 0;
       int beats = 0;
       int failed = 0;
+      if (!on_grid[k]) continue;
       for (int e = 0; e < fm_top_nest(); e++)
         if (fm_top_est(e, 0) == s && fm_top_est(e, 1) == slot) model_est++;
       fi_log::check(model_est == 1, $sformatf(
@@ -225,7 +293,12 @@ class fi_test_place extends fi_test_pdsch;
       fi_log::check((est_values[k] & 32'hffff000f) == {16'(slot), 12'd0, 4'(s)}, $sformatf(
                     "placement %0d: EST_POS %08h after symbol %0d of slot %0d, no CP estimate of it",
                     k + 1, est_values[k], s, slot));
-      if (dmrs_offset[k] == 0 || name == "place_cp_cr9") begin
+      // a late estimate carries metric 0
+      if (name != "place_random")
+        fi_log::check(metric_values[k][18:0] != 0, $sformatf(
+                      "placement %0d: EST_METRIC 0 after symbol %0d of slot %0d, its estimate late",
+                      k + 1, s, slot));
+      if (dmrs_offset[k] == 0 || name != "place_random") begin
         bit found = 0;
         foreach (env.meas.records[r]) begin
           fi_record rec = env.meas.records[r];
@@ -267,6 +340,14 @@ class fi_test_place extends fi_test_pdsch;
                            fm_top_npages(), sb.total_expected(), fm_top_nest()));
     fi_log::check(sb.total_expected() > 0, "the model expects no output");
 
+    // The last region of the first placement ended two slots before the GO of the fifth, whose
+    // epoch it reuses, and none of its pages had a reader, so nothing of that epoch is left and
+    // the GO must be taken at once: PLACE_PENDING reads 0 at the first read, 150 cycles on.
+    if (name == "place_past")
+      fi_log::check(go_reads.size() == 5 && go_reads[4] == 1, $sformatf(
+                    "placement 5 reusing the epoch of the placement into the past was not taken within 150 cycles (%0d reads)",
+                    go_reads.size() == 5 ? go_reads[4] : -1));
+
     // before the record checks, which take the records they compare
     check_first_symbols();
     compare_front();
@@ -304,6 +385,11 @@ class fi_test_place extends fi_test_pdsch;
     step_arg2.delete();
     tl_values.delete();
     est_values.delete();
+    metric_values.delete();
+    go_index.delete();
+    place_index.delete();
+    on_grid.delete();
+    go_reads.delete();
     go_symbol.delete();
     go_offset.delete();
     place_flat.delete();
@@ -320,6 +406,8 @@ class fi_test_place extends fi_test_pdsch;
   task automatic run_round();
     int len;
     if (name == "place_cp_cr9") plan_cr9();
+    else if (name == "place_past") plan_past();
+    else if (name == "place_correct") plan_correct();
     else plan_random();
     configure();
     build_wave(len);
@@ -339,7 +427,7 @@ class fi_test_place extends fi_test_pdsch;
   endtask
 
   task run();
-    rounds = name == "place_cp_cr9" ? 1 : 4;
+    rounds = name == "place_random" ? 4 : 1;
     for (int r = 0; r < rounds; r++) begin
       round = r;
       clear_round();
