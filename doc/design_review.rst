@@ -192,12 +192,12 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
      - A placement 600 samples in the past at N = 256, 30 kHz, one vector every 3 cycles: GO at index 2022, the start of symbol 7, with PLACE_INDEX 1422. fi_loops announces placed symbols 0 to 3 at indexes 2034 to 2084 while the reader of fi_cpml works on old symbol 7, so the writer holds placed symbol 0 and three more are queued, all late. At index 2303 the ticket of symbol 7 enters the four-entry ticket FIFO of fi_cpml_final and waits about 80 cycles for its estimate. The late tickets of placed symbols 0, 1 and 2 follow 6 cycles apart, and the ticket of symbol 3 finds the FIFO full and is discarded. Symbol 3 never gets an estimate, the fi_cpml event count of its epoch in fi_ctrl stays at 1, and the fourth placement after it, which would reuse that epoch, waits for ever (PLACE_PENDING reads 1 until a flush or reset). The statement that fi_cpml turns every queued event into exactly one estimate (register section, Placement hold) no longer holds. The same happens after one placement at or before its first symbol while the last window before a slot boundary at which the FFT size shrank from 4096 to 256 is captured (GO at index 12752 with PLACE_INDEX 12802, old symbol 13 at 13252), and after placements 100 samples apart.
      - hang
      - Open. The ticket FIFO was sized for the two-entry event queue. It needs room for every ticket that can follow an estimate in progress, or events_room must also count the free tickets.
-     - none yet. The case was run on fi_loops, fi_fft_capture, fi_cpml and fi_ctrl_epoch in a simulation outside the suite, where ``a_ticket_room`` of the fi_cpml checker fires in all three cases and the placement stays held for 200,000 cycles.
+     - ``place_past`` in ``make test_top`` (the case above with four more placements, the last reusing the epoch, fails with ``a_ticket_room``, listed in the README known issues). The same simulation outside the suite, run on fi_loops, fi_fft_capture, fi_cpml and fi_ctrl_epoch, showed the other two cases, with ``a_ticket_room`` firing and the placement held for 200,000 cycles.
    * - CR11
      - A placement far ahead corrected by a second one, at N = 256 and one vector every 3 cycles: GO at index 2000 with PLACE_INDEX 102000, then GO at index 2300 with PLACE_INDEX 2500. The first event of the first placement stays at the head of the fi_fft queue and in the writer of fi_cpml until its window and region arrive at index 102000, because both units serve events in the order announced. The second timeline fills both queues behind it, fi_loops waits for room from index 3053, and every symbol of the current placement gets a page drop and a late estimate until index 109213, after about 390 events of catch-up. The offset can be up to 2^31 samples. The interface section on requests that meet says that the old timeline keeps at most the symbol whose start the sample index last reached and the next one, which does not hold here.
      - hang
      - Open. A placement could retire the queued events of earlier epochs whose window or region has not begun, each with a page drop and a late estimate, so that the counts of fi_ctrl still close.
-     - none yet. Shown in the same simulation outside the suite, which also loses four estimates as in CR10 after index 102000.
+     - ``place_correct`` in ``make test_top`` (the case above, fails, listed in the README known issues). The loss of four estimates as in CR10 after index 102000 was shown in the simulation outside the suite only.
    * - CR12
      - A stop, a smaller FFT size and a placement while the old windows run: N = 4096 with backoff 0 at one vector every 2 cycles, TL_STOP at index 4555 (71 samples into symbol 2, after symbol 3 was announced), N = 256 with backoff 4 made active at once because the timeline is stopped, then GO at index 4571 with PLACE_INDEX 4670. The two old windows keep fi_fft capturing until index 13251, the queue fills, and fi_loops waits for room from index 5219 to 13254 apart from two short breaks. It then catches up at one event per 27 vectors. Slot 11 symbols 5, 6 and 7, whose windows start at 13460, 13734 and 14008, after every earlier window, are announced at 14017, 14044 and 14071 and dropped, although the interface section on requests that meet gives each such symbol a page. The list of waiting cases in the front-end numerics (Event queues) lacks a placement after a stop with a smaller FFT size, and after any wait the symbols whose windows start during the catch-up are lost, not only those whose windows have passed.
      - documentation

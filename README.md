@@ -146,6 +146,7 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 Features, targets and tests that are not finished, each with its reason.
 
 - A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, a second placement before the events of the first have left, or a placement within two symbols of a boundary at which the FFT size shrank. No event is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
+- `place_past` and `place_correct` in `make test_top` fail. In `place_past` fi_cpml discards the ticket of a late estimate while four wait behind the estimate of the old symbol, so the fourth placement after it, which reuses its epoch, would stay pending (design review CR10, the run stops at `a_ticket_room`). In `place_correct` the first event of a placement 100,000 samples ahead stays in fi_cpml after a second placement, fi_loops waits for room, and the symbol at the second placement gets no page, estimate or m_eq output, so its jobs stay queued (CR11). The RTL that retires events of earlier placements fails both as well: `place_past` stops at `a_s_stable` of the fi_loops estimate queue (its input changed while stalled), and `place_correct` fails in the same way as before, because the abandoned event had already reached the writer of fi_cpml at the second GO.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) passes on the fi_pilot netlist but fails on the fi_ingress netlist with 120 of 206 checks wrong (the search peak indices are 7 to 9 samples late) and on the fi_cpml netlist with 102 wrong. The cause has not been found. The fi_ssb netlist did not build, and the other units were not run, because one build takes 37 to 51 minutes here.
 - `make gate_check` has run on the fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb, fi_pilot and fi_eq netlists only, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB. It cuts each netlist to the cone of its watched outputs with a script of its own (`dv/gate/gate_cone.py`) rather than with Yosys.
