@@ -46,7 +46,7 @@ The C++ side is in ``dv/model``.
    * - File
      - Contents
    * - ``wave_seq.cpp``
-     - Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS c_init, QAM mapping of TS 38.211
+     - Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS c_init, QAM mapping of TS 38.211 (clauses 5.2.1, 7.4.2.2, 7.4.2.3, 7.4.1.4, 7.4.1.1 and 5.1)
    * - ``wave_build.cpp``
      - Resource grids of SSB bursts and RS occasions in the descriptor's generic pattern form, OFDM modulation with the normal and long cyclic prefixes, the per-symbol carrier phase of TS 38.211 clause 5.4, a tapped-delay-line channel with an exponential power-delay profile and Jakes Doppler, AWGN, CFO, SCO and fractional delay, clipping bursts and 16-bit quantization
    * - ``model_ingress.cpp``, ``model_front.cpp``, ``model_search.cpp``
@@ -567,6 +567,8 @@ Results
 On the last run of every test in ``dv/tb/TESTS`` other than the two epoch tests, all pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -52.0 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
 
 ``epoch_wrap`` and ``epoch_pending_flush`` are not in that run. Against the RTL before the placement hold both fail as expected. That RTL takes the fourth placement at once, PLACE_PENDING reads 0, and in the TRS round the pilot CFO and first-path timing of the first placement reach fi_loops after the fourth placement and are counted in word 7 of its LOOPS records. m_eq, the RS, EQ and JOB records and the TL_POS reads after each take still agree with the model. Against the RTL with the placement hold both tests pass, and so do ``replace_jobs``, ``loops_replace``, ``flush_front``, ``flush_holdoff``, ``acq_ssb``, ``random_flush`` and ``reset_traffic``.
+
+``place_past`` and ``place_correct`` fail and are listed in ``dv/tb/KNOWN_FAILING``. ``place_past`` stops at ``a_s_stable`` of the fi_loops estimate queue about 1,000 cycles after the placement into the past, and ``place_correct`` gets no page, estimate or m_eq output after the second placement, with three jobs still queued at the end. ``place_past`` runs with the loops off because the model does not follow the cycle at which the reader of fi_cpml frees, which decides whether the fourth placed symbol gets a late estimate.
 
 ``place_cp_cr9`` and ``place_random`` pass (238 and 2,012 checks), every placed symbol with its page and CP estimate as in the model. Against the RTL with two-entry event queues in fi_fft and fi_cpml both fail, because fi_fft drops the event of the placed symbol when the GO falls in a CP before the FFT window (design review CR9), so its page never starts and the jobs of the placed slot are retired LATE with no output. ``place_random`` takes about 180 s of CPU, 14 of its 24 GOs in a CP. The model gives every symbol of a placement its page and CP estimate and does not follow a placed symbol whose FFT window or CP region overlaps those of the old timeline, so both tests place the symbol two or three after the GO on the waveform's own grid.
 
