@@ -169,6 +169,12 @@ Tests
    * - ``place_random``
      - Four rounds from reset, at 30 and 15 kHz in turn, each with six placements one slot apart. Each GO falls in the CP or the body of a symbol with even chance, uniform within it, and places the symbol two or three later, with the samples stopped at the GO and a random sample pace of 2.9 to 8 cycles between GOs. A PDSCH job reads the placed symbol and the rest of its slot, with its DMRS in the placed symbol or one or two later. The fifth and sixth placement of a round reuse an epoch. The checks are those of ``place_cp_cr9`` for every placement
      - CR9
+   * - ``place_past``
+     - N = 256 at 30 kHz and 3 cycles a sample, with the loops off. The samples are stopped at index 2022, the start of symbol 7 of slot 0, and the timeline is placed at index 1422, 600 samples in the past, so that the first four placed symbols get late estimates while the estimate of the old symbol 7 is on its way. Four more placements follow in slots 1 to 4, each two symbols ahead of its GO, and the last of them reuses the epoch of the placement into the past. Nothing of that epoch is left two slots after its last region, so PLACE_PENDING must read 0 at the first TL_POS read, 150 cycles after that GO. The checks of ``place_cp_cr9`` apply to the four later placements, with EST_METRIC not 0 so that the estimate of each placed symbol is not late
+     - CR10
+   * - ``place_correct``
+     - N = 256 at 30 kHz and 3 cycles a sample. The samples are stopped at index 2000 and the timeline is placed at index 102000, then stopped at index 2300 and placed at index 2500, symbol 8 of slot 0, with the jobs of ``place_cp_cr9`` on it. The symbol at index 2500 must get its page, RS record, m_eq data and an estimate that is not late (EST_METRIC not 0), and m_eq, every record, the front-end registers and the TL_POS reads equal the model
+     - CR11
    * - ``flush_clip``
      - A clipping burst from slot 0 into slot 1 and a flush under traffic inside it. CLIP0 to CLIP3, PWR0 to PWR3 (a 256-vector window), SV_INDEX and NCO_PHASE are compared with the model before the flush, after it and after a search over the SSB of slot 1, and the peak list, the SEARCH record, m_eq of the slot 0 job and its records as well. At least one vector must leave fi_ingress while the flush is high
      - CR6
@@ -561,6 +567,8 @@ Results
 On the last run of every test in ``dv/tb/TESTS`` other than the two epoch tests, all pass. They include the register tests with MEAS_LIMIT and the data-room refusal as cause 3, the front end and both loops bit for bit on their registers and eight-word LOOPS records, the loop fusion of CP estimates, pilot CFO and first-path timing through a frequency and a timing step, the pilot CFO across a frequency step inside its span and a placement that replaces a running timeline, flushes in the cycle of a page start, a slot boundary and a slip, clip counts, power windows and the search across a flush, every RS record, m_eq for ranks 1 to 4 in all three equalizer modes and both DMRS types at every FFT size up to 4,096 points, m_meas held off or trickling through two slots of jobs, the SSB jobs and the acquisition flow up to a PDSCH job on the acquired timeline, the constrained-random seeds with their loops running and their front end compared exactly, and the design-review cases. ``loops_fading`` measures a residual CFO of at most 130 Hz (0.43% of the spacing) over the second half of its run. ``throughput_4096`` meets the 120 us bound at 38,719 cycles. ``latency_dmrs3`` records 51,433 cycles against the same bound, which it cannot meet (design review DR2). ``make evm_floor`` gives a worst EVM of -52.0 dB on the bit-true model (N = 4096, rank 4, MMSE-IRC).
 
 ``epoch_wrap`` and ``epoch_pending_flush`` are not in that run. Against the RTL before the placement hold both fail as expected. That RTL takes the fourth placement at once, PLACE_PENDING reads 0, and in the TRS round the pilot CFO and first-path timing of the first placement reach fi_loops after the fourth placement and are counted in word 7 of its LOOPS records. m_eq, the RS, EQ and JOB records and the TL_POS reads after each take still agree with the model. Against the RTL with the placement hold both tests pass, and so do ``replace_jobs``, ``loops_replace``, ``flush_front``, ``flush_holdoff``, ``acq_ssb``, ``random_flush`` and ``reset_traffic``.
+
+``place_past`` and ``place_correct`` fail and are listed in ``dv/tb/KNOWN_FAILING``. ``place_past`` stops at ``a_s_stable`` of the fi_loops estimate queue about 1,000 cycles after the placement into the past, and ``place_correct`` gets no page, estimate or m_eq output after the second placement, with three jobs still queued at the end. ``place_past`` runs with the loops off because the model does not follow the cycle at which the reader of fi_cpml frees, which decides whether the fourth placed symbol gets a late estimate.
 
 ``place_cp_cr9`` and ``place_random`` pass (238 and 2,012 checks), every placed symbol with its page and CP estimate as in the model. Against the RTL with two-entry event queues in fi_fft and fi_cpml both fail, because fi_fft drops the event of the placed symbol when the GO falls in a CP before the FFT window (design review CR9), so its page never starts and the jobs of the placed slot are retired LATE with no output. ``place_random`` takes about 180 s of CPU, 14 of its 24 GOs in a CP. The model gives every symbol of a placement its page and CP estimate and does not follow a placed symbol whose FFT window or CP region overlaps those of the old timeline, so both tests place the symbol two or three after the GO on the waveform's own grid.
 
