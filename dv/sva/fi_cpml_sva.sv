@@ -36,7 +36,7 @@ module fi_cpml_sva (
 
   a_ticket_room :
   assert property (@(posedge aclk) disable iff (!aresetn || flush) ticket_push |-> ticket_ready)
-  else $error("fi_cpml: ticket queue overflow");
+  else $error("fi_cpml: ticket discarded");
 
   // estimates are single pulses and the gate follows the metric
   a_est_pulse :

@@ -120,18 +120,31 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ctrl | 125,016 | 16,583 | 12,699 | 12 | +368.4 |
 | fi_irx, linked | 3,812,923 | 1,364,980 | 302,825 | 1,827 | +248.1 (+656.0 between units) |
 
-fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized on the current RTL, one unit at a time. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells and +248.1 ps before the placement hold, and fi_ls 420,228 cells before the placement hold. The fi_ctrl path with the least slack runs from the input page_start_slot into the commit amount of u_jobs, and that of fi_ls from the input row_sc to the output row_ready, both through the input or output delay of the constraint file. fi_fft and fi_cpml were not synthesized again, because their RTL was still changing. fi_fft was measured before the placement hold, with a two-entry event queue, and fi_cpml before its event queue grew from two to four entries with a room signal to fi_loops (91,116 cells with its lost-event report, which that change removed again). fi_tinterp was synthesized again on the current RTL and gave the same cells, area, flops and macros, but its timing step was stopped from outside the run, so its slack comes from an earlier revision, whose own RTL was the same. fi_eq was measured on the current RTL. Its run on this revision (`make synth UNIT=fi_eq SYNTH_JOBS=2`, about 1 h 45 min) had not finished when the revision was committed. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier figures of fi_eq, fi_loops, fi_ctrl and fi_ls. fi_search had 501,338 cells before its redesign.
+fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized on the current RTL, one unit at a time. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells and +248.1 ps before the placement hold, and fi_ls 420,228 cells before the placement hold. The fi_ctrl path with the least slack runs from the input page_start_slot into the commit amount of u_jobs, and that of fi_ls from the input row_sc to the output row_ready, both through the input or output delay of the constraint file. fi_fft and fi_cpml were not synthesized again, because their RTL was still changing. fi_fft was measured before the placement hold, with a two-entry event queue, and fi_cpml before its event queue grew from two to four entries with a room signal to fi_loops and before its reader waited for ticket room (91,116 cells with its lost-event report, which that change removed again). fi_tinterp was synthesized again on the current RTL and gave the same cells, area, flops and macros, but its timing step was stopped from outside the run, so its slack comes from an earlier revision, whose own RTL was the same. fi_eq was measured on the current RTL. Its run on this revision (`make synth UNIT=fi_eq SYNTH_JOBS=2`, about 1 h 45 min) had not finished when the revision was committed. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier figures of fi_eq, fi_loops, fi_ctrl and fi_ls. fi_search had 501,338 cells before its redesign.
 
 ### Layout
 
-`make pnr` lays out the blocks of `syn/pnr_blocks.txt` one or two at a time (`PNR_PARALLEL`), every block from `syn/config.mk` and `syn/constraint.sdc`. The whole block has about 3.8 million cells in `make synth`, far above the 40,000 cells that the flow lays out in hours on these machines, so the list holds fi_pilot and fi_loops whole, one sub-module of every other unit (the one with its worst setup paths in `make synth` where that report existed, at a reduced size where its parameters allow) and two RAM banks with their macros. doc/implementation.rst gives the list, the paths that leave each block and the parts of each unit that are not laid out. A block passes with every net routed, no detailed-router violation and no negative setup or hold slack at WC and BC from extracted parasitics.
+`make pnr` lays out the blocks of `syn/pnr_blocks.txt` one or two at a time (`PNR_PARALLEL`), every block from `syn/config.mk` and `syn/constraint.sdc`. It runs unit by unit at reduced sizes because the whole block has about 3.8 million cells in `make synth`, far above the 40,000 cells that the flow lays out in hours on these machines. The list holds fi_pilot and fi_loops whole, one sub-module of every other unit (the one with its worst setup paths in `make synth` where that report existed, at a reduced size where its parameters allow) and two RAM banks with their macros at 512 words. doc/implementation.rst gives the list, the paths that leave each block, the attempts behind each result and the parts of each unit that are not laid out. A block passes with every net routed, no detailed-router violation and no negative setup or hold slack at WC and BC from extracted parasitics.
 
-| block | unit | cells | result |
-| --- | --- | --- | --- |
-| fi_pilot | fi_pilot | 17,959 (flow synthesis) | not finished: the first run was stopped by the kernel for lack of memory in detailed routing (5.1 GB peak, 310 violations at 50%), the second was still routing when this revision was committed |
-| fi_loops | fi_loops | 37,402 | not finished: stopped in global routing after 3 h 7 min for lack of time; after clock-tree synthesis, with estimated parasitics, +429.7 ps setup at WC and +0.07 ps hold at BC |
-| fi_search_peak | fi_search | 4,342 | not finished: stopped in detailed routing with 164 violations after three passes, to keep two layouts on the machine |
-| the other ten blocks | every other unit | 2,824 to 22,681 | not run |
+The figures below are from `make pnr` with `NUM_CORES=2`, two blocks at a time. Slack is given at WC and BC.
+
+| block | unit | cells | area (um2) | util. (%) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | router violations | run time | peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| fi_pilot | fi_pilot | 17,730 | 2,352 | 41.0 | +1,156.6 / +1,468.6 | +67.9 / +27.7 | 0 | 0 | 1 h 16 min | 11.1 GB |
+| fi_loops | fi_loops | not run (RTL changed, two earlier attempts, see below) | | | | | | | | |
+| fi_ingress_meas | fi_ingress | not run | | | | | | | | |
+| fi_search_peak | fi_search | 4,664 | 702 | 43.1 | +1,519.6 / +1,894.0 | +10.3 / +11.3 | 0 | 0 | 33 min | 2.1 GB |
+| fi_cpml_final | fi_cpml | 7,014 | 899 | 45.8 | +1,593.7 / +1,938.8 | +33.5 / +14.6 | 0 | 0 | 30 min | 2.5 GB |
+| fi_fft_twmul | fi_fft | not run | | | | | | | | |
+| fi_fft_bank | fi_fft | 2,651 | 3,068 | 16.2 | +1,525.3 / +1,778.1 | +67.5 / +25.5 | 0 | 0 | 27 min | 3.1 GB |
+| fi_ssb_sss | fi_ssb | not run | | | | | | | | |
+| fi_ls_cordic | fi_ls | not run | | | | | | | | |
+| fi_finterp_plan | fi_finterp | 6,103 | 754 | 41.2 | +1,049.6 / +1,518.3 | +20.4 / +13.2 | 0 | 0 | 36 min | 3.2 GB |
+| fi_tinterp_bank | fi_tinterp | failed in clock-tree synthesis (hold -275.6 ps, see below) | | | | | | | | |
+| fi_eq_qnorm | fi_eq | not finished (stopped in detailed routing, see below) | | | | | | | | |
+| fi_ctrl_commit | fi_ctrl | not finished (stopped in detailed routing, see below) | | | | | | | | |
+
+Five blocks pass. fi_tinterp_bank fails hold in clock-tree synthesis after two attempts (-370.1 ps, then -275.6 ps with the hold repair allowed as many buffers as instances), because its ports reach the macro pins with no register against the 20 ps minimum input delay. fi_eq_qnorm and fi_ctrl_commit met setup and hold after global routing, with parasitics estimated from the routes, and were stopped in detailed routing (3,499 and 4,063 violations left) to leave the machine to the netlist checks. fi_loops was not laid out on this revision because its RTL changed during the runs, and fi_ingress_meas, fi_fft_twmul, fi_ssb_sss and fi_ls_cordic were not run for lack of time. So fi_ingress, fi_loops, fi_ssb, fi_ls, fi_tinterp, fi_eq and fi_ctrl have no passing layout block on this revision.
 
 ## Release status
 
@@ -145,7 +158,10 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 
 Features, targets and tests that are not finished, each with its reason.
 
-- A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, a second placement before the events of the first have left, or a placement within two symbols of a boundary at which the FFT size shrank. No event is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). The top-level suite has no test of that case yet.
+- A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, or a placement within two symbols of a boundary at which the FFT size shrank. No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
+- `place_past` and `place_correct` in `make test_top` fail. In `place_past` (design review CR10) the ticket room of fi_cpml holds, but the run stops at `a_s_stable` of the fi_loops estimate queue, whose input word changes while it is stalled as the late estimates of the placement into the past arrive, so the fourth placement after it is never reached. In `place_correct` (CR11) the first event of a placement 100,000 samples ahead stays queued after the second placement, fi_loops waits for room, and the symbol at the second placement gets no page, estimate or m_eq output, so its jobs stay queued. The model keeps that event as well, because the retirement of earlier-placement events is not part of the specification.
+- A placement far ahead that is corrected by a second one before its first window keeps that event at the head of the fi_fft queue and in the fi_cpml writer until its window arrives, up to 2^31 samples later, and fi_loops waits for room meanwhile, so the current placement gets page drops and late estimates (design review CR11). A retirement of such events needs the C++ model to follow it first.
+- A stop, a change to a smaller FFT size and a placement while the old windows are still captured make fi_loops wait for room for thousands of cycles, and the symbols whose windows start during the catch-up are announced late and get page drops (design review CR12). The interface and front-end numerics documents do not yet describe this case.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) passes on the fi_pilot netlist but fails on the fi_ingress netlist with 120 of 206 checks wrong (the search peak indices are 7 to 9 samples late) and on the fi_cpml netlist with 102 wrong. The cause has not been found. The fi_ssb netlist did not build, and the other units were not run, because one build takes 37 to 51 minutes here.
 - `make gate_check` passes on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of the current RTL. It passed on the fi_cpml, fi_fft and fi_eq netlists of earlier revisions (fi_eq part by part, because its linked netlists do not build in Icarus within 4 GB) and was not run again on them, because fi_fft and fi_cpml were not synthesized again and the fi_eq synthesis had not finished. fi_loops, fi_ls, fi_finterp and fi_tinterp have no gate-level testbench.
@@ -162,8 +178,11 @@ Features, targets and tests that are not finished, each with its reason.
 - The bit-true model takes cycle-dependent outcomes from the block where it cannot predict them: where a flush falls and which vectors left fi_ingress during it, the order in which fi_loops takes CP estimates and pilot inputs (from irq_event), dropped pages, and the fi_ls order when a job waits for estimate entries. The random plans therefore keep the estimates of two neighbouring slots within the six entries, and waits are covered by `deadlock_two` only.
 - fi_search uses register-file macros with padded depth for its half-band taps (7,168 declared bits each, 3,584 used in all), so that the RAM wrapper does not build them from flops. The overrun rule (no drop while at most n + 3 decimated samples arrive in any n x 44 cycles) is covered by one burst test, not by a proof.
 - fi_ingress does not reset its `pwr` output register. PWR0 to PWR3 read zero after reset because fi_ctrl captures the value with `pwr_valid`.
-- The page-release check of fi_ctrl (`dv/sva/fi_ctrl_reader_sva.sv`) runs in simulation only, not in a formal task. The fi_ctrl proofs are bounded except the invariants, on two jobs (doc/formal.rst).
+- The page-release check of fi_ctrl (`dv/sva/fi_ctrl_reader_sva.sv`) runs in simulation only, not in a formal task. The fi_ctrl proofs are bounded except for the invariants and the dispatch progress, on two jobs (doc/formal.rst).
+- Three questions on the specification are open in dv/tb/FAILURES.md besides entry 5: the sign of the CORDIC angle in the mean-delay rule (entry 2, model and RTL agree on signed), the reset values of the ACT_* registers (entry 3) and whether reserved descriptor bits read back (entry 4). The tests compare only what the specification states.
+- The formal harnesses leave out slot renumbering that repeats a slot number while its jobs are active, placement with jobs queued and the fi_ctrl register path. The remaining fi_fft paths, the arithmetic units and the queues of fi_eq and fi_tinterp are covered by simulation only (doc/formal.rst).
+- No unit was synthesized with `EFFORT=full`.
 - fi_ssb averages the PBCH channel over the DMRS of symbols 1 and 3 only and assumes the residual CFO was removed before the job.
 - fi_fft needs up to 3,813 cycles to drain after a change from 4096 to 256 points.
-- The unit models in `dv/unit` are written by the unit's designer from its numerics document, so the independent check is the top-level C++ model.
+- The unit models in `dv/unit` follow the numerics document of their unit and are not independent of its design, so the independent check is the top-level C++ model.
 - Comb spacing 4 with frequency cover codes is refused at commit, and double-symbol DMRS is limited to two estimates, because the descriptor holds four RS symbols of c_init.
