@@ -375,7 +375,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). fi_search had 501,338 cells before its redesign. The lines of fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were measured on the current RTL, one unit at a time on a machine shared with layout runs. Those runs took 112 s (fi_loops), 901 s (fi_ctrl), 1,773 s (fi_ls), 1,749 s (fi_finterp), 239 s (fi_ingress), 530 s (fi_search), 453 s (fi_ssb) and 76 s (fi_pilot), at most 2.7 GB. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells before the placement hold and fi_ls 420,228 cells before the placement hold. The line of fi_eq was measured on the current RTL. The line of fi_cpml is from before its event queue grew to four entries with a room signal to fi_loops, and that of fi_fft from before the placement hold, with a two-entry event queue. Neither was run again, because their RTL was still changing. fi_tinterp was synthesized again on the current RTL (1,204 s) and gave the same cells, area, flops and macros, but its timing step was stopped from outside the run, so its slack comes from an earlier revision, whose own RTL was the same. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). fi_search had 501,338 cells before its redesign. The lines of fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were measured on the current RTL, one unit at a time on a machine shared with layout runs. Those runs took 112 s (fi_loops), 901 s (fi_ctrl), 1,773 s (fi_ls), 1,749 s (fi_finterp), 239 s (fi_ingress), 530 s (fi_search), 453 s (fi_ssb) and 76 s (fi_pilot), at most 2.7 GB. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells before the placement hold and fi_ls 420,228 cells before the placement hold. The line of fi_eq was measured on the current RTL, and its run on this revision (``make synth UNIT=fi_eq SYNTH_JOBS=2``) had not finished when the revision was committed. The line of fi_cpml is from before its event queue grew to four entries with a room signal to fi_loops and its reader waited for ticket room, and that of fi_fft from before the placement hold, with a two-entry event queue. Neither was run again, because their RTL was still changing. fi_tinterp was synthesized again on the current RTL (1,204 s) and gave the same cells, area, flops and macros, but its timing step was stopped from outside the run, so its slack comes from an earlier revision, whose own RTL was the same. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~
@@ -939,7 +939,7 @@ Which parts of each unit are not laid out:
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-The lines of fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl were run on the netlists of ``make synth UNIT=<unit>`` of the current RTL with the Yosys cut, one unit at a time (``make gate_check GATE_UNITS=<unit> GATE_NETLISTS=build/synth``). The lines of fi_cpml, fi_fft and fi_eq come from netlists of earlier revisions and the earlier cut. fi_fft and fi_cpml were not synthesized again because their RTL was still changing, and the fi_eq synthesis of the current RTL had not finished. fi_loops, fi_ls, fi_finterp and fi_tinterp have no gate-level testbench, so make gate_check fails them. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
+The lines of fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl were run on the netlists of ``make synth UNIT=<unit>`` of the current RTL with the Yosys cut, one unit at a time (``make gate_check GATE_UNITS=<unit> GATE_NETLISTS=build/synth``). The lines of fi_cpml, fi_fft and fi_eq come from netlists of earlier revisions and the earlier cut. fi_fft and fi_cpml were not synthesized again because their RTL was still changing, and the fi_eq synthesis of the current RTL had not finished. fi_loops, fi_ls, fi_finterp and fi_tinterp have no gate-level testbench, so make gate_check fails them. The fi_fft netlist in build/synth is from before the event queues, and its testbench now watches events_room, which that netlist lacks, so it was not checked. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
 
 .. list-table::
    :header-rows: 1
@@ -961,8 +961,8 @@ The lines of fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl were run on the
      - 154,943
      - 154,830
      - passed
-     - failed
-     - 33 s, 22 s, 1,583 MB
+     - not run
+     - 156 s, 32 s, 1,583 MB
    * - fi_cpml
      - 91,020
      - 80,186
