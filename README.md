@@ -152,7 +152,7 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 
 - `make pnr` has not passed on any block of this revision (see Layout above).
 - The netlist checks are not complete. `make gate_check` passes on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of this revision and has not run on the others of this revision, and `make gate_top` passes on fi_pilot and fails on fi_ingress and fi_cpml (see below).
-- The synthesis lines of fi_cpml, fi_fft and fi_tinterp and the linked design are not from the current RTL.
+- The synthesis lines of fi_cpml and fi_fft, the slack of fi_tinterp and the linked design are not from the current RTL, and the fi_eq run on it had not finished.
 
 ## Known issues
 
