@@ -103,7 +103,9 @@ Layout
 
 ``make pnr`` runs the stock OpenROAD flow on the blocks listed in syn/pnr_blocks.txt, every block from syn/config.mk and syn/constraint.sdc. The whole design is far above the 40,000 cells that the flow lays out in reasonable time. The list therefore holds every unit that the flow synthesizes to fewer than 40,000 cells, and for each larger unit the sub-module that holds its worst setup paths in ``make synth``, at its size in the design or at a size reduced by its parameters. Two blocks (fi_fft_bank and fi_tinterp_bank) hold RAM macros, so that macro placement, halos and the timing arcs of the macros are exercised.
 
-A line of the list gives the block name, the unit whose file list is read, the top module and any top-level parameters (``NAME=VALUE``) or defines (``-DNAME``). The parameters reach the flow through VERILOG_TOP_PARAMS. The block name becomes DESIGN_NICKNAME, so every block has its own work folder build/pnr/<block>/. A whole unit is listed with its own name as block and top module and runs with exactly the settings below.
+A line of the list gives the block name, the unit whose file list is read, the top module and any top-level parameters (``NAME=VALUE``), defines (``-DNAME``) or flow settings of that block alone (``@NAME=VALUE``). The parameters reach the flow through VERILOG_TOP_PARAMS. The block name becomes DESIGN_NICKNAME, so every block has its own work folder build/pnr/<block>/. A whole unit is listed with its own name as block and top module and runs with exactly the settings below.
+
+Three blocks carry flow settings of their own, and none of them touches the constraint file. fi_fft_bank is placed at 15% utilization, because its eight macros with their halos do not tile in the floorplan of 40%. fi_ctrl_commit is placed at 25%, because its 2,400 port pins need a die perimeter of 230 um. fi_fft_bank, fi_tinterp_bank and fi_eq_qnorm source syn/pnr_hold.tcl before clock-tree synthesis and global routing. Their ports reach macro pins or flops with no logic between, so every input bit needs its own hold padding once the clock tree adds its insertion delay, and the flow's repair stops at a buffer count of 20% of the instances, far short of that in a block made mostly of macros or of one register row. The script lets the repair add up to as many buffers as there are instances.
 
 .. list-table::
    :header-rows: 1
@@ -156,7 +158,9 @@ Gate-level check
 
 ``make gate_check`` simulates the netlist of each unit from make synth with the ASAP7 standard-cell models and the project's macro models in Icarus. Every flop starts at X and the data inputs stay X throughout. Valid inputs are low, ready inputs are high, and the configuration inputs (cfg_*) hold the reset values of their registers. Each testbench (dv/gate/tb_gate_<unit>.v) applies reset for 16 cycles and checks that the top-level ports the unit drives are idle. It then requires every watched output to be 0 or 1 in that reset cycle and in the 64 cycles after reset. The watched outputs are the valid and ready of every port, the interrupts and flags, and the state that fi_ctrl reads back through a register at any time. Data words and fields qualified by a valid are not watched. The target is outside CI.
 
-Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (408,351 cells) does not build within 4 GB. dv/gate/gate_cone.py therefore cuts each netlist to the cells in the fan-in cone of the watched outputs, through flops, macros and part boundaries back to the unit's inputs, and leaves the cells themselves unchanged. The walk also stops at flops more than 82 stages away from every watched output, because a value held there cannot reach a watched output within the 80 clock edges of a run. A cell outside the cut cannot change a watched output during the run, so the check gives the result of the whole netlist.
+Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (407,638 cells) does not build within 4 GB. Each netlist is therefore cut in Yosys (dv/gate/gate_cone.tcl) to the fan-in cone of the watched outputs. Yosys reads the slow-corner Liberty files of the cells and macros as boxes, for their pin directions, and for the own netlist of fi_eq also the part wrappers of dv/gate/fi_eq_parts.v. It then reads the unit netlist, selects the watched output ports, expands that selection with ``%ci*`` through cells, flops, macros and parts back to the unit's inputs, deletes every other cell and writes the netlist again with all its declarations. Yosys selects whole wires, so the cone is found on a copy with every port split into bits (splitnets -ports). Otherwise an output bus that the unit also reads would pull the drivers of all its bits into the cone. The cells in the cone are unchanged, and a cell outside it cannot reach a watched output, so the check gives the result of the whole netlist. The watched ports are the unit ports behind the ``watched`` and ``low_in_reset`` wires of the testbench, through its helper wires, so the testbench holds the only list of them. Reading a netlist of 400,000 cells takes Yosys about 3.5 GB, so the cut runs under a memory cap of its own.
+
+The cut was compared cell by cell with the netlist walk that it replaced, which in addition stopped at flops more than 82 stages from the watched outputs (the cut has no such limit). On the netlists of ``make synth UNIT=<unit>`` both keep the same watched ports and the same cells of fi_pilot (799 of 17,650), fi_ingress (9,583 of 62,094), fi_ctrl (91,226 of 125,016) and fi_fft (4,016 of 407,638, the netlist and testbench from before the event queues). Yosys took 6 s, 20 s, 59 s and 220 s for them and at most 4.0 GB. On fi_ssb the cut keeps 85,311 of 118,397 cells and the walk kept 84,960. The 351 cells more are all more than 82 flop stages from the watched outputs, so they cannot change the result of a run, and without its stage limit the walk keeps the same 85,311 cells.
 
 fi_eq is checked part by part. Linked with its ten parts, the cone of its watched outputs holds about a million cells (most of u_gram, u_wgt and u_load), and Icarus does not build it within 4 GB. Each part netlist (build/synth/fi_eq.<part>/netlist.v) therefore has its own testbench (dv/gate/tb_gate_eq_<part>.v) under the same rules, in which the inputs from the other parts are treated as ports (valids low, readies high, data X). The netlist of fi_eq's own logic runs the fi_eq testbench with the RTL of its parts, which dv/gate/fi_eq_parts.v wraps under the module names of the part netlists. A part is thus never checked against the gate-level outputs of its neighbours.
 
@@ -177,7 +181,9 @@ fi_eq is checked part by part. Linked with its ten parts, the cone of its watche
    * - ``GATE_CONE=0``
      - The whole netlist, without the cut
    * - ``GATE_MEM_GB``, ``GATE_TIMEOUT``
-     - Memory cap of every step (default 4) and time limit of a simulation (default 1,800 s)
+     - Memory cap of the Icarus build and run (default 4) and time limit of a simulation (default 1,800 s)
+   * - ``GATE_CONE_MEM_GB``
+     - Memory cap of the cut (default 6)
 
 Every run writes build/gate/<unit>/ (build/gate/fi_eq.<part>/ for a part, with .rtl or .no_reset appended for those runs), and prints the cells kept, the build and run times and the peak memory of each step.
 
@@ -326,11 +332,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 40
      - +1,259.2
    * - fi_loops
-     - 38,128
-     - 5,191
-     - 5,469
+     - 37,868
+     - 5,175
+     - 5,485
      - 0
-     - +1,111.7
+     - +1,076.7
    * - fi_fft
      - 408,351
      - 421,717
@@ -350,11 +356,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 0
      - +1,321.8
    * - fi_ls
-     - 420,228
-     - 65,269
+     - 419,433
+     - 65,205
      - 32,683
      - 76
-     - +790.7
+     - +767.9
    * - fi_finterp
      - 398,090
      - 52,955
@@ -368,11 +374,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 396
      - +994.0
    * - fi_ctrl
-     - 124,566
-     - 16,495
-     - 12,567
+     - 125,016
+     - 16,583
+     - 12,699
      - 12
-     - +248.1
+     - +368.4
    * - fi_eq
      - 1,500,030
      - 223,658
@@ -380,7 +386,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (248.1 ps). fi_search had 501,338 cells before its redesign. The lines of fi_search and fi_eq were measured on the current RTL, that of fi_cpml before its event queue grew to four entries with a room signal to fi_loops, that of fi_fft before its lost-event report (which that change removed again), and that of fi_loops before its report of the epochs of the loop inputs it holds, which adds 16 flops, and before it waited for room. The lines of fi_ctrl and fi_ls come from the revision before the placement hold, which adds about 80 flops of epoch tracking and 53 flops of requested placement to fi_ctrl and two ports and a clear of the kept RS symbol to fi_ls. fi_ingress, fi_ssb and fi_pilot were synthesized again on the current RTL and gave the same figures. The lines of fi_finterp and fi_tinterp come from an earlier revision, and their own RTL has not changed since. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). fi_search had 501,338 cells before its redesign. The lines of fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were measured on the current RTL, one unit at a time on a machine shared with layout runs. Those runs took 112 s (fi_loops), 901 s (fi_ctrl), 1,773 s (fi_ls), 1,749 s (fi_finterp), 239 s (fi_ingress), 530 s (fi_search), 453 s (fi_ssb) and 76 s (fi_pilot), at most 2.7 GB. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells before the placement hold and fi_ls 420,228 cells before the placement hold. The line of fi_eq was measured on the current RTL, and its run on this revision (``make synth UNIT=fi_eq SYNTH_JOBS=2``) had not finished when the revision was committed. The line of fi_cpml is from before its event queue grew to four entries with a room signal to fi_loops and its reader waited for ticket room, and that of fi_fft from before the placement hold, with a two-entry event queue. Neither was run again, because their RTL was still changing. fi_tinterp was synthesized again on the current RTL (1,204 s) and gave the same cells, area, flops and macros, but its timing step was stopped from outside the run, so its slack comes from an earlier revision, whose own RTL was the same. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~
@@ -664,9 +670,9 @@ The blocks of syn/pnr_blocks.txt are listed below with the cells of the flow's o
      - Twiddle multiplier of the second SDF stage, from the RTL structure
    * - fi_fft_bank
      - fi_fft
-     - fi_ram_sp, WIDTH 128, DEPTH 3276, ADDR_W 12
-     - 2,824
-     - One bank of the page ring, 52 fakeram7_256x32
+     - fi_ram_sp, WIDTH 128, DEPTH 512, ADDR_W 12
+     - 300
+     - One bank of the page ring at 512 of its 3,276 words, 8 fakeram7_256x32 in two rows
    * - fi_ssb_sss
      - fi_ssb
      - fi_ssb_sss
@@ -684,9 +690,9 @@ The blocks of syn/pnr_blocks.txt are listed below with the cells of the flow's o
      - Phase plan with its phasor, from the RTL structure
    * - fi_tinterp_bank
      - fi_tinterp
-     - fi_ram_sp, WIDTH 512, DEPTH 3276, ADDR_W 12
-     - 10,989
-     - One entry of the row store (u_rows), 26 fakeram7_256x256, from the RTL structure
+     - fi_ram_sp, WIDTH 512, DEPTH 512, ADDR_W 12
+     - 1,150
+     - One entry of the row store (u_rows) at 512 of its 3,276 words, 4 fakeram7_256x256, from the RTL structure
    * - fi_eq_qnorm
      - fi_eq
      - fi_eq_bnorm, N 16, W 36, TRUNC 0
@@ -729,7 +735,7 @@ The table below names for each block the paths that leave it. The input or outpu
    * - fi_ctrl_commit
      - Every path, from input to output. The constraint file leaves 1,666.8 ps for its logic, while the path of the unit, from the input page_drop_slot to commit_amount_reg, has 2,222.4 ps less the setup time of the flop.
 
-Results of ``make pnr`` with ``NUM_CORES=4`` follow. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. No block has finished on this revision. The first layout of fi_pilot was stopped by the memory limit of the machine in detailed routing, and fi_search_peak was stopped in detailed routing with 164 violations left after three of the router's iterations, so that no more than two layouts ran at once. fi_loops was stopped in global routing after 3 h 7 min for lack of time. After clock-tree synthesis, with parasitics estimated from placement, it had +429.7 ps setup slack at WC and +0.07 ps hold slack at BC. A second layout of fi_pilot was still routing when this revision was committed. On an earlier revision, before the numerology conversion states were added, fi_loops passed with 20,845 cells, +770.2 ps setup and +24.2 ps hold slack at the worst corner, in 2 h 8 min on 3 threads and 6.4 GB.
+Results of ``make pnr`` with ``NUM_CORES=2`` and two blocks at a time follow, on the revisions given below the table. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. Five blocks pass: fi_pilot, fi_search_peak, fi_cpml_final, fi_fft_bank and fi_finterp_plan. fi_eq_qnorm and fi_ctrl_commit were stopped in detailed routing to leave the machine to the netlist checks, fi_tinterp_bank fails hold in clock-tree synthesis, and five blocks were not run for lack of time.
 
 .. list-table::
    :header-rows: 1
@@ -750,20 +756,20 @@ Results of ``make pnr`` with ``NUM_CORES=4`` follow. Cells are those of the fina
      - Peak memory
    * - fi_pilot
      - fi_pilot
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 17,730
+     - 2,352
+     - 41.0
+     - +1,156.6
+     - +67.9
+     - +1,468.6
+     - +27.7
+     - 0
+     - 0
+     - 1 h 16 min
+     - 11.1 GB
    * - fi_loops
      - fi_loops
-     - not finished
+     - not run (RTL changed, two earlier attempts, see below)
      -
      -
      -
@@ -789,30 +795,30 @@ Results of ``make pnr`` with ``NUM_CORES=4`` follow. Cells are those of the fina
      -
    * - fi_search_peak
      - fi_search
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 4,664
+     - 702
+     - 43.1
+     - +1,519.6
+     - +10.3
+     - +1,894.0
+     - +11.3
+     - 0
+     - 0
+     - 33 min
+     - 2.1 GB
    * - fi_cpml_final
      - fi_cpml
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 7,014
+     - 899
+     - 45.8
+     - +1,593.7
+     - +33.5
+     - +1,938.8
+     - +14.6
+     - 0
+     - 0
+     - 30 min
+     - 2.5 GB
    * - fi_fft_twmul
      - fi_fft
      - not run
@@ -828,17 +834,17 @@ Results of ``make pnr`` with ``NUM_CORES=4`` follow. Cells are those of the fina
      -
    * - fi_fft_bank
      - fi_fft
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 2,651
+     - 3,068
+     - 16.2
+     - +1,525.3
+     - +67.5
+     - +1,778.1
+     - +25.5
+     - 0
+     - 0
+     - 27 min
+     - 3.1 GB
    * - fi_ssb_sss
      - fi_ssb
      - not run
@@ -867,20 +873,20 @@ Results of ``make pnr`` with ``NUM_CORES=4`` follow. Cells are those of the fina
      -
    * - fi_finterp_plan
      - fi_finterp
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 6,103
+     - 754
+     - 41.2
+     - +1,049.6
+     - +20.4
+     - +1,518.3
+     - +13.2
+     - 0
+     - 0
+     - 36 min
+     - 3.2 GB
    * - fi_tinterp_bank
      - fi_tinterp
-     - not run
+     - failed in clock-tree synthesis (hold -275.6 ps, see below)
      -
      -
      -
@@ -893,7 +899,7 @@ Results of ``make pnr`` with ``NUM_CORES=4`` follow. Cells are those of the fina
      -
    * - fi_eq_qnorm
      - fi_eq
-     - not run
+     - not finished (stopped in detailed routing, see below)
      -
      -
      -
@@ -906,7 +912,7 @@ Results of ``make pnr`` with ``NUM_CORES=4`` follow. Cells are those of the fina
      -
    * - fi_ctrl_commit
      - fi_ctrl
-     - not run
+     - not finished (stopped in detailed routing, see below)
      -
      -
      -
@@ -918,12 +924,33 @@ Results of ``make pnr`` with ``NUM_CORES=4`` follow. Cells are those of the fina
      -
      -
 
-fi_pilot and fi_loops are laid out whole. Of fi_ingress, u_align, u_nco and the logic of fi_ingress itself were not laid out. Of fi_search, u_mix, the half-band filters (u_hb), u_sat, u_corr, u_norm and the logic of fi_search itself were not laid out. Of fi_cpml, u_corr, u_search and the logic of fi_cpml itself were not laid out. Of fi_fft, u_capture, u_inbuf, u_output, u_hdr, the SDF stages apart from one twiddle multiplier and the page ring apart from one bank were not laid out. Of fi_ssb, u_rd, u_ls, u_cmac, u_eq, u_out, u_gold and the logic of fi_ssb itself were not laid out. Of fi_ls, only the CORDIC of u_tail.u_meas was laid out, and u_setup, u_front, u_corr, u_resid, the rest of u_tail and the three FIFOs were not. Of fi_finterp, u_filter and the logic of fi_finterp itself were not laid out. Of fi_tinterp, the interpolation logic, the other five entries of the row store and the six covariance stores (u_cov) were not laid out. Of fi_eq, every part was left out except the normalizer u_load.u_qnorm, and that at half its size. Of fi_ctrl, every part was left out except the commit decision u_jobs.u_commit.
+Each block was run from the syn/ files of main at the time it started. The blocks that pass were laid out on three revisions (00a0838 for fi_pilot, fi_search_peak and fi_cpml_final, fc42bc0 for fi_fft_bank, 751138a for fi_finterp_plan), and the files of their top modules and sub-modules have not changed since, except that fi_cpml_final has gained one output port (the count of its ticket FIFO, which it already kept). fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
+
+The RAM bank blocks were first laid out at the size of the design. The fi_fft page-ring bank at 3,276 words (52 fakeram7_256x32) failed in clock-tree synthesis. Its input ports reach the macro pins with no register, and after the clock tree the hold repair stopped at the flow's buffer limit with -506.8 ps at a macro write-data pin (2,084 endpoints, 1,531 buffers, an average clock sink wire of 334 um). Both banks were then reduced to 512 words. At 40% utilization the eight macros of fi_fft_bank did not tile (MPL-0003), so it is placed at 15%. With the flow's buffer limit it failed hold by -152.5 ps, and with syn/pnr_hold.tcl it passes with 2,002 hold buffers. fi_tinterp_bank (4 fakeram7_256x256) failed hold by -370.1 ps at a macro write-enable pin with the flow's limit and by -275.6 ps with syn/pnr_hold.tcl (5,275 buffers), both in clock-tree synthesis. In the unit, both banks are fed from flops on the same clock tree, so these hold paths are those of the block's ports against the 20 ps minimum input delay of the constraint file.
+
+fi_eq_qnorm failed hold in clock-tree synthesis by -84.4 ps with the flow's buffer limit, because its 576 data inputs reach flops directly. With syn/pnr_hold.tcl the repair met hold with 3,963 buffers (24.8% more area), and global routing left +1,394.5 ps of setup slack at WC. Detailed routing was stopped after 40 minutes with 3,499 violations in its second iteration. fi_ctrl_commit failed pin placement at 40% (2,400 pins on a 193 um perimeter) and is placed at 25%. Its global routing left +161.8 ps of setup slack at WC, and detailed routing was stopped after 23 minutes with 4,063 violations after its first iteration.
+
+fi_loops was not laid out on this revision, because its RTL changed twice during the layout runs (the report of held loop inputs and the event room). Its last two layouts were on earlier revisions. One passed with 20,845 cells, +770.2 ps setup and +24.2 ps hold slack at the worst corner, in 2 h 8 min on 3 threads and 6.4 GB, before the numerology conversion states were added. The other was stopped in global routing after 3 h 7 min, with +429.7 ps setup slack at WC and +0.07 ps hold slack at BC after clock-tree synthesis. fi_ingress_meas, fi_fft_twmul, fi_ssb_sss and fi_ls_cordic were not run.
+
+Which parts of each unit are not laid out:
+
+- fi_ingress: the whole unit, because fi_ingress_meas was not run.
+- fi_search: u_mix, the half-band filters (u_hb), u_sat, u_corr, u_norm and the logic of fi_search itself. The peak list u_peak passes.
+- fi_cpml: u_corr, u_search and the logic of fi_cpml itself. The final stage u_final passes.
+- fi_loops: the whole unit on this revision.
+- fi_fft: u_capture, u_inbuf, u_output, u_hdr, the SDF stages and the page ring apart from one bank, which passes at 512 of its 3,276 words.
+- fi_ssb: the whole unit, because fi_ssb_sss was not run.
+- fi_pilot: nothing, the whole unit passes.
+- fi_ls: the whole unit, because fi_ls_cordic was not run.
+- fi_finterp: u_filter and the logic of fi_finterp itself. The phase plan u_plan passes.
+- fi_tinterp: the whole unit, because its bank block fails hold.
+- fi_eq: the whole unit, because fi_eq_qnorm (its normalizer u_load.u_qnorm at half its size) did not finish routing.
+- fi_ctrl: the whole unit, because fi_ctrl_commit (the commit decision u_jobs.u_commit) did not finish routing.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<unit>`` of the current RTL. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
+The lines of fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl were run on the netlists of ``make synth UNIT=<unit>`` of the current RTL with the Yosys cut, one unit at a time (``make gate_check GATE_UNITS=<unit> GATE_NETLISTS=build/synth``). The lines of fi_cpml, fi_fft and fi_eq come from netlists of earlier revisions and the earlier cut. fi_fft and fi_cpml were not synthesized again because their RTL was still changing, and the fi_eq synthesis of the current RTL had not finished. fi_loops, fi_ls, fi_finterp and fi_tinterp have no gate-level testbench, so make gate_check fails them. The fi_fft netlist in build/synth is from before the event queues, and its testbench now watches events_room, which that netlist lacks, so it was not checked. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
 
 .. list-table::
    :header-rows: 1
@@ -940,13 +967,13 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
      - 9,583
      - passed
      - failed
-     - 6 s, 1 s, 139 MB
+     - 20 s, 1 s, 608 MB
    * - fi_search
      - 154,943
      - 154,830
      - passed
-     - failed
-     - 33 s, 22 s, 1,583 MB
+     - not run
+     - 156 s, 32 s, 1,583 MB
    * - fi_cpml
      - 91,020
      - 80,186
@@ -961,16 +988,22 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
      - 21 s, 1 s, 453 MB
    * - fi_ssb
      - 118,397
-     - 84,960
+     - 85,311
      - passed
-     - failed
-     - 25 s, 14 s, 896 MB
+     - not run
+     - 229 s, 14 s, 1,139 MB
    * - fi_pilot
      - 17,650
      - 799
      - passed
      - failed
-     - 2 s, 0 s, 42 MB
+     - 7 s, 0 s, 190 MB
+   * - fi_ctrl
+     - 125,016
+     - 91,226
+     - passed
+     - not run
+     - 76 s, 12 s, 1,262 MB
    * - fi_eq, own logic
      - 48
      - 48
@@ -1040,7 +1073,7 @@ Each line was run with ``make gate_check`` on the netlist of ``make synth UNIT=<
 
 The fi_cpml and fi_fft results below come from netlists with event_lost_valid, a pulse that is low after reset, where the testbenches now watch events_room, which is high after reset. They were not run again after that change.
 
-The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (14 s, 12 s, 952 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) pass as well with ``GATE_CONE=0``. Without reset, the testbench of every unit reports an unknown watched output in every checked cycle. The watched outputs of most fi_eq parts come from valid pipelines that the low input valid fills within a few dozen cycles, so without reset they are unknown in fewer cycles (u_gram 3, u_wgt 9, u_load 38 and u_fac 45 of the 65). Those of u_apply are known after the 16 reset cycles even without reset, so its check does not depend on reset. The fi_fft line comes from the netlist of the revision before fi_fft gained event_lost_valid, checked without that output. The timing step of that synthesis run was killed after the netlist had been written, and the complete netlist was checked.
+The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (14 s, 12 s, 952 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) passed as well with ``GATE_CONE=0`` on earlier netlists. Without reset (``GATE_NO_RESET=1``), the testbench of every unit run reports an unknown watched output in every checked cycle. On the current netlists the run without reset was repeated for fi_pilot and fi_ingress only, for lack of time. The watched outputs of most fi_eq parts come from valid pipelines that the low input valid fills within a few dozen cycles, so without reset they are unknown in fewer cycles (u_gram 3, u_wgt 9, u_load 38 and u_fac 45 of the 65). Those of u_apply are known after the 16 reset cycles even without reset, so its check does not depend on reset. The fi_fft line comes from the netlist of the revision before fi_fft gained event_lost_valid, checked without that output. The timing step of that synthesis run was killed after the netlist had been written, and the complete netlist was checked.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~

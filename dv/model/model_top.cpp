@@ -539,9 +539,10 @@ void Top::run(int vectors) {
       std::vector<int> list = Chest::entry_list(job, l);
       std::vector<const Entry*> ents;
       bool failed = pages[it->second].dropped;
+      // an entry whose RS symbol never had a page was never made
       for (int k : list) {
         ents.push_back(&entries[j][k]);
-        failed = failed || entries[j][k].failed;
+        failed = failed || entries[j][k].failed || !est_done[j][k];
       }
       bool isrs = (job.rs_mask >> l) & 1;
       Packet pk;
