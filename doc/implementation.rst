@@ -1078,7 +1078,26 @@ The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (14 s, 12 s, 952 M
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a make synth run of this revision. The machine was shared with other builds and layout runs at a load average of 20 to 30 on eight cores, so the wall times depend on that load, and the CPU times are listed as well. The RTL build of the same testbench took 404 s on a less loaded machine, and gate_smoke takes 40 to 60 s of CPU time on the RTL. Every run needed less than 0.03 GB.
+With the cell models written from the Liberty functions, ``make gate_top GATE_UNIT=fi_ingress JOBS=2`` on the fi_ingress netlist of this revision passes, every output equal to the model, while the machine also ran ``.ci/run``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 11 17 12 17 31
+
+   * - Unit
+     - Netlist cells
+     - Build, wall
+     - Build peak memory
+     - Run, wall
+     - Result
+   * - fi_ingress
+     - 62,094
+     - 883 s
+     - 1.74 GB
+     - 69 s
+     - passes, 209 checks
+
+The runs below used the platform's UDP-based cell models and are kept for the record. Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a make synth run of this revision. The machine was shared with other builds and layout runs at a load average of 20 to 30 on eight cores, so the wall times depend on that load, and the CPU times are listed as well. The RTL build of the same testbench took 404 s on a less loaded machine, and gate_smoke takes 40 to 60 s of CPU time on the RTL. Every run needed less than 0.03 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1115,7 +1134,7 @@ Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a mak
      - not run
      - the build failed
 
-The netlist of fi_pilot passes, with every output equal to the model. The netlists of fi_ingress and fi_cpml fail, and the cause has not been found. The fi_ssb build failed, and the other units were not run. The CPU times of these three builds were not recorded.
+The netlist of fi_pilot passes, with every output equal to the model. The netlists of fi_ingress and fi_cpml fail, because of the platform's cell models under Verilator, as the equivalence check and the side-by-side run below show. The fi_ssb build failed, and the other units were not run. The CPU times of these three builds were not recorded.
 
 Equivalence check
 ~~~~~~~~~~~~~~~~~
@@ -1127,4 +1146,4 @@ The fi_ingress netlist was then simulated beside its RTL in Verilator, unit alon
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. No layout block has finished make pnr on the current revision, and only fi_loops has been laid out on an earlier one, so the routed timing and the hold slack of every unit are not known. Even when every block passes, the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named under Layout. No unit was synthesized with ``EFFORT=full``. The gate-level check from X has been run on fi_ingress, fi_search, fi_cpml, fi_fft, fi_ssb, fi_pilot and fi_eq only. The top-level test on unit netlists passes on fi_pilot, fails on fi_ingress and fi_cpml, and has not been run on the other units.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only five layout blocks pass make pnr (see Layout), so the routed timing and the hold slack of most units are not known. Even when every block passes, the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named under Layout. No unit was synthesized with ``EFFORT=full``. The gate-level check from X has been run on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of this revision, and on the fi_cpml, fi_fft and fi_eq netlists of earlier revisions. The top-level test on unit netlists passes on fi_ingress with the cell models written from the Liberty functions, passed on fi_pilot with the platform's models, and has not been run on the other units with the new models.
