@@ -92,13 +92,13 @@ Each figure names the make target that measured it.
 
 | check | last result | requirement | measured by |
 | --- | --- | --- | --- |
-| tests | 5,144 checks passed, 0 failed, all 88 top-level tests pass | every test passes | `make test` |
+| tests | 5,230 checks passed, 0 failed; 98 of the 100 top-level tests pass, `place_past` and `place_correct` fail and are listed in `dv/tb/KNOWN_FAILING` | every test passes | `make test` |
 | RTL line and branch coverage of the unit tests | 98.9% of lines, 98.9% of branches (exclusions with their reasons in `dv/coverage/exclusions.txt`) | 90% | `make coverage` |
-| formal proofs and their SVA builds | 20 passed, 0 failed | | `make formal` |
+| formal proofs and their SVA builds | 27 passed, 0 failed | | `make formal` |
 | mutants | 27 killed, 2 proved equivalent (M06, M26), 1 waived (M19, proved at a reduced size) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
-| cover points of the test plan | 170 of 170 bins hit (before the placement hold was merged) | every bin | `make cover_top` |
+| cover points of the test plan | 173 of 173 bins hit | every bin | `make cover_top` |
 
-The tests, coverage and formal rows are from the last complete `.ci/run` on a clean clone with an empty home folder (37 minutes on eight cores), on the revision before the placement hold, the fi_eq fold and the new directed tests. On this revision `.ci/run` was started on a clean clone with an empty home folder on a machine shared with synthesis and layout runs, and had not finished when the revision was committed. Its unit tests had passed (lib 44, front 22, fft 50, ssb 37, chest 84, eq 42, ctrl 4,689 and pymodel 138 checks, 0 failed), 66 of the top-level tests had passed and none had failed, `epoch_wrap` and `epoch_pending_flush` among them, and the remaining top-level tests, mutants, coverage, formal and cover points had not yet run. The new top-level tests (`flush_streaming`, `reset_queued`, `pbch_holdoff`, `kernel_one_prb`, `bundle_carrier`, `epoch_wrap`, `epoch_pending_flush`, `gate_smoke`) passed when run alone. The cover-point row was measured before the placement hold was merged, and the mutant row comes from a run of `make mutants` alone with two jobs, before M32 left the table with its line and M40 was drawn (M40 is killed by `test_front`).
+Every row is from one `.ci/run` on a clean clone of revision 75f9cd0 with an empty home folder, which passed in 31 minutes on eight cores. Later revisions change only the README and doc/implementation.rst. The compiler cache of that run was seeded from an earlier run of the same tree that was stopped in its tests, and a synthesis and a gate-level build ran beside it at low priority, so the time is not that of a run from an empty cache on an idle machine.
 
 ### Synthesis
 
