@@ -386,7 +386,7 @@ The points above are reached by construction of the tests. The covergroups of ``
 
 ``make cover_top`` builds ``build/top_cover`` with ``--coverage-user``, runs the random seeds and the directed tests that reach the other bins (each writes its own data file), merges them with ``verilator_coverage`` and reports the bins hit with ``dv/tb/cover_report.py``. The target fails when the merged file is missing, cannot be parsed or holds no covergroup bins. A test that fails still counts, and one stopped by an assertion writes no data. ``.ci/run`` runs it last and prints the bins hit and missed.
 
-On the fixed seeds of ``dv/tb/TESTS``, ``make cover_top`` hits all 170 bins. Six bins are reached only by directed tests, because random traffic seldom meets them: a flush while m_eq takes beats (``flush_streaming``), a reset with jobs queued and no output (``reset_queued``), m_pbch held off for 256 cycles or more and for 16 to 255 cycles (``pbch_holdoff``), the cubic kernel on one PRB (``kernel_one_prb``) and 16-PRB bundles over the whole carrier (``bundle_carrier``). The run took 483 s with two jobs on a built binary.
+On the fixed seeds of ``dv/tb/TESTS``, ``make cover_top`` hits all 173 bins. Six bins are reached only by directed tests, because random traffic seldom meets them: a flush while m_eq takes beats (``flush_streaming``), a reset with jobs queued and no output (``reset_queued``), m_pbch held off for 256 cycles or more and for 16 to 255 cycles (``pbch_holdoff``), the cubic kernel on one PRB (``kernel_one_prb``) and 16-PRB bundles over the whole carrier (``bundle_carrier``). The run took 483 s with two jobs on a built binary.
 
 Targets
 -------
