@@ -1078,7 +1078,7 @@ The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (14 s, 12 s, 952 M
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With the cell models written from the Liberty functions, ``make gate_top GATE_UNIT=fi_ingress JOBS=2`` on the fi_ingress netlist of this revision passes, every output equal to the model, while the machine also ran ``.ci/run``.
+With the cell models written from the Liberty functions, ``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the fi_ingress and fi_cpml netlists of this revision, every output equal to the model, while the machine also ran ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -1095,6 +1095,12 @@ With the cell models written from the Liberty functions, ``make gate_top GATE_UN
      - 883 s
      - 1.74 GB
      - 69 s
+     - passes, 209 checks
+   * - fi_cpml
+     - 91,628
+     - 798 s
+     - 2.39 GB
+     - 50 s
      - passes, 209 checks
 
 The runs below used the platform's UDP-based cell models and are kept for the record. Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a make synth run of this revision. The machine was shared with other builds and layout runs at a load average of 20 to 30 on eight cores, so the wall times depend on that load, and the CPU times are listed as well. The RTL build of the same testbench took 404 s on a less loaded machine, and gate_smoke takes 40 to 60 s of CPU time on the RTL. Every run needed less than 0.03 GB.
@@ -1146,4 +1152,4 @@ The fi_ingress netlist was then simulated beside its RTL in Verilator, unit alon
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only five layout blocks pass make pnr (see Layout), so the routed timing and the hold slack of most units are not known. Even when every block passes, the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named under Layout. No unit was synthesized with ``EFFORT=full``. The gate-level check from X has been run on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of this revision, and on the fi_cpml, fi_fft and fi_eq netlists of earlier revisions. The top-level test on unit netlists passes on fi_ingress with the cell models written from the Liberty functions, passed on fi_pilot with the platform's models, and has not been run on the other units with the new models.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only five layout blocks pass make pnr (see Layout), so the routed timing and the hold slack of most units are not known. Even when every block passes, the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named under Layout. No unit was synthesized with ``EFFORT=full``. The gate-level check from X has been run on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of this revision, and on the fi_cpml, fi_fft and fi_eq netlists of earlier revisions. The top-level test on unit netlists passes on fi_ingress and fi_cpml with the cell models written from the Liberty functions, passed on fi_pilot with the platform's models, and has not been run on the other units with the new models.

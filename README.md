@@ -153,7 +153,7 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 - A placement far ahead that is corrected by a second one holds the block's timeline until the abandoned index arrives (design review CR11, `place_correct` fails), which is a hang of up to 2^31 samples.
 - After a placement into the past, the late CP estimates change the input of the fi_loops estimate queue while it is stalled (`place_past` fails, design review CR10), so the run stops before the later placements are checked.
 - `make pnr` passes on five of the thirteen layout blocks (fi_pilot, fi_search_peak, fi_cpml_final, fi_fft_bank and fi_finterp_plan). One fails hold, two were stopped in detailed routing and five were not run (see Layout above).
-- The netlist checks are not complete. `make gate_check` passes on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of this revision and has not run on the others of this revision. The failures of `make gate_top` on fi_ingress and fi_cpml came from the platform's cell models under Verilator (see Known issues). With cell models written from the Liberty functions, `make gate_top` passes on the fi_ingress netlist (209 checks) and has not been run on the other units.
+- The netlist checks are not complete. `make gate_check` passes on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of this revision and has not run on the others of this revision. The failures of `make gate_top` on fi_ingress and fi_cpml came from the platform's cell models under Verilator (see Known issues). With cell models written from the Liberty functions, `make gate_top` passes on the fi_ingress and fi_cpml netlists (209 checks each) and has not been run on the other units.
 - The synthesis line of fi_fft, the slack of fi_tinterp and the linked design are not from the current RTL, and fi_eq was not synthesized again on it.
 
 ## Known issues
@@ -165,7 +165,7 @@ Features, targets and tests that are not finished, each with its reason.
 - A placement far ahead that is corrected by a second one before its first window keeps that event at the head of the fi_fft queue and in the fi_cpml writer until its window arrives, up to 2^31 samples later, and fi_loops waits for room meanwhile, so the current placement gets page drops and late estimates (design review CR11). A retirement of such events needs the C++ model to follow it first.
 - A stop, a change to a smaller FFT size and a placement while the old windows are still captured make fi_loops wait for room for thousands of cycles, and the symbols whose windows start during the catch-up are announced late and get page drops (design review CR12). The interface and front-end numerics documents do not yet describe this case.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
-- `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) failed on the fi_ingress netlist with 120 of 206 checks wrong and on the fi_cpml netlist with 102 wrong, with the platform's ASAP7 cell models. The fi_ingress netlist is proved equal to its RTL on the sample index and its valid (syn/equiv.tcl), and beside its RTL in Verilator it differs in 19,986 of 20,000 cycles with the platform's models and in none with cell models that Yosys writes from the Liberty functions, so `make gate_top` now uses the latter. With them, gate_top passes on the fi_ingress netlist (209 checks, every output equal to the model) and has not been run on the other units. The sample data of fi_ingress and the whole of fi_cpml were not proved (the proofs did not finish), and the fi_ssb netlist did not build under the earlier models.
+- `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) failed on the fi_ingress netlist with 120 of 206 checks wrong and on the fi_cpml netlist with 102 wrong, with the platform's ASAP7 cell models. The fi_ingress netlist is proved equal to its RTL on the sample index and its valid (syn/equiv.tcl), and beside its RTL in Verilator it differs in 19,986 of 20,000 cycles with the platform's models and in none with cell models that Yosys writes from the Liberty functions, so `make gate_top` now uses the latter. With them, gate_top passes on the fi_ingress and fi_cpml netlists (209 checks each, every output equal to the model) and has not been run on the other units. The sample data of fi_ingress and the whole of fi_cpml were not proved (the proofs did not finish), and the fi_ssb netlist did not build under the earlier models.
 - `make gate_check` passes on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of the current RTL. It passed on the fi_cpml, fi_fft and fi_eq netlists of earlier revisions (fi_eq part by part, because its linked netlists do not build in Icarus within 4 GB) and was not run again on them, because fi_fft and fi_cpml were not synthesized again and the fi_eq synthesis had not finished. fi_loops, fi_ls, fi_finterp and fi_tinterp have no gate-level testbench.
 - The placement hold is checked in simulation only, by the epoch checkers of fi_ctrl, fi_loops_fuse and fi_irx. The fi_ctrl_jobs harness proves the stale-page rule with a free epoch and a free fi_loops report of the loop inputs. A placement on a timeline far in the past waits until fi_loops has served the inputs that it holds of the reused epoch.
 - The specification does not say when an estimate entry that no data symbol lists is freed ("when the last data symbol that lists it is done, and when its job ends"). The RTL frees it once the estimate is complete and the model at the end of its job, so the fi_ls order differs when a waiting job could take the entry (dv/tb/FAILURES.md, entry 5). No test of the suite depends on it.
