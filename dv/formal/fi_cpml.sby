@@ -27,3 +27,4 @@ rtl/include rtl/include
 rtl/lib rtl/lib
 rtl/cpml rtl/cpml
 fi_cpml_formal.sv dv/formal/fi_cpml_formal.sv
+fi_event_env.svh dv/formal/fi_event_env.svh

@@ -44,44 +44,9 @@ module fi_cpml_formal (
       .acq_data    ()
   );
 
-  // reset in the first cycle
-  logic first = 1'b1;
-  logic live = 1'b0;
-
-  always @(posedge aclk) begin
-    first <= 1'b0;
-    live  <= aresetn && !flush;
-  end
-
-  always @(*) begin
-    if (first) assume (!aresetn);
-  end
-
-  // the event source of fi_loops, as in the fi_fft_capture harness; the window and the
-  // sample stream are free, so the writer and reader contexts take events at any time
-  logic       computing;
-  logic [1:0] age;
-  logic       start;
-
-  assign start = want_event && !computing && events_room && aresetn && !flush;
-
-  always @(posedge aclk) begin
-    if (!aresetn || flush) begin
-      computing <= 1'b0;
-      age       <= '0;
-    end else if (start) begin
-      computing <= 1'b1;
-      age       <= '0;
-    end else if (computing && (tl_valid || abort)) begin
-      computing <= 1'b0;
-    end else if (computing && age != 2'd3) begin
-      age <= age + 1'b1;
-    end
-  end
-
-  always @(*) begin
-    assume (!tl_valid || (computing && age != 2'd0));
-  end
+  // The window and the sample stream are free, so the writer and reader contexts take
+  // events at any time.
+  `include "fi_event_env.svh"
 
   always @(posedge aclk) begin
     if (live && aresetn && !flush) begin

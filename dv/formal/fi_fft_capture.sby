@@ -27,3 +27,4 @@ rtl/lib/fi_ram_1r1w_tile.v rtl/lib/fi_ram_1r1w_tile.v
 rtl/fft/fi_fft_capture.v rtl/fft/fi_fft_capture.v
 rtl/fft/fi_fft_defs.vh rtl/fft/fi_fft_defs.vh
 fi_fft_capture_formal.sv dv/formal/fi_fft_capture_formal.sv
+fi_event_env.svh dv/formal/fi_event_env.svh
