@@ -258,6 +258,8 @@ Errors
    * - Timeline placement while items of the epoch it would reuse are still in the block
      - The placement waits, as given under `Requests that meet`_. The write itself is answered with OKAY.
 
+.. _flush:
+
 Flush
 -----
 

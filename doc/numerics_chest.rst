@@ -112,7 +112,7 @@ Mean-delay rotation
 The running slope sigma is a signed 20-bit value in units of 2^-20 turn per subcarrier. Subcarrier i of the RS symbol uses the phase ``phi_i = (sigma * i) mod 2^20`` and the table index ``t = floor(phi_i / 2^10)``. The phasor table is ``S[k] = round(16384 sin(2 pi k / 1024))`` for k = 0..256, and with ``q = floor(t / 256)`` and ``k = t mod 256``
 
 ==  ===============  ===============
-q   cos             sin
+q   cos              sin
 ==  ===============  ===============
 0   S[256 - k]       S[k]
 1   -S[k]            S[256 - k]
