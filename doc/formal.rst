@@ -86,7 +86,7 @@ The placement epoch is free within the placement rule. Every placement advances 
 Environment of the event-queue harnesses
 ----------------------------------------
 
-The fi_fft_capture and fi_cpml harnesses drive tl_valid as fi_loops does. One event is computed at a time. It starts in a cycle in which events_room is high, and it is announced two or more cycles later or dropped, as a placement or stop drops it. Everything else is free: the sample vectors and their indexes, the fields of every event, page_free and the page writes, the slip commands and the CP window, flush and reset. Capture starts, missed windows, late estimates and placements therefore fall at any time, and the proofs hold for every event spacing, not only for the spacing of a running timeline. The fi_cpml task also takes the results of the candidate search as free inputs, so estimates come back at any time and the ticket FIFO drains at any rate. That a running timeline never has to wait for room is shown in the front-end numerics (Event queues) and checked in simulation by the unit tests.
+The fi_fft_capture and fi_cpml harnesses drive tl_valid as fi_loops does, from one shared include file (dv/formal/fi_event_env.svh) that also holds the reset in the first cycle. One event is computed at a time. It starts in a cycle in which events_room is high, and it is announced two or more cycles later or dropped, as a placement or stop drops it. Everything else is free: the sample vectors and their indexes, the fields of every event, page_free and the page writes, the slip commands and the CP window, flush and reset. Capture starts, missed windows, late estimates and placements therefore fall at any time, and the proofs hold for every event spacing, not only for the spacing of a running timeline. The fi_cpml task also takes the results of the candidate search as free inputs, so estimates come back at any time and the ticket FIFO drains at any rate. That a running timeline never has to wait for room is shown in the front-end numerics (Event queues) and checked in simulation by the unit tests.
 
 fi_ctrl_dispatch is checked against a model of the job table that keeps the bookkeeping of fi_ctrl_jobs: jobs are committed to free tags, their symbols start, drop and are written in any order, the trigger follows the first RS page, the age matrix is kept as fi_ctrl_jobs keeps it, and a triggered job ends only once its work is back.
 
