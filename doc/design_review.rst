@@ -201,5 +201,5 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
    * - CR12
      - A stop, a smaller FFT size and a placement while the old windows run: N = 4096 with backoff 0 at one vector every 2 cycles, TL_STOP at index 4555 (71 samples into symbol 2, after symbol 3 was announced), N = 256 with backoff 4 made active at once because the timeline is stopped, then GO at index 4571 with PLACE_INDEX 4670. The two old windows keep fi_fft capturing until index 13251, the queue fills, and fi_loops waits for room from index 5219 to 13254 apart from two short breaks. It then catches up at one event per 27 vectors. Slot 11 symbols 5, 6 and 7, whose windows start at 13460, 13734 and 14008, after every earlier window, are announced at 14017, 14044 and 14071 and dropped, although the interface section on requests that meet gives each such symbol a page. The list of waiting cases in the front-end numerics (Event queues) lacks a placement after a stop with a smaller FFT size, and after any wait the symbols whose windows start during the catch-up are lost, not only those whose windows have passed.
      - documentation
-     - Open. The interface row, the Event queues section and the README known issue need the case and the loss during the catch-up.
-     - none yet. Shown in the same simulation outside the suite.
+     - None in the RTL. The front-end numerics (Event queues) list a stop followed by a smaller FFT size and a placement among the cases in which an event waits, with this case as the example, and state that after any wait fi_loops catches up at up to one event a vector. Every symbol whose window has begun by the cycle in which its event is announced gets a page drop and a late estimate, during the catch-up as well as during the wait. The interface section on requests that meet gives a page only to a symbol whose event is announced before its window and a CP estimate only to one whose region comes three or more cycles after its announcement. The README lists the loss as a known limitation.
+     - None. The case was shown in a simulation outside the suite, and no test of the suite covers it.

@@ -293,7 +293,7 @@ Requests that meet
    * - Timeline placement while estimates of the previous placement are still on their way
      - Every event, estimate, page header, page start and page drop carries the placement epoch, which counts placements modulo 4. An estimate, pilot CFO or first-path timing of an earlier placement is dropped even where the new timeline has a symbol of the same slot and number, and is counted in word 7 of the next LOOPS record. A page start or page drop of an earlier placement is matched to no job and retires none, even where a queued job has the same slot and symbol. Its page gets no reader and is free again once written (see Job life).
    * - Placement taken while events of the old timeline are still queued in fi_fft or fi_cpml
-     - No event is dropped. fi_fft and fi_cpml serve events in the order announced, so the old timeline keeps its last announced events (at most two, the symbol whose start the sample index last reached and the next one once it is announced, or one in capture and the next). The first symbol of the placement, at index p with cyclic prefix cp, gets a page when its window start p + cp - backoff comes after the last vector of the last old window and a page is free, and otherwise a page drop. It gets a CP estimate when the first vector of its region, p - cfg_cpml_win, arrives three or more cycles after the last vector of the last old region (that symbol's start plus its cyclic prefix plus cfg_cpml_win, minus one), and otherwise a late estimate with time, CFO and metric 0. The same holds for each later symbol of the placement against the windows and regions before it. fi_cpml starts reading a region only while its ticket, the entry that waits for the estimate, finds room among four, so a late estimate can wait behind one on its way. An event that finds no room waits in fi_loops, as given in the front-end numerics (Event queues), which also shows that no event waits when one placement is taken at or before the start of its first symbol and the FFT size did not shrink at the slot boundary before it.
+     - No event is dropped. fi_fft and fi_cpml serve events in the order announced, so the old timeline keeps its last announced events (at most two, the symbol whose start the sample index last reached and the next one once it is announced, or one in capture and the next). The first symbol of the placement, at index p with cyclic prefix cp, gets a page when its window start p + cp - backoff comes after the last vector of the last old window, its event is announced in an earlier cycle than the vector of that window start, and a page is free. Otherwise it gets a page drop. It gets a CP estimate when the first vector of its region, p - cfg_cpml_win, arrives three or more cycles after the last vector of the last old region (that symbol's start plus its cyclic prefix plus cfg_cpml_win, minus one) and three or more cycles after its event is announced, and otherwise a late estimate with time, CFO and metric 0. The same holds for each later symbol of the placement against the windows and regions before it. Events that wait in fi_loops, and those announced during the catch-up after a wait, can come after their windows. Every symbol whose window has begun by the cycle in which its event is announced therefore gets a page drop and a late estimate, even where its window comes after every earlier window (front-end numerics, Event queues). fi_cpml starts reading a region only while its ticket, the entry that waits for the estimate, finds room among four, so a late estimate can wait behind one on its way. An event that finds no room waits in fi_loops, as given in the front-end numerics (Event queues), which also shows that no event waits when one placement is taken at or before the start of its first symbol and the FFT size did not shrink at the slot boundary before it or during a stop while old windows were still queued or captured.
    * - Placement written while something of the epoch it would reuse is still in the block
      - A placement written through PLACE_CMD.GO is held pending while anything of the epoch that it would reuse (the epoch of three placements back, the current epoch plus 1 modulo 4) is still in the block. This covers a timeline event that fi_fft or fi_cpml has not finished, an estimate, pilot CFO or first-path timing from its arrival at fi_loops until fi_loops has applied it to its loops or dropped it, however long fi_loops keeps it queued, a page of the ring that started under that epoch and is still being written or still has a reader, and an fi_ls RS item built on such a page whose outputs have not reached fi_loops. While the placement is pending the timeline runs on under the old placement and TL_POS bit 5 (PLACE_PENDING) reads 1. A further GO replaces the pending index, symbol and slot, so the latest write wins and one placement is taken. A flush or a reset clears a pending placement. No estimate, page start, page drop or page of an earlier placement is therefore ever taken as current.
 
