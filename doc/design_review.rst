@@ -186,7 +186,7 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
    * - CR9
      - The same GO: the dropped event is the first symbol of the new placement, which gets no page and no CP estimate.
      - corruption
-     - fi_fft and fi_cpml queue four events and show events_room, and fi_loops starts an event only while both have room. Four entries cover a placement whose GO and first symbol fall in the cyclic prefix of a symbol after the next symbol is announced, so such a placement never waits (front-end numerics, Event queues). The first placed symbol gets its page and estimate whenever its window and region come after those of the old events still queued (interface specification, Requests that meet).
+     - fi_fft and fi_cpml queue four events and show events_room, and fi_loops starts an event only while both have room. Four entries cover a placement whose GO and first symbol fall in the cyclic prefix of a symbol after the next symbol is announced, so such a placement never waits (front-end numerics, Event queues). The first placed symbol gets its page and estimate whenever its window and region come after those of the old events still queued, its event is announced before the cycle of its window start, and its region begins three or more cycles after the announcement (interface specification, Requests that meet).
      - ``n256_place`` in ``make test_front`` and the placement segment of ``make test_fft`` (pass, and fail on the two-entry queues), ``a_events_fit`` of the fi_fft and fi_cpml checkers in every simulation, the fi_fft_capture and fi_cpml tasks of ``make formal`` (pass, run alone with ``FORMAL_ONLY``), ``place_cp_cr9`` and ``place_random`` in ``make test_top`` (pass, and fail on the two-entry queues)
    * - CR10
      - A placement 600 samples in the past at N = 256, 30 kHz, one vector every 3 cycles: GO at index 2022, the start of symbol 7, with PLACE_INDEX 1422. fi_loops announces placed symbols 0 to 3 at indexes 2034 to 2084 while the reader of fi_cpml works on old symbol 7, so the writer holds placed symbol 0 and three more are queued, all late. At index 2303 the ticket of symbol 7 enters the four-entry ticket FIFO of fi_cpml_final and waits about 80 cycles for its estimate. The late tickets of placed symbols 0, 1 and 2 follow 6 cycles apart, and the ticket of symbol 3 finds the FIFO full and is discarded. Symbol 3 never gets an estimate, the fi_cpml event count of its epoch in fi_ctrl stays at 1, and the fourth placement after it, which would reuse that epoch, waits for ever (PLACE_PENDING reads 1 until a flush or reset). The statement that fi_cpml turns every queued event into exactly one estimate (register section, Placement hold) no longer holds. The same happens after one placement at or before its first symbol while the last window before a slot boundary at which the FFT size shrank from 4096 to 256 is captured (GO at index 12752 with PLACE_INDEX 12802, old symbol 13 at 13252), and after placements 100 samples apart.

@@ -160,10 +160,11 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 
 Features, targets and tests that are not finished, each with its reason.
 
-- A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, or a placement within two symbols of a boundary at which the FFT size shrank. No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
+- A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, a placement within two symbols of a boundary at which the FFT size shrank, or a stop followed by a smaller FFT size and a placement while old windows are still captured (design review CR12). No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
 - `place_past` and `place_correct` in `make test_top` fail. In `place_past` (design review CR10) the ticket room of fi_cpml holds, but the run stops at `a_s_stable` of the fi_loops estimate queue, whose input word changes while it is stalled as the late estimates of the placement into the past arrive, so the fourth placement after it is never reached. In `place_correct` (CR11) the first event of a placement 100,000 samples ahead stays queued after the second placement, fi_loops waits for room, and the symbol at the second placement gets no page, estimate or m_eq output, so its jobs stay queued. The model keeps that event as well, because the retirement of earlier-placement events is not part of the specification.
 - A placement far ahead that is corrected by a second one before its first window keeps that event at the head of the fi_fft queue and in the fi_cpml writer until its window arrives, up to 2^31 samples later, and fi_loops waits for room meanwhile, so the current placement gets page drops and late estimates (design review CR11). A retirement of such events needs the C++ model to follow it first.
 - A stop, a change to a smaller FFT size and a placement while the old windows are still captured make fi_loops wait for room for thousands of cycles (design review CR12). After the wait fi_loops catches up at up to one event a vector, so symbols whose windows start during the catch-up are announced after their windows and get page drops and late estimates, as do those whose windows passed during the wait. The behaviour is specified in the interface and front-end numerics documents and remains a limitation of the design, and no test of the suite covers it.
+- The interface specification (Requests that meet) gives a CP estimate to a region whose first vector comes three or more cycles after the last vector of the last old region. The RTL gives a late estimate at a gap of three cycles and needs four or more for an estimate, because after the last vector of a region the fi_cpml writer spends one cycle each on the hand-over, the next event and its bounds. This was shown with a unit-level bench of fi_cpml outside the suite (dv/tb/FAILURES.md, entry 6), and no test of the suite covers it.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) failed on the fi_ingress netlist with 120 of 206 checks wrong and on the fi_cpml netlist with 102 wrong, with the platform's ASAP7 cell models. The fi_ingress netlist is proved equal to its RTL on the sample index and its valid (syn/equiv.tcl), and beside its RTL in Verilator it differs in 19,986 of 20,000 cycles with the platform's models and in none with cell models that Yosys writes from the Liberty functions, so `make gate_top` now uses the latter. With them, gate_top passes on the fi_ingress and fi_cpml netlists (209 checks each, every output equal to the model) and has not been run on the other units. The sample data of fi_ingress and the whole of fi_cpml were not proved (the proofs did not finish), and the fi_ssb netlist did not build under the earlier models.
 - `make gate_check` passes on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of the current RTL. It passed on the fi_cpml, fi_fft and fi_eq netlists of earlier revisions (fi_eq part by part, because its linked netlists do not build in Icarus within 4 GB) and was not run again on them, because fi_fft and fi_cpml were not synthesized again and the fi_eq synthesis had not finished. fi_loops, fi_ls, fi_finterp and fi_tinterp have no gate-level testbench.

@@ -1,4 +1,4 @@
-Disagreements found while writing the model and the top-level tests. Each case names the
+Disagreements found while writing the model and the tests. Each case names the
 specification section that decides it, then the stimulus, what the specification or model
 expects and what was seen. A case is removed when the section or the RTL is fixed.
 
@@ -34,3 +34,15 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    through the mean-delay slope. With the model changed to free such an entry once it is
    complete, every output of that round agrees with the RTL. epoch_wrap uses Wiener weights,
    which list every estimate, so that its fi_ls order does not depend on this.
+
+6. interface, Requests that meet
+   Stimulus: fi_cpml alone at N = 256 with cyclic prefix 18, cfg_cpml_win 4 and one vector
+   a cycle, with two events queued before the first vector. Symbol 1 starts at index 1000,
+   so its region ends with vector 1021, and the region of symbol 2 begins at index 1024
+   (three cycles later) or 1025 (four). The bench is not part of the suite.
+   Expected: a CP estimate for symbol 2 in both cases, because its first region vector comes
+   three or more cycles after the last vector of the last old region.
+   Seen: a late estimate (metric 0) at 1024 and an estimate at 1025. After the last vector
+   of a region the writer spends one cycle each on the hand-over to the reader, the next
+   event and its bounds, so at best it samples from the fourth cycle. No test of the suite
+   covers this.
