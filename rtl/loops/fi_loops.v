@@ -418,7 +418,8 @@ module fi_loops (
       loop_rec_valid_reg <= 1'b0;
       reissue_reg        <= aresetn;
       if (!aresetn) begin
-        base_reg <= {W{1'b0}};
+        base_reg    <= {W{1'b0}};
+        shift_h_reg <= 3'd0;
       end
     end else begin
       tl_valid_reg       <= 1'b0;
