@@ -203,6 +203,9 @@ Every run writes build/gate/<unit>/ (build/gate/fi_eq.<part>/ for a part, with .
    * - fi_cpml
      - none
      - est_valid, events_room, acq_valid, sco
+   * - fi_loops
+     - none
+     - tl_valid, tl_boundary, tl_running, nco_valid, slip_valid, rep_valid, held_epochs, afc_word, tim_err
    * - fi_fft
      - none
      - page_start_valid, page_written_valid, page_drop_valid, events_room, ssb_rd_ready, ssb_rd_rvalid, ls_rd_ready, ls_rd_rvalid, eq_rd_ready, eq_rd_rvalid
