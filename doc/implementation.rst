@@ -212,6 +212,9 @@ Every run writes build/gate/<unit>/ (build/gate/fi_eq.<part>/ for a part, with .
    * - fi_pilot
      - none
      - setup_ready, pil_valid
+   * - fi_ls
+     - none
+     - wi_ready, done_valid, rd_valid, pil_setup_valid, pil_ready, comb_valid, row_ready, cov_valid, pil_cfo_valid, fpt_valid, rep_valid
    * - fi_eq
      - m_eq_tvalid
      - idle, wi_ready, done_valid, rd_valid, ti_set_valid, ti_rd_valid, m_eq_tvalid, rep_valid
