@@ -212,6 +212,9 @@ Every run writes build/gate/<unit>/ (build/gate/fi_eq.<part>/ for a part, with .
    * - fi_pilot
      - none
      - setup_ready, pil_valid
+   * - fi_tinterp
+     - none
+     - ti_set_ready, ti_rd_ready, ti_rsp_valid
    * - fi_eq
      - m_eq_tvalid
      - idle, wi_ready, done_valid, rd_valid, ti_set_valid, ti_rd_valid, m_eq_tvalid, rep_valid
