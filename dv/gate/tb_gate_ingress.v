@@ -90,7 +90,7 @@ module tb_gate_ingress;
   );
 
   // sv_index is read through SV_INDEX at any time
-  wire [4+3+32+128-1:0] watched = {
+  wire [8+32+2*16+32+4*16-1:0] watched = {
     s_rx0_tready,
     s_rx1_tready,
     s_rx2_tready,
