@@ -156,7 +156,7 @@ A sub-module keeps the input and output delays of the constraint file on its own
 Gate-level check
 ----------------
 
-``make gate_check`` simulates the netlist of each unit from make synth with the ASAP7 standard-cell models and the project's macro models in Icarus. Every flop starts at X and the data inputs stay X throughout. Valid inputs are low, ready inputs are high, and the configuration inputs (cfg_*) hold the reset values of their registers. Each testbench (dv/gate/tb_gate_<unit>.v) applies reset for 16 cycles and checks that the top-level ports the unit drives are idle. It then requires every watched output to be 0 or 1 in that reset cycle and in the 64 cycles after reset. The watched outputs are the valid and ready of every port, the interrupts and flags, and the state that fi_ctrl reads back through a register at any time. Data words and fields qualified by a valid are not watched. The target is outside CI.
+``make gate_check`` simulates the netlist of each unit from make synth with the ASAP7 standard-cell models and the project's macro models in Icarus. Every flop starts at X and the data inputs stay X throughout. Valid inputs are low, ready inputs are high, and the configuration inputs (cfg_*) hold the reset values of their registers. Each testbench (dv/gate/tb_gate_<unit>.v) applies reset for 16 cycles and checks that the top-level ports the unit drives are idle. It then requires every watched output to be 0 or 1 in that reset cycle and in the 64 cycles after reset. The watched outputs are the valid and ready of every port, the interrupts and flags, and the state that fi_ctrl reads back through a register at any time or that another unit uses as control (cfg_*, page_free, events_room, idle and busy). Data words and fields qualified by a valid are not watched. The target is outside CI.
 
 Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (407,638 cells) does not build within 4 GB. Each netlist is therefore cut in Yosys (dv/gate/gate_cone.tcl) to the fan-in cone of the watched outputs. Yosys reads the slow-corner Liberty files of the cells and macros as boxes, for their pin directions, and for the own netlist of fi_eq also the part wrappers of dv/gate/fi_eq_parts.v. It then reads the unit netlist, selects the watched output ports, expands that selection with ``%ci*`` through cells, flops, macros and parts back to the unit's inputs, deletes every other cell and writes the netlist again with all its declarations. Yosys selects whole wires, so the cone is found on a copy with every port split into bits (splitnets -ports). Otherwise an output bus that the unit also reads would pull the drivers of all its bits into the cone. The cells in the cone are unchanged, and a cell outside it cannot reach a watched output, so the check gives the result of the whole netlist. The watched ports are the unit ports behind the ``watched`` and ``low_in_reset`` wires of the testbench, through its helper wires, so the testbench holds the only list of them. Reading a netlist of 400,000 cells takes Yosys about 3.5 GB, so the cut runs under a memory cap of its own.
 
@@ -249,7 +249,7 @@ Every run writes build/gate/<unit>/ (build/gate/fi_eq.<part>/ for a part, with .
      - s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, m_meas_tvalid, irq_event, irq_error
      - those, flush, the five report readies (srch_rep_ready to eq_rep_ready), the request valids (place_valid, renum_valid, fw_nco_valid, tl_stop, srch_start, cpml_acq_start, ssb_wi_valid, ls_wi_valid, eq_wi_valid, coef_valid), page_free, every cfg_* field, srch_window and cpml_acq_log2n
 
-The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them are idle after reset. The fi_eq.u_ctl testbench holds fac_made, fac_used and elem_release low, as they are pulses. The fi_fft testbench holds every bit of page_free high, as every page is free after reset.
+The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them are idle after reset. The fi_eq.u_ctl testbench holds fac_made, fac_used and elem_release low, as they are pulses. The fi_fft testbench holds every bit of page_free high, as every page is free after reset. The page headers of fi_fft (page_hdr) are not watched, because fi_ssb, fi_ls and fi_eq register the header of a page only while they set up a work item on that page.
 
 Gate-level top-level test
 -------------------------
