@@ -338,23 +338,23 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 29
      - +837.3
    * - fi_cpml
-     - 91,020
-     - 17,320
-     - 8,171
+     - 91,628
+     - 17,454
+     - 8,313
      - 40
-     - +1,259.2
+     - +1,181.4
    * - fi_loops
-     - 37,868
-     - 5,175
-     - 5,485
+     - 38,255
+     - 5,207
+     - 5,488
      - 0
-     - +1,076.7
+     - +1,111.3
    * - fi_fft
-     - 408,351
-     - 421,717
-     - 31,845
+     - 401,285
+     - 421,267
+     - 32,058
      - 1,045
-     - +1,116.2
+     - +1,109.5
    * - fi_ssb
      - 118,397
      - 16,160
@@ -398,7 +398,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). fi_search had 501,338 cells before its redesign. The lines of fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were measured on the current RTL, one unit at a time on a machine shared with layout runs. Those runs took 112 s (fi_loops), 901 s (fi_ctrl), 1,773 s (fi_ls), 1,749 s (fi_finterp), 239 s (fi_ingress), 530 s (fi_search), 453 s (fi_ssb) and 76 s (fi_pilot), at most 2.7 GB. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells before the placement hold and fi_ls 420,228 cells before the placement hold. The line of fi_eq was measured on the current RTL, and its run on this revision (``make synth UNIT=fi_eq SYNTH_JOBS=2``) had not finished when the revision was committed. The line of fi_cpml is from before its event queue grew to four entries with a room signal to fi_loops and its reader waited for ticket room, and that of fi_fft from before the placement hold, with a two-entry event queue. Neither was run again, because their RTL was still changing. fi_tinterp was synthesized again on the current RTL (1,204 s) and gave the same cells, area, flops and macros, but its timing step was stopped from outside the run, so its slack comes from an earlier revision, whose own RTL was the same. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). Every line is from the current RTL, each unit synthesized alone with ``make synth UNIT=<unit>`` (fi_eq with ``SYNTH_JOBS=2``, the others with ``SYNTH_JOBS=1``) on a machine shared with two layout runs. The runs took 16 min (fi_fft), 19 min (fi_tinterp), 2 min (fi_loops), 5 min (fi_cpml), 1 min (fi_pilot), 3 min (fi_ingress), 11 min (fi_ctrl), 5 min (fi_ssb), 6 min (fi_search), 20 min (fi_finterp), 24 min (fi_ls) and 44 min (fi_eq with its ten parts). fi_fft had 408,351 cells, 421,717 um2 and 31,845 flops with its two-entry event queue, before the placement hold. fi_loops had 37,868 cells, 5,175 um2 and 5,485 flops before its FFT-size shift register was reset. fi_search had 501,338 cells before its redesign, and fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~
@@ -492,21 +492,21 @@ Measured with ``make synth UNIT=link`` from the unit runs above.
    * - Figure
      - fi_irx
    * - Cells
-     - 3,812,923
+     - 3,737,196
    * - Area
-     - 1,364,980 um2
+     - 1,355,529 um2
    * - Flops
-     - 302,825
+     - 294,572
    * - Macros
      - 1,827
    * - Worst setup slack
-     - +248.1 ps (inside fi_ctrl)
+     - +368.4 ps (inside fi_ctrl)
    * - Worst setup slack between units
-     - +656.0 ps
+     - +767.5 ps
    * - Violating endpoints
      - 0
 
-The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41 fakeram7_256x34, 13 fakeram7_64x25, 5 fakeram7_128x64, 4 fakeram7_64x256, 342 fakeregfile_32x46, 34 fakeregfile_128x64 and 6 fakeregfile_64x64. The worst path inside a unit is that of fi_ctrl, from page_drop_slot[11] to u_jobs.commit_amount_reg[27]. The paths between units with the least slack run from the page_start_slot outputs of fi_fft into fi_ctrl. The link was run with ``make synth UNIT=link`` on the unit results of the table above.
+The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41 fakeram7_256x34, 13 fakeram7_64x25, 5 fakeram7_128x64, 4 fakeram7_64x256, 342 fakeregfile_32x46, 34 fakeregfile_128x64 and 6 fakeregfile_64x64. The worst path inside a unit is that of fi_ctrl, from page_start_slot[14] to u_jobs.commit_amount_reg[24]. The paths between units with the least slack run from the page_start_slot outputs of fi_fft into fi_ctrl. The link was run with ``make synth UNIT=link`` on the unit results of the table above.
 
 .. list-table::
    :header-rows: 1
@@ -516,38 +516,38 @@ The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41
      - Slack in (ps)
      - Worst path into the unit
    * - fi_ctrl
-     - +656.0
-     - u_fft/page_start_slot[11] to u_ctrl/page_start_slot[11]
-   * - fi_ls
-     - +1,118.0
-     - u_finterp/comb_ready to u_ls/comb_ready
+     - +767.5
+     - u_fft/page_start_slot[14] to u_ctrl/page_start_slot[14]
    * - fi_loops
-     - +1,174.9
+     - +984.2
      - u_ctrl/lp_rep_ready to u_loops/rep_ready
-   * - fi_finterp
-     - +1,185.2
-     - u_ls/row_ready to u_finterp/row_ready
    * - fi_eq
-     - +1,219.9
+     - +1,135.9
      - u_ctrl/eq_rep_ready to u_eq/rep_ready
+   * - fi_finterp
+     - +1,173.7
+     - u_finterp/row_sc[0] to u_finterp/row_ready
+   * - fi_ls
+     - +1,187.9
+     - u_finterp/comb_ready to u_ls/comb_ready
    * - fi_search
-     - +1,238.4
-     - u_ctrl/cfg_fft_log2[1] to u_search/cfg_fft_log2[1]
+     - +1,227.0
+     - u_ctrl/srch_rep_ready to u_search/rep_ready
    * - fi_tinterp
-     - +1,277.1
-     - u_ls/row_ready to u_tinterp/row_ready
+     - +1,277.8
+     - u_finterp/row_sc[0] to u_tinterp/row_ready
    * - fi_ssb
-     - +1,458.7
+     - +1,328.1
      - u_ctrl/ssb_rep_ready to u_ssb/rep_ready
    * - fi_fft
-     - +1,532.5
-     - u_ls/rd_page[1] to u_fft/ls_rd_page[1]
-   * - fi_pilot
-     - +1,641.1
-     - u_ls/pil_ready to u_pilot/pil_ready
+     - +1,535.3
+     - u_ls/rd_page[0] to u_fft/ls_rd_page[0]
    * - fi_cpml
-     - +1,701.4
-     - u_ctrl/cfg_gate[1] to u_cpml/cfg_gate[1]
+     - +1,614.3
+     - u_ctrl/cfg_gate[4] to u_cpml/cfg_gate[4]
+   * - fi_pilot
+     - +1,621.8
+     - u_ls/pil_ready to u_pilot/pil_ready
    * - fi_ingress
      - +1,729.0
      - u_ctrl/cfg_pwr_log2win[2] to u_ingress/cfg_pwr_log2win[2]

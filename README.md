@@ -109,8 +109,8 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ingress | 62,094 | 8,245 | 4,919 | 0 | +1,292.2 |
 | fi_search | 154,943 | 29,903 | 14,496 | 29 | +837.3 |
 | fi_cpml | 91,628 | 17,454 | 8,313 | 40 | +1,181.4 |
-| fi_loops | 37,868 | 5,175 | 5,485 | 0 | +1,076.7 |
-| fi_fft | 408,351 | 421,717 | 31,845 | 1,045 | +1,116.2 |
+| fi_loops | 38,255 | 5,207 | 5,488 | 0 | +1,111.3 |
+| fi_fft | 401,285 | 421,267 | 32,058 | 1,045 | +1,109.5 |
 | fi_ssb | 118,397 | 16,160 | 11,249 | 0 | +1,255.2 |
 | fi_pilot | 17,650 | 2,304 | 1,017 | 0 | +1,321.8 |
 | fi_ls | 419,433 | 65,205 | 32,683 | 76 | +767.9 |
@@ -118,13 +118,13 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_tinterp | 410,374 | 496,585 | 16,311 | 396 | +994.0 |
 | fi_eq | 1,500,030 | 223,658 | 135,119 | 217 | +654.8 |
 | fi_ctrl | 125,016 | 16,583 | 12,699 | 12 | +368.4 |
-| fi_irx, linked | 3,812,923 | 1,364,980 | 302,825 | 1,827 | +248.1 (+656.0 between units) |
+| fi_irx, linked | 3,737,196 | 1,355,529 | 294,572 | 1,827 | +368.4 (+767.5 between units) |
 
-fi_cpml, fi_loops, fi_ctrl, fi_ls, fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot were synthesized on the current RTL, one unit at a time. fi_finterp, fi_ingress, fi_search, fi_ssb and fi_pilot gave the same figures as before. fi_loops had 38,128 cells before its report of the epochs it holds and its wait for room in the event queues, fi_ctrl 124,566 cells and +248.1 ps before the placement hold, and fi_ls 420,228 cells before the placement hold. The fi_ctrl path with the least slack runs from the input page_start_slot into the commit amount of u_jobs, and that of fi_ls from the input row_sc to the output row_ready, both through the input or output delay of the constraint file. fi_cpml had 91,020 cells and +1,259.2 ps with its two-entry event queue, and its worst path now runs from the input cfg_gate to the sco register. fi_fft was not synthesized again, because its RTL was still changing, and was measured before the placement hold, with a two-entry event queue. fi_tinterp was synthesized again on the current RTL and gave the same cells, area, flops and macros, but its timing step was stopped from outside the run, so its slack comes from an earlier revision, whose own RTL was the same. fi_eq was measured on the current RTL. Its run on this revision (`make synth UNIT=fi_eq SYNTH_JOBS=2`, about 1 h 45 min) was stopped to leave the machine to `.ci/run`. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded. The linked line was not run again and still holds the earlier figures of fi_eq, fi_loops, fi_ctrl and fi_ls. fi_search had 501,338 cells before its redesign.
+Every line is from the current RTL, each unit synthesized alone and the design linked from those runs with `make synth UNIT=link`. fi_fft had 408,351 cells with its two-entry event queue, before the placement hold, and fi_loops 37,868 cells before its FFT-size shift register was reset. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded, and fi_search 501,338 cells before its redesign.
 
 ### Layout
 
-`make pnr` lays out the blocks of `syn/pnr_blocks.txt` one or two at a time (`PNR_PARALLEL`), every block from `syn/config.mk` and `syn/constraint.sdc`. It runs unit by unit at reduced sizes because the whole block has about 3.8 million cells in `make synth`, far above the 40,000 cells that the flow lays out in hours on these machines. The list holds fi_pilot and fi_loops whole, one sub-module of every other unit (the one with its worst setup paths in `make synth` where that report existed, at a reduced size where its parameters allow) and two RAM banks with their macros at 512 words. doc/implementation.rst gives the list, the paths that leave each block, the attempts behind each result and the parts of each unit that are not laid out. A block passes with every net routed, no detailed-router violation and no negative setup or hold slack at WC and BC from extracted parasitics.
+`make pnr` lays out the blocks of `syn/pnr_blocks.txt` one or two at a time (`PNR_PARALLEL`), every block from `syn/config.mk` and `syn/constraint.sdc`. It runs unit by unit at reduced sizes because the whole block has about 3.7 million cells in `make synth`, far above the 40,000 cells that the flow lays out in hours on these machines. The list holds fi_pilot and fi_loops whole, one sub-module of every other unit (the one with its worst setup paths in `make synth` where that report existed, at a reduced size where its parameters allow) and two RAM banks with their macros at 512 words. doc/implementation.rst gives the list, the paths that leave each block, the attempts behind each result and the parts of each unit that are not laid out. A block passes with every net routed, no detailed-router violation and no negative setup or hold slack at WC and BC from extracted parasitics.
 
 The figures below are from `make pnr` with `NUM_CORES=2`, two blocks at a time. Slack is given at WC and BC.
 
@@ -154,7 +154,6 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 - After a placement into the past, the late CP estimates change the input of the fi_loops estimate queue while it is stalled (`place_past` fails, design review CR10), so the run stops before the later placements are checked.
 - `make pnr` passes on five of the thirteen layout blocks (fi_pilot, fi_search_peak, fi_cpml_final, fi_fft_bank and fi_finterp_plan). One fails hold, two were stopped in detailed routing and five were not run (see Layout above).
 - The netlist checks are not complete. `make gate_check` passes on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of this revision and has not run on the others of this revision. The failures of `make gate_top` on fi_ingress and fi_cpml came from the platform's cell models under Verilator (see Known issues). With cell models written from the Liberty functions, `make gate_top` passes on the fi_ingress and fi_cpml netlists (209 checks each) and has not been run on the other units.
-- The synthesis line of fi_fft, the slack of fi_tinterp and the linked design are not from the current RTL, and fi_eq was not synthesized again on it.
 
 ## Known issues
 
