@@ -747,7 +747,7 @@ The table below names for each block the paths that leave it. The input or outpu
    * - fi_ctrl_commit
      - Every path, from input to output. The constraint file leaves 1,666.8 ps for its logic, while the path of the unit, from the input page_drop_slot to commit_amount_reg, has 2,222.4 ps less the setup time of the flop.
 
-Results of ``make pnr`` with ``NUM_CORES=2`` and two blocks at a time follow, on the revisions given below the table. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. Five blocks pass: fi_pilot, fi_search_peak, fi_cpml_final, fi_fft_bank and fi_finterp_plan. fi_eq_qnorm and fi_ctrl_commit were stopped in detailed routing to leave the machine to the netlist checks, fi_tinterp_bank fails hold in clock-tree synthesis, and five blocks were not run for lack of time.
+Results of ``make pnr`` follow, two blocks at a time. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. Eleven blocks pass. fi_tinterp_bank fails hold in clock-tree synthesis after two attempts, and fi_loops was not laid out on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -781,7 +781,7 @@ Results of ``make pnr`` with ``NUM_CORES=2`` and two blocks at a time follow, on
      - 11.1 GB
    * - fi_loops
      - fi_loops
-     - not run (RTL changed, two earlier attempts, see below)
+     - not run on this revision (two earlier attempts, see below)
      -
      -
      -
@@ -794,17 +794,17 @@ Results of ``make pnr`` with ``NUM_CORES=2`` and two blocks at a time follow, on
      -
    * - fi_ingress_meas
      - fi_ingress
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 23,180
+     - 2,943
+     - 41.7
+     - +636.9
+     - +56.7
+     - +1,511.2
+     - +20.3
+     - 0
+     - 0
+     - 48 min
+     - 6.8 GB
    * - fi_search_peak
      - fi_search
      - 4,664
@@ -820,30 +820,30 @@ Results of ``make pnr`` with ``NUM_CORES=2`` and two blocks at a time follow, on
      - 2.1 GB
    * - fi_cpml_final
      - fi_cpml
-     - 7,014
-     - 899
-     - 45.8
-     - +1,593.7
-     - +33.5
-     - +1,938.8
-     - +14.6
+     - 6,999
+     - 896
+     - 45.7
+     - +1,546.2
+     - +35.3
+     - +1,939.5
+     - +15.7
      - 0
      - 0
-     - 30 min
-     - 2.5 GB
+     - 17 min
+     - 2.8 GB
    * - fi_fft_twmul
      - fi_fft
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 8,373
+     - 1,096
+     - 41.1
+     - +703.7
+     - +41.2
+     - +1,533.9
+     - +16.5
+     - 0
+     - 0
+     - 17 min
+     - 3.2 GB
    * - fi_fft_bank
      - fi_fft
      - 2,651
@@ -859,30 +859,30 @@ Results of ``make pnr`` with ``NUM_CORES=2`` and two blocks at a time follow, on
      - 3.1 GB
    * - fi_ssb_sss
      - fi_ssb
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 21,025
+     - 2,786
+     - 41.0
+     - +519.6
+     - +67.6
+     - +1,456.7
+     - +32.9
+     - 0
+     - 0
+     - 48 min
+     - 6.7 GB
    * - fi_ls_cordic
      - fi_ls
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 13,110
+     - 1,858
+     - 41.6
+     - +1,182.7
+     - +63.0
+     - +1,875.1
+     - +31.5
+     - 0
+     - 0
+     - 26 min
+     - 4.5 GB
    * - fi_finterp_plan
      - fi_finterp
      - 6,103
@@ -911,53 +911,53 @@ Results of ``make pnr`` with ``NUM_CORES=2`` and two blocks at a time follow, on
      -
    * - fi_eq_qnorm
      - fi_eq
-     - not finished (stopped in detailed routing, see below)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 12,707
+     - 1,452
+     - 53.3
+     - +1,408.8
+     - +41.9
+     - +1,885.8
+     - +7.3
+     - 0
+     - 0
+     - 51 min
+     - 5.4 GB
    * - fi_ctrl_commit
      - fi_ctrl
-     - not finished (stopped in detailed routing, see below)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 10,372
+     - 1,022
+     - 30.0
+     - +158.6
+     - +105.3
+     - +976.5
+     - +72.0
+     - 0
+     - 0
+     - 24 min
+     - 2.4 GB
 
-Each block was run from the syn/ files of main at the time it started. The blocks that pass were laid out on three revisions (00a0838 for fi_pilot, fi_search_peak and fi_cpml_final, fc42bc0 for fi_fft_bank, 751138a for fi_finterp_plan), and the files of their top modules and sub-modules have not changed since, except that fi_cpml_final has gained one output port (the count of its ticket FIFO, which it already kept). fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
+Each block was run from the syn/ files of main at the time it started. fi_ingress_meas, fi_cpml_final, fi_fft_twmul, fi_ssb_sss, fi_ls_cordic, fi_eq_qnorm and fi_ctrl_commit were laid out on revision 2bc6ff9 with ``NUM_CORES=3``. fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan passed on earlier revisions with ``NUM_CORES=2`` (00a0838 for fi_pilot and fi_search_peak, fc42bc0 for fi_fft_bank, 751138a for fi_finterp_plan), and the files of their top modules and sub-modules have not changed since, so those results stand. No file of a laid-out block has changed after 2bc6ff9. fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
 
 The RAM bank blocks were first laid out at the size of the design. The fi_fft page-ring bank at 3,276 words (52 fakeram7_256x32) failed in clock-tree synthesis. Its input ports reach the macro pins with no register, and after the clock tree the hold repair stopped at the flow's buffer limit with -506.8 ps at a macro write-data pin (2,084 endpoints, 1,531 buffers, an average clock sink wire of 334 um). Both banks were then reduced to 512 words. At 40% utilization the eight macros of fi_fft_bank did not tile (MPL-0003), so it is placed at 15%. With the flow's buffer limit it failed hold by -152.5 ps, and with syn/pnr_hold.tcl it passes with 2,002 hold buffers. fi_tinterp_bank (4 fakeram7_256x256) failed hold by -370.1 ps at a macro write-enable pin with the flow's limit and by -275.6 ps with syn/pnr_hold.tcl (5,275 buffers), both in clock-tree synthesis. In the unit, both banks are fed from flops on the same clock tree, so these hold paths are those of the block's ports against the 20 ps minimum input delay of the constraint file.
 
-fi_eq_qnorm failed hold in clock-tree synthesis by -84.4 ps with the flow's buffer limit, because its 576 data inputs reach flops directly. With syn/pnr_hold.tcl the repair met hold with 3,963 buffers (24.8% more area), and global routing left +1,394.5 ps of setup slack at WC. Detailed routing was stopped after 40 minutes with 3,499 violations in its second iteration. fi_ctrl_commit failed pin placement at 40% (2,400 pins on a 193 um perimeter) and is placed at 25%. Its global routing left +161.8 ps of setup slack at WC, and detailed routing was stopped after 23 minutes with 4,063 violations after its first iteration.
+fi_eq_qnorm failed hold in clock-tree synthesis by -84.4 ps with the flow's buffer limit, because its 576 data inputs reach flops directly, and it is run with syn/pnr_hold.tcl. Its first run with that script met setup and hold after global routing and was stopped in detailed routing with 3,499 violations, and its second run passes. fi_ctrl_commit failed pin placement at 40% (2,400 pins on a 193 um perimeter) and is placed at 25%. Its first run at 25% was stopped in detailed routing with 4,063 violations, and its second run passes with the least setup margin of all blocks (+158.6 ps at WC).
 
-fi_loops was not laid out on this revision, because its RTL changed twice during the layout runs (the report of held loop inputs and the event room). Its last two layouts were on earlier revisions. One passed with 20,845 cells, +770.2 ps setup and +24.2 ps hold slack at the worst corner, in 2 h 8 min on 3 threads and 6.4 GB, before the numerology conversion states were added. The other was stopped in global routing after 3 h 7 min, with +429.7 ps setup slack at WC and +0.07 ps hold slack at BC after clock-tree synthesis. fi_ingress_meas, fi_fft_twmul, fi_ssb_sss and fi_ls_cordic were not run.
+fi_loops was not laid out on this revision. Its two layouts ran on earlier revisions. One passed with 20,845 cells, +770.2 ps setup and +24.2 ps hold slack at the worst corner, in 2 h 8 min on 3 threads and 6.4 GB, before the numerology conversion states were added. The other was stopped in global routing after 3 h 7 min, with +429.7 ps setup slack at WC and +0.07 ps hold slack at BC after clock-tree synthesis. The unit now has 38,255 cells in ``make synth``, and a third run was not started because it would have held a layout slot through the netlist checks, which cannot run beside a layout.
 
 Which parts of each unit are not laid out:
 
-- fi_ingress: the whole unit, because fi_ingress_meas was not run.
+- fi_ingress: the four NCO lanes (u_nco), the slip and insert logic (u_align) and the logic of fi_ingress itself. The measurement u_meas passes.
 - fi_search: u_mix, the half-band filters (u_hb), u_sat, u_corr, u_norm and the logic of fi_search itself. The peak list u_peak passes.
 - fi_cpml: u_corr, u_search and the logic of fi_cpml itself. The final stage u_final passes.
 - fi_loops: the whole unit on this revision.
-- fi_fft: u_capture, u_inbuf, u_output, u_hdr, the SDF stages and the page ring apart from one bank, which passes at 512 of its 3,276 words.
-- fi_ssb: the whole unit, because fi_ssb_sss was not run.
+- fi_fft: u_capture, u_inbuf, u_output, u_hdr, the SDF stages apart from one twiddle multiplier of the second stage, and the page ring apart from one bank, which passes at 512 of its 3,276 words.
+- fi_ssb: u_rd, u_ls, u_cmac, u_eq, u_out, u_gold and the logic of fi_ssb itself. The SSS detector u_sss passes.
 - fi_pilot: nothing, the whole unit passes.
-- fi_ls: the whole unit, because fi_ls_cordic was not run.
+- fi_ls: everything but one CORDIC of u_tail.u_meas, which passes.
 - fi_finterp: u_filter and the logic of fi_finterp itself. The phase plan u_plan passes.
 - fi_tinterp: the whole unit, because its bank block fails hold.
-- fi_eq: the whole unit, because fi_eq_qnorm (its normalizer u_load.u_qnorm at half its size) did not finish routing.
-- fi_ctrl: the whole unit, because fi_ctrl_commit (the commit decision u_jobs.u_commit) did not finish routing.
+- fi_eq: everything but the normalizer u_load.u_qnorm, which passes at half of its 32 entries.
+- fi_ctrl: everything but the commit decision u_jobs.u_commit, which passes.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~

@@ -126,25 +126,25 @@ Every line is from the current RTL, each unit synthesized alone and the design l
 
 `make pnr` lays out the blocks of `syn/pnr_blocks.txt` one or two at a time (`PNR_PARALLEL`), every block from `syn/config.mk` and `syn/constraint.sdc`. It runs unit by unit at reduced sizes because the whole block has about 3.7 million cells in `make synth`, far above the 40,000 cells that the flow lays out in hours on these machines. The list holds fi_pilot and fi_loops whole, one sub-module of every other unit (the one with its worst setup paths in `make synth` where that report existed, at a reduced size where its parameters allow) and two RAM banks with their macros at 512 words. doc/implementation.rst gives the list, the paths that leave each block, the attempts behind each result and the parts of each unit that are not laid out. A block passes with every net routed, no detailed-router violation and no negative setup or hold slack at WC and BC from extracted parasitics.
 
-The figures below are from `make pnr` with `NUM_CORES=2`, two blocks at a time. Slack is given at WC and BC.
+The figures below are from `make pnr`, two blocks at a time, with `NUM_CORES=3` for the blocks laid out on revision 2bc6ff9 and `NUM_CORES=2` for fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan, whose results stand from earlier revisions because the files of those blocks have not changed since. Slack is given at WC and BC.
 
 | block | unit | cells | area (um2) | util. (%) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | router violations | run time | peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | fi_pilot | fi_pilot | 17,730 | 2,352 | 41.0 | +1,156.6 / +1,468.6 | +67.9 / +27.7 | 0 | 0 | 1 h 16 min | 11.1 GB |
-| fi_loops | fi_loops | not run (RTL changed, two earlier attempts, see below) | | | | | | | | |
-| fi_ingress_meas | fi_ingress | not run | | | | | | | | |
+| fi_loops | fi_loops | not run on this revision (two earlier attempts, see below) | | | | | | | | |
+| fi_ingress_meas | fi_ingress | 23,180 | 2,943 | 41.7 | +636.9 / +1,511.2 | +56.7 / +20.3 | 0 | 0 | 48 min | 6.8 GB |
 | fi_search_peak | fi_search | 4,664 | 702 | 43.1 | +1,519.6 / +1,894.0 | +10.3 / +11.3 | 0 | 0 | 33 min | 2.1 GB |
-| fi_cpml_final | fi_cpml | 7,014 | 899 | 45.8 | +1,593.7 / +1,938.8 | +33.5 / +14.6 | 0 | 0 | 30 min | 2.5 GB |
-| fi_fft_twmul | fi_fft | not run | | | | | | | | |
+| fi_cpml_final | fi_cpml | 6,999 | 896 | 45.7 | +1,546.2 / +1,939.5 | +35.3 / +15.7 | 0 | 0 | 17 min | 2.8 GB |
+| fi_fft_twmul | fi_fft | 8,373 | 1,096 | 41.1 | +703.7 / +1,533.9 | +41.2 / +16.5 | 0 | 0 | 17 min | 3.2 GB |
 | fi_fft_bank | fi_fft | 2,651 | 3,068 | 16.2 | +1,525.3 / +1,778.1 | +67.5 / +25.5 | 0 | 0 | 27 min | 3.1 GB |
-| fi_ssb_sss | fi_ssb | not run | | | | | | | | |
-| fi_ls_cordic | fi_ls | not run | | | | | | | | |
+| fi_ssb_sss | fi_ssb | 21,025 | 2,786 | 41.0 | +519.6 / +1,456.7 | +67.6 / +32.9 | 0 | 0 | 48 min | 6.7 GB |
+| fi_ls_cordic | fi_ls | 13,110 | 1,858 | 41.6 | +1,182.7 / +1,875.1 | +63.0 / +31.5 | 0 | 0 | 26 min | 4.5 GB |
 | fi_finterp_plan | fi_finterp | 6,103 | 754 | 41.2 | +1,049.6 / +1,518.3 | +20.4 / +13.2 | 0 | 0 | 36 min | 3.2 GB |
 | fi_tinterp_bank | fi_tinterp | failed in clock-tree synthesis (hold -275.6 ps, see below) | | | | | | | | |
-| fi_eq_qnorm | fi_eq | not finished (stopped in detailed routing, see below) | | | | | | | | |
-| fi_ctrl_commit | fi_ctrl | not finished (stopped in detailed routing, see below) | | | | | | | | |
+| fi_eq_qnorm | fi_eq | 12,707 | 1,452 | 53.3 | +1,408.8 / +1,885.8 | +41.9 / +7.3 | 0 | 0 | 51 min | 5.4 GB |
+| fi_ctrl_commit | fi_ctrl | 10,372 | 1,022 | 30.0 | +158.6 / +976.5 | +105.3 / +72.0 | 0 | 0 | 24 min | 2.4 GB |
 
-Five blocks pass. fi_tinterp_bank fails hold in clock-tree synthesis after two attempts (-370.1 ps, then -275.6 ps with the hold repair allowed as many buffers as instances), because its ports reach the macro pins with no register against the 20 ps minimum input delay. fi_eq_qnorm and fi_ctrl_commit met setup and hold after global routing, with parasitics estimated from the routes, and were stopped in detailed routing (3,499 and 4,063 violations left) to leave the machine to the netlist checks. fi_loops was not laid out on this revision because its RTL changed during the runs, and fi_ingress_meas, fi_fft_twmul, fi_ssb_sss and fi_ls_cordic were not run for lack of time. So fi_ingress, fi_loops, fi_ssb, fi_ls, fi_tinterp, fi_eq and fi_ctrl have no passing layout block on this revision.
+Eleven of the thirteen blocks pass, and every unit but fi_loops and fi_tinterp has a passing block. fi_tinterp_bank fails hold in clock-tree synthesis after two attempts (-370.1 ps, then -275.6 ps with the hold repair allowed as many buffers as instances), because its ports reach the macro pins with no register against the 20 ps minimum input delay. fi_loops was not laid out on this revision. Of its two attempts on earlier revisions, one passed with 20,845 cells (+770.2 ps setup and +24.2 ps hold slack at the worst corner, before the numerology conversion states were added) and the other was stopped in global routing after 3 h 7 min. At 38,255 cells in `make synth` a third run would have taken most of the time that the netlist checks needed, so it was not started. Both misses are in the known issues.
 
 ## Release status
 
@@ -152,13 +152,15 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 
 - A placement far ahead that is corrected by a second one holds the block's timeline until the abandoned index arrives (design review CR11, `place_correct` fails), which is a hang of up to 2^31 samples.
 - After a placement into the past, the late CP estimates change the input of the fi_loops estimate queue while it is stalled (`place_past` fails, design review CR10), so the run stops before the later placements are checked.
-- `make pnr` passes on five of the thirteen layout blocks (fi_pilot, fi_search_peak, fi_cpml_final, fi_fft_bank and fi_finterp_plan). One fails hold, two were stopped in detailed routing and five were not run (see Layout above).
+- `make pnr` passes on eleven of the thirteen layout blocks. fi_tinterp_bank fails hold and fi_loops has no layout on this revision (see Layout above and Known issues).
 - The netlist checks are not complete. `make gate_check` passes on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of this revision and has not run on the others of this revision. The failures of `make gate_top` on fi_ingress and fi_cpml came from the platform's cell models under Verilator (see Known issues). With cell models written from the Liberty functions, `make gate_top` passes on the fi_ingress and fi_cpml netlists (209 checks each) and has not been run on the other units.
 
 ## Known issues
 
 Features, targets and tests that are not finished, each with its reason.
 
+- fi_tinterp_bank (one fi_tinterp store bank of four fakeram7_256x256 at 512 words) fails hold in clock-tree synthesis in `make pnr` after two attempts, by -370.1 ps with the flow's hold repair and by -275.6 ps with syn/pnr_hold.tcl, because its ports reach the macro pins with no register against the 20 ps minimum input delay of the constraint file. fi_tinterp therefore has no passing layout block.
+- fi_loops has no layout on this revision. Its best attempt, on an earlier revision with 20,845 cells, passed with +770.2 ps setup and +24.2 ps hold slack at the worst corner, and the second was stopped in global routing after 3 h 7 min. The unit now has 38,255 cells in `make synth`.
 - A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, a placement within two symbols of a boundary at which the FFT size shrank, or a stop followed by a smaller FFT size and a placement while old windows are still captured (design review CR12). No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
 - `place_past` and `place_correct` in `make test_top` fail. In `place_past` (design review CR10) the ticket room of fi_cpml holds, but the run stops at `a_s_stable` of the fi_loops estimate queue, whose input word changes while it is stalled as the late estimates of the placement into the past arrive, so the fourth placement after it is never reached. In `place_correct` (CR11) the first event of a placement 100,000 samples ahead stays queued after the second placement, fi_loops waits for room, and the symbol at the second placement gets no page, estimate or m_eq output, so its jobs stay queued. The model keeps that event as well, because the retirement of earlier-placement events is not part of the specification.
 - A placement far ahead that is corrected by a second one before its first window keeps that event at the head of the fi_fft queue and in the fi_cpml writer until its window arrives, up to 2^31 samples later, and fi_loops waits for room meanwhile, so the current placement gets page drops and late estimates (design review CR11). A retirement of such events needs the C++ model to follow it first.
