@@ -7,7 +7,10 @@ GATE_TIMEOUT ?= 14400
 .PHONY: gate_top
 
 gate_top: export GATE_VFLAGS = $(TOP_VFLAGS)
-gate_top: export GATE_SOURCES = $(filter-out dv/sva/$(GATE_UNIT)_%,$(TOP_SVA)) $(TOP_TB_SRC) $(TOP_MODEL_SRC)
+# the epoch checker of fi_irx reads registers inside fi_ctrl, fi_loops and fi_ls,
+# which a netlist of one of them no longer has by name
+GATE_EPOCH_UNITS := fi_ctrl fi_loops fi_ls
+gate_top: export GATE_SOURCES = $(filter-out dv/sva/$(GATE_UNIT)_% $(if $(filter $(GATE_UNIT),$(GATE_EPOCH_UNITS)),dv/sva/fi_irx_epoch_sva.sv),$(TOP_SVA)) $(TOP_TB_SRC) $(TOP_MODEL_SRC)
 gate_top:
 	VERILATOR=$(VERILATOR) JOBS=$(JOBS) GATE_TIMEOUT=$(GATE_TIMEOUT) \
 	  bash dv/gate/gate_top.sh "$(GATE_UNIT)" "$(GATE_NETLISTS)" "$(GATE_TEST)"
