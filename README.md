@@ -88,7 +88,7 @@ Each figure names the make target that measured it.
 | the same on the RTL under the scoreboard, N = 4096, 273 PRBs, rank 4, MMSE-IRC, the double model's EVM waveform | -53.85 dB, every output equal to the bit-true model | at most -40 dB | `make test_top` (`loss_evm_4096`) |
 | fi_loops residual CFO after convergence, 0 dB SNR, 300 ns exponential profile, 100 Hz Doppler | at most 130 Hz (0.43% of the spacing), rms 62 Hz | under 2% of the spacing | `make test_top` (`loops_fading`) |
 
-`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. `dv/tb/KNOWN_FAILING` is empty.
+`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. `dv/tb/KNOWN_FAILING` lists `place_past` and `place_correct` (see Known issues).
 
 | check | last result | requirement | measured by |
 | --- | --- | --- | --- |
@@ -98,7 +98,7 @@ Each figure names the make target that measured it.
 | mutants | 27 killed, 2 proved equivalent (M06, M26), 1 waived (M19, proved at a reduced size) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
 | cover points of the test plan | 173 of 173 bins hit | every bin | `make cover_top` |
 
-Every row is from one `.ci/run` on a clean clone of revision 75f9cd0 with an empty home folder, which passed in 31 minutes on eight cores. Later revisions change only the README and doc/implementation.rst. The compiler cache of that run was seeded from an earlier run of the same tree that was stopped in its tests, and a synthesis and a gate-level build ran beside it at low priority, so the time is not that of a run from an empty cache on an idle machine.
+Every row is from one `.ci/run` on a clean clone of revision 4020fe2 with an empty home folder and an empty compiler cache, which passed in 47 minutes on eight cores. It ran with `JOBS=2` while the last two layouts of `make pnr` finished, and gate-level checks ran beside its coverage step, so the time is not that of a run on an idle machine. Later revisions change only documentation and the gate-level testbenches and scripts, which `.ci/run` does not use.
 
 ### Synthesis
 
