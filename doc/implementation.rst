@@ -962,7 +962,7 @@ Which parts of each unit are not laid out:
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-The lines of fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl were run on the netlists of ``make synth UNIT=<unit>`` of the current RTL with the Yosys cut, one unit at a time (``make gate_check GATE_UNITS=<unit> GATE_NETLISTS=build/synth``). The lines of fi_cpml, fi_fft and fi_eq come from netlists of earlier revisions and the earlier cut. fi_fft and fi_cpml were not synthesized again because their RTL was still changing, and the fi_eq synthesis of the current RTL had not finished. fi_loops, fi_ls, fi_finterp and fi_tinterp have no gate-level testbench, so make gate_check fails them. The fi_fft netlist in build/synth is from before the event queues, and its testbench now watches events_room, which that netlist lacks, so it was not checked. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
+Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current RTL, all units in one run of ``make gate_check GATE_NETLISTS=<folder>`` and the runs without reset in a second one with ``GATE_NO_RESET=1`` beside it. Every unit and every part of fi_eq passes. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
 
 .. list-table::
    :header-rows: 1
@@ -979,113 +979,135 @@ The lines of fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl were run on the
      - 9,583
      - passed
      - failed
-     - 20 s, 1 s, 608 MB
+     - 18 s, 1 s, 611 MB
    * - fi_search
      - 154,943
      - 154,830
      - passed
-     - not run
-     - 156 s, 32 s, 1,583 MB
+     - failed
+     - 89 s, 18 s, 1,583 MB
    * - fi_cpml
-     - 91,020
-     - 80,186
+     - 91,628
+     - 80,547
      - passed
      - failed
-     - 18 s, 12 s, 853 MB
+     - 37 s, 7 s, 906 MB
+   * - fi_loops
+     - 38,255
+     - 29,947
+     - passed
+     - failed
+     - 13 s, 3 s, 401 MB
    * - fi_fft
-     - 408,351
-     - 4,002
+     - 401,285
+     - 4,353
      - passed
      - failed
-     - 21 s, 1 s, 453 MB
+     - 159 s, 0 s, 3,906 MB
    * - fi_ssb
      - 118,397
      - 85,311
      - passed
-     - not run
-     - 229 s, 14 s, 1,139 MB
+     - failed
+     - 143 s, 9 s, 1,147 MB
    * - fi_pilot
      - 17,650
      - 799
      - passed
      - failed
-     - 7 s, 0 s, 190 MB
+     - 4 s, 0 s, 192 MB
+   * - fi_ls
+     - 419,433
+     - 239,612
+     - passed
+     - failed
+     - 240 s, 23 s, 3,916 MB
+   * - fi_finterp
+     - 398,090
+     - 3,852
+     - passed
+     - failed
+     - 93 s, 0 s, 3,704 MB
+   * - fi_tinterp
+     - 410,374
+     - 46
+     - passed
+     - failed
+     - 102 s, 0 s, 4,000 MB
    * - fi_ctrl
      - 125,016
      - 91,226
      - passed
-     - not run
-     - 76 s, 12 s, 1,262 MB
+     - failed
+     - 52 s, 9 s, 1,269 MB
    * - fi_eq, own logic
-     - 48
-     - 48
+     - 58
+     - 58
      - passed
      - failed
-     - 3 s, 2 s, 105 MB
-   * - fi_eq.u_ctl
-     - 44,156
-     - 5,463
-     - passed
-     - failed
-     - 5 s, 1 s, 97 MB
-   * - fi_eq.u_fac
-     - 169,853
-     - 122
-     - passed
-     - failed
-     - 11 s, 1 s, 183 MB
-   * - fi_eq.u_fac_fifo
-     - 3,921
-     - 108
-     - passed
-     - failed
-     - 1 s, 0 s, 25 MB
-   * - fi_eq.u_front
-     - 38,008
-     - 65
-     - passed
-     - failed
-     - 2 s, 0 s, 55 MB
-   * - fi_eq.u_side
-     - 16,068
-     - 183
-     - passed
-     - failed
-     - 2 s, 0 s, 41 MB
-   * - fi_eq.u_gram
-     - 425,433
-     - 44
-     - passed
-     - failed
-     - 29 s, 0 s, 413 MB
-   * - fi_eq.u_load
-     - 157,156
-     - 108
-     - passed
-     - failed
-     - 11 s, 0 s, 171 MB
-   * - fi_eq.u_wgt
-     - 403,131
-     - 50
-     - passed
-     - failed
-     - 27 s, 0 s, 393 MB
+     - 3 s, 1 s, 103 MB
    * - fi_eq.u_apply
      - 217,817
      - 36
      - passed
      - passed
-     - 14 s, 0 s, 222 MB
+     - 52 s, 0 s, 2,020 MB
+   * - fi_eq.u_ctl
+     - 44,156
+     - 5,463
+     - passed
+     - failed
+     - 14 s, 0 s, 468 MB
+   * - fi_eq.u_fac
+     - 169,853
+     - 122
+     - passed
+     - failed
+     - 58 s, 0 s, 1,626 MB
+   * - fi_eq.u_fac_fifo
+     - 3,921
+     - 108
+     - passed
+     - failed
+     - 1 s, 0 s, 89 MB
+   * - fi_eq.u_front
+     - 38,008
+     - 65
+     - passed
+     - failed
+     - 9 s, 0 s, 409 MB
+   * - fi_eq.u_gram
+     - 425,433
+     - 44
+     - passed
+     - failed
+     - 108 s, 0 s, 3,932 MB
+   * - fi_eq.u_load
+     - 157,156
+     - 108
+     - passed
+     - failed
+     - 52 s, 0 s, 1,507 MB
    * - fi_eq.u_out
      - 24,439
      - 765
      - passed
      - failed
-     - 3 s, 0 s, 48 MB
+     - 6 s, 0 s, 270 MB
+   * - fi_eq.u_side
+     - 16,068
+     - 183
+     - passed
+     - failed
+     - 6 s, 0 s, 217 MB
+   * - fi_eq.u_wgt
+     - 403,131
+     - 50
+     - passed
+     - failed
+     - 104 s, 0 s, 3,762 MB
 
-The fi_cpml and fi_fft results below come from netlists with event_lost_valid, a pulse that is low after reset, where the testbenches now watch events_room, which is high after reset. They were not run again after that change.
-
-The whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (14 s, 12 s, 952 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) passed as well with ``GATE_CONE=0`` on earlier netlists. Without reset (``GATE_NO_RESET=1``), the testbench of every unit run reports an unknown watched output in every checked cycle. On the current netlists the run without reset was repeated for fi_pilot and fi_ingress only, for lack of time. The watched outputs of most fi_eq parts come from valid pipelines that the low input valid fills within a few dozen cycles, so without reset they are unknown in fewer cycles (u_gram 3, u_wgt 9, u_load 38 and u_fac 45 of the 65). Those of u_apply are known after the 16 reset cycles even without reset, so its check does not depend on reset. The fi_fft line comes from the netlist of the revision before fi_fft gained event_lost_valid, checked without that output. The timing step of that synthesis run was killed after the netlist had been written, and the complete netlist was checked.
+Without reset (``GATE_NO_RESET=1``), the testbench of every unit reports an unknown watched output in all 65 checked cycles, and so do those of fi_eq's own logic and of u_ctl, u_fac_fifo, u_front, u_out and u_side. The watched outputs of u_fac, u_load, u_wgt and u_gram come from valid pipelines that the low input valid fills within a few dozen cycles, so without reset they are unknown in 45, 38, 9 and 3 of the 65 cycles, and those runs fail as they must. The watched outputs of u_apply (side_ready and out_valid) are filled the same way within the 16 reset cycles, so its check does not depend on reset and the run without reset reports no unknown output, which ``make gate_check`` counts as a failure of that run. The fi_loops check watches afc_word, which read X after reset until the first timeline event, because the FFT-size shift register that rounds the frequency was not reset. That register is now reset, and the check passes on the netlist of the current RTL. On earlier netlists the whole netlists of fi_ingress (11 s, 9 s, 650 MB), fi_cpml (14 s, 12 s, 952 MB), fi_ssb (21 s, 19 s, 1,224 MB) and fi_pilot (3 s, 3 s, 191 MB) passed as well with ``GATE_CONE=0``.
 
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
