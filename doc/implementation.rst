@@ -1112,7 +1112,7 @@ Without reset (``GATE_NO_RESET=1``), the testbench of every unit reports an unkn
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With the cell models written from the Liberty functions, ``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the fi_ingress and fi_cpml netlists of this revision, every output equal to the model, while the machine also ran ``.ci/run``.
+With the cell models written from the Liberty functions, ``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the netlists of fi_ingress, fi_search, fi_cpml, fi_loops, fi_ssb, fi_pilot and fi_ctrl, every output equal to the model. The fi_ingress and fi_cpml lines are from an earlier run on netlists of the same RTL, beside ``.ci/run``. The other lines were run on the netlists of the synthesis table, up to four builds at a time. On fi_eq, the whole netlist of 1,500,030 cells with its ten parts, the Verilator front end reached 14.6 GB after 5 minutes while three other builds ran, and the build was stopped with 1 GB of the machine left. That is one attempt, so fi_eq is not yet listed as a netlist that does not build here. The builds of fi_finterp, fi_fft, fi_ls and fi_tinterp (about 400,000 cells each, near 4.2 GB each) were still in the Verilator front end after 35 to 60 minutes when the runs were stopped for the end of the session, so they have no result yet. fi_search took 1,207 s to build at 154,943 cells, and the build time grows faster than the cell count.
 
 .. list-table::
    :header-rows: 1
@@ -1130,11 +1130,41 @@ With the cell models written from the Liberty functions, ``make gate_top GATE_UN
      - 1.74 GB
      - 69 s
      - passes, 209 checks
+   * - fi_search
+     - 154,943
+     - 1,207 s
+     - 3.76 GB
+     - 81 s
+     - passes, 209 checks
    * - fi_cpml
      - 91,628
      - 798 s
      - 2.39 GB
      - 50 s
+     - passes, 209 checks
+   * - fi_loops
+     - 38,255
+     - 383 s
+     - 1.17 GB
+     - 41 s
+     - passes, 209 checks
+   * - fi_ssb
+     - 118,397
+     - 893 s
+     - 2.98 GB
+     - 70 s
+     - passes, 209 checks
+   * - fi_pilot
+     - 17,650
+     - 347 s
+     - 1.16 GB
+     - 32 s
+     - passes, 209 checks
+   * - fi_ctrl
+     - 125,016
+     - 789 s
+     - 2.94 GB
+     - 81 s
      - passes, 209 checks
 
 The runs below used the platform's UDP-based cell models and are kept for the record. Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a make synth run of this revision. The machine was shared with other builds and layout runs at a load average of 20 to 30 on eight cores, so the wall times depend on that load, and the CPU times are listed as well. The RTL build of the same testbench took 404 s on a less loaded machine, and gate_smoke takes 40 to 60 s of CPU time on the RTL. Every run needed less than 0.03 GB.
@@ -1186,4 +1216,4 @@ The fi_ingress netlist was then simulated beside its RTL in Verilator, unit alon
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Only five layout blocks pass make pnr (see Layout), so the routed timing and the hold slack of most units are not known. Even when every block passes, the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named under Layout. No unit was synthesized with ``EFFORT=full``. The gate-level check from X has been run on the fi_ingress, fi_search, fi_ssb, fi_pilot and fi_ctrl netlists of this revision, and on the fi_cpml, fi_fft and fi_eq netlists of earlier revisions. The top-level test on unit netlists passes on fi_ingress and fi_cpml with the cell models written from the Liberty functions, passed on fi_pilot with the platform's models, and has not been run on the other units with the new models.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Eleven of the thirteen layout blocks pass make pnr (see Layout), and the layout covers only fi_pilot and the sub-modules of the other units named there, so the routed timing and the hold slack of most of the design are not known. fi_loops has no layout on this revision and fi_tinterp_bank fails hold. No unit was synthesized with ``EFFORT=full``. The gate-level check from X passes on all twelve unit netlists of the current RTL. The top-level test on unit netlists passes on fi_ingress, fi_search, fi_cpml, fi_loops, fi_ssb, fi_pilot and fi_ctrl with the cell models written from the Liberty functions, and has no result on fi_fft, fi_ls, fi_finterp, fi_tinterp and fi_eq, whose builds were stopped (Gate-level top-level test).
