@@ -1112,7 +1112,7 @@ Without reset (``GATE_NO_RESET=1``), the testbench of every unit reports an unkn
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With the cell models written from the Liberty functions, ``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the netlists of fi_ingress, fi_search, fi_cpml, fi_loops, fi_ssb, fi_pilot and fi_ctrl, every output equal to the model. The fi_ingress and fi_cpml lines are from an earlier run on netlists of the same RTL, beside ``.ci/run``. The other lines were run on the netlists of the synthesis table, up to four builds at a time. On fi_eq, the whole netlist of 1,500,030 cells with its ten parts, the Verilator front end reached 14.6 GB after 5 minutes while three other builds ran, and the build was stopped with 1 GB of the machine left. It has not been tried alone on the machine. The builds of fi_finterp, fi_fft, fi_ls and fi_tinterp (about 400,000 cells each, near 4.2 GB each) were still in the Verilator front end after 35 to 60 minutes when they were stopped, so they have no result. fi_search took 1,207 s to build at 154,943 cells, and the build time grows faster than the cell count.
+With the cell models written from the Liberty functions, ``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the netlists of fi_ingress, fi_search, fi_cpml, fi_loops, fi_ssb, fi_pilot and fi_ctrl, every output equal to the model. The fi_ingress and fi_cpml lines are from an earlier run on netlists of the same RTL, beside ``.ci/run``. The other lines were run on the netlists of the synthesis table, up to four builds at a time. On fi_eq, the whole netlist of 1,500,030 cells with its ten parts, the Verilator front end reached 14.6 GB after 5 minutes while three other builds ran, and the build was stopped with 1 GB of the machine left. It has not been tried alone on the machine. The builds of fi_finterp, fi_fft, fi_ls and fi_tinterp (about 400,000 cells each, near 4.2 GB each) were still in the Verilator front end after 31 to 54 minutes when they were stopped, so they have no result. fi_search took 1,207 s to build at 154,943 cells, and the build time grows faster than the cell count.
 
 .. list-table::
    :header-rows: 1
