@@ -266,7 +266,7 @@ The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them 
 Gate-level top-level test
 -------------------------
 
-``make gate_top GATE_UNIT=<unit>`` runs one top-level test on fi_irx with the synthesized netlist of one unit in place of its RTL, under the same scoreboard as the RTL runs, so every output must equal the bit-true model. The file list is rtl/fi_irx.f without the unit's own file list, followed by the unit's netlist.v from make synth, cell models that syn/gate_cells.tcl writes with Yosys from the Liberty functions of the synthesis libraries (build/gate_top/<unit>/cells.v), and the project's macro models. The platform's Verilog cell models are not used, because under Verilator they put the sample index of the fi_ingress netlist one sample ahead of the RTL (see the results below). A unit synthesized in parts (fi_eq) also brings the netlist of every part (build/synth/fi_eq.u_*), whose modules its own netlist instantiates. Every other unit stays RTL. The target is outside CI.
+``make gate_top GATE_UNIT=<unit>`` runs one top-level test on fi_irx with the synthesized netlist of one unit in place of its RTL, under the same scoreboard as the RTL runs, so every output must equal the bit-true model. The file list is rtl/fi_irx.f without the unit's own file list, followed by the unit's netlist.v from make synth, cell models that syn/gate_cells.tcl writes with Yosys from the Liberty functions of the synthesis libraries (build/gate_top/<unit>/cells.v), and the project's macro models. The platform's Verilog cell models are not used, because under Verilator they put the sample index of the fi_ingress netlist one sample ahead of the RTL (see the results below). A unit synthesized in parts (fi_eq) also brings the netlist of every part (build/synth/fi_eq.u_*), whose modules its own netlist instantiates. ``GATE_PARTS`` limits this to some of the parts, and every other part is then simulated as RTL through its wrapper in dv/gate/fi_eq_parts.v together with the files of rtl/eq/eq.f except fi_eq.v. Each wrapper is guarded by a define (FI_GATE_NETLIST_U_FAC for u_fac), which the script sets for every part that comes as a netlist, so a wrapper and a netlist of the same module never meet. A listed part without a netlist, or a name that is not a part of the unit, fails the run. Every other unit stays RTL. The target is outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -281,6 +281,9 @@ Gate-level top-level test
    * - ``GATE_NETLISTS``
      - build/synth
      - the folder that holds build/synth/<unit>/netlist.v of a make synth run
+   * - ``GATE_PARTS``
+     - all
+     - the parts of a unit synthesized in parts that come as netlists, either all, none or a list (``GATE_PARTS="u_fac u_gram"``)
    * - ``GATE_TEST``
      - gate_smoke
      - the top-level test, run with the seed and arguments of its line in dv/tb/TESTS
@@ -288,11 +291,11 @@ Gate-level top-level test
      - 14400
      - wall-clock limit of the run in seconds
 
-The testbench is built with the flags of the RTL build. The checkers of dv/sva that are bound inside the unit are left out, because the netlist is flattened and has none of their signals. The leaf checkers (fi_fifo, fi_ram_sp and the others) stay bound to the leaf instances of the other units. The cells are simulated without delay, because Verilator ignores specify blocks, so the run checks function and not timing. Verilator is two-state, and the flops start from random values (``+verilator+rand+reset+2``) as in the RTL runs, so the test also requires that reset brings the netlist into a known state. Unknown values are checked by make gate_check in Icarus.
+The testbench is built with the flags of the RTL build. The checkers of dv/sva that are bound inside the unit are left out, because the netlist is flattened and has none of their signals. They are also left out when some parts of fi_eq come as RTL. The leaf checkers (fi_fifo, fi_ram_sp and the others) stay bound to the leaf instances of the other units. The cells are simulated without delay, because Verilator ignores specify blocks, so the run checks function and not timing. Verilator is two-state, and the flops start from random values (``+verilator+rand+reset+2``) as in the RTL runs, so the test also requires that reset brings the netlist into a known state. Unknown values are checked by make gate_check in Icarus.
 
 The test is ``gate_smoke``, the acquisition of acq_pdsch at 512 points and 24 PRBs with both loops closed. It searches the first SSB burst, loads the coarse NCO and places the timeline from the best peak, runs the SSB job of the second burst and schedules a rank-1 MMSE PDSCH job of 12 PRBs in slot 4 from the cell identity of the SSB record. Every unit takes part. The peak list, the SEARCH, SSB, RS, JOB, EQ and LOOPS records, m_pbch, m_eq and the front-end registers are compared with the model. The test takes about 170,000 cycles and 40 s of CPU time on the RTL.
 
-The build time is the wall time of Verilator and the C++ compile with two jobs (``JOBS=2``). The peak memory is the largest resident set of one process of the build or the run, as /usr/bin/time -v reports it. The figures of each unit are written to build/gate_top/<unit>/summary.txt.
+The build time is the wall time of Verilator and the C++ compile with two jobs (``JOBS=2``). The peak memory is the largest resident set of one process of the build or the run, as /usr/bin/time -v reports it. The figures of each unit are written to build/gate_top/<unit>/summary.txt. A run with RTL parts is written to a folder named after the parts that were netlists (build/gate_top/fi_eq+u_fac, build/gate_top/fi_eq+none), and its summary line lists those parts and counts the cells of the netlists that were used.
 
 Equivalence check
 -----------------

@@ -1,6 +1,7 @@
 `include "fi_defs.vh"
 `include "fi_eq_fields.vh"
 
+`ifndef FI_GATE_NETLIST_U_CTL
 module fi_eq_u_ctl (
     input  wire                            aclk,
     input  wire                            aresetn,
@@ -98,7 +99,9 @@ module fi_eq_u_ctl (
   );
 
 endmodule
+`endif
 
+`ifndef FI_GATE_NETLIST_U_FAC
 module fi_eq_u_fac (
     input  wire                            aclk,
     input  wire                            aresetn,
@@ -122,7 +125,9 @@ module fi_eq_u_fac (
   );
 
 endmodule
+`endif
 
+`ifndef FI_GATE_NETLIST_U_FAC_FIFO
 module fi_eq_u_fac_fifo (
     input wire aclk,
     input wire aresetn,
@@ -151,7 +156,9 @@ module fi_eq_u_fac_fifo (
   );
 
 endmodule
+`endif
 
+`ifndef FI_GATE_NETLIST_U_FRONT
 module fi_eq_u_front (
     input  wire                    aclk,
     input  wire                    aresetn,
@@ -197,7 +204,9 @@ module fi_eq_u_front (
   );
 
 endmodule
+`endif
 
+`ifndef FI_GATE_NETLIST_U_SIDE
 module fi_eq_u_side (
     input wire aclk,
     input wire aresetn,
@@ -226,7 +235,9 @@ module fi_eq_u_side (
   );
 
 endmodule
+`endif
 
+`ifndef FI_GATE_NETLIST_U_GRAM
 module fi_eq_u_gram (
     input  wire                                aclk,
     input  wire                                aresetn,
@@ -258,7 +269,9 @@ module fi_eq_u_gram (
   );
 
 endmodule
+`endif
 
+`ifndef FI_GATE_NETLIST_U_LOAD
 module fi_eq_u_load (
     input  wire                                   aclk,
     input  wire                                   aresetn,
@@ -300,7 +313,9 @@ module fi_eq_u_load (
   );
 
 endmodule
+`endif
 
+`ifndef FI_GATE_NETLIST_U_WGT
 module fi_eq_u_wgt (
     input  wire                                   aclk,
     input  wire                                   aresetn,
@@ -344,7 +359,9 @@ module fi_eq_u_wgt (
   );
 
 endmodule
+`endif
 
+`ifndef FI_GATE_NETLIST_U_APPLY
 module fi_eq_u_apply (
     input  wire                    aclk,
     input  wire                    aresetn,
@@ -380,7 +397,9 @@ module fi_eq_u_apply (
   );
 
 endmodule
+`endif
 
+`ifndef FI_GATE_NETLIST_U_OUT
 module fi_eq_u_out (
     input  wire                      aclk,
     input  wire                      aresetn,
@@ -422,3 +441,4 @@ module fi_eq_u_out (
   );
 
 endmodule
+`endif

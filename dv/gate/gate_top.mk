@@ -1,6 +1,7 @@
 # one top-level test with the netlist of one unit in place of its RTL, outside CI
 GATE_UNIT ?=
 GATE_NETLISTS ?= build/synth
+GATE_PARTS ?= all
 GATE_TEST ?= gate_smoke
 GATE_TIMEOUT ?= 14400
 
@@ -13,4 +14,4 @@ GATE_EPOCH_UNITS := fi_ctrl fi_loops fi_ls
 gate_top: export GATE_SOURCES = $(filter-out dv/sva/$(GATE_UNIT)_% $(if $(filter $(GATE_UNIT),$(GATE_EPOCH_UNITS)),dv/sva/fi_irx_epoch_sva.sv),$(TOP_SVA)) $(TOP_TB_SRC) $(TOP_MODEL_SRC)
 gate_top:
 	VERILATOR=$(VERILATOR) JOBS=$(JOBS) GATE_TIMEOUT=$(GATE_TIMEOUT) \
-	  bash dv/gate/gate_top.sh "$(GATE_UNIT)" "$(GATE_NETLISTS)" "$(GATE_TEST)"
+	  bash dv/gate/gate_top.sh "$(GATE_UNIT)" "$(GATE_NETLISTS)" "$(GATE_TEST)" "$(GATE_PARTS)"

@@ -6,11 +6,12 @@ export TMPDIR=/tmp
 unit=$1
 netlists=$2
 test=$3
+choice=${4-all}
 units="fi_ingress fi_search fi_cpml fi_loops fi_fft fi_ssb fi_pilot fi_ls fi_finterp fi_tinterp fi_eq fi_ctrl"
-out=build/gate_top/$unit
+run=$unit
 
 fail() {
-  echo "gate_top $unit: FAILED, $*"
+  echo "gate_top $run: FAILED, $*"
   exit 1
 }
 
@@ -25,23 +26,91 @@ read -r _ kind seed args < <(awk -v name="$test" '$1 == name' dv/tb/TESTS)
 [ "${kind:-}" = sim ] || fail "no simulation test $test in dv/tb/TESTS"
 
 # A unit synthesized in parts (fi_eq) has one more netlist per part, named
-# UNIT.INSTANCE, whose modules its own netlist instantiates.
-parts=$(ls "$netlists"/"$unit".*/netlist.v 2>/dev/null | sort)
-for module in $(awk '/^module / { sub(/\(.*/, "", $2); print $2 }' $netlist $parts); do
+# UNIT.INSTANCE, whose modules its own netlist instantiates. GATE_PARTS picks
+# the parts that come as netlists, and the others come as the RTL wrappers of
+# dv/gate/UNIT_parts.v, each of which is left out when its part is a netlist.
+name=${unit#fi_}
+wrappers=dv/gate/${unit}_parts.v
+parts=""
+[ -f "$wrappers" ] && parts=$(awk -v prefix="${unit}_u_" '/^module / {
+  sub(/\(.*/, "", $2)
+  if (index($2, prefix) == 1) printf "%s ", substr($2, length(prefix) - 1)
+}' "$wrappers")
+read -r -a listed <<<"$choice"
+[ ${#listed[@]} -gt 0 ] || fail "GATE_PARTS is empty, it must be all, none or a list of parts"
+gate_parts=""
+rtl_parts=""
+case " ${listed[*]} " in
+  " all ")
+    gate_parts=$parts
+    ;;
+  " none ")
+    [ -n "$parts" ] || fail "GATE_PARTS=none, but $unit is not synthesized in parts"
+    rtl_parts=$parts
+    ;;
+  *)
+    [ -n "$parts" ] || fail "GATE_PARTS=$choice, but $unit is not synthesized in parts"
+    for part in "${listed[@]}"; do
+      [[ " $parts " == *" $part "* ]] || fail "$part is not a part of $unit, the parts are" $parts
+    done
+    for part in $parts; do
+      if [[ " ${listed[*]} " == *" $part "* ]]; then
+        gate_parts="$gate_parts $part"
+      else
+        rtl_parts="$rtl_parts $part"
+      fi
+    done
+    ;;
+esac
+
+# a run with RTL parts is named after its netlist parts (fi_eq+u_fac, fi_eq+none)
+if [ -n "$rtl_parts" ]; then
+  run=$unit+$(echo $gate_parts | tr ' ' '+')
+  [ -n "$gate_parts" ] || run=$unit+none
+fi
+out=build/gate_top/$run
+part_netlists=""
+for part in $gate_parts; do
+  [ -s "$netlists/$unit.$part/netlist.v" ] || fail "no netlist $netlists/$unit.$part/netlist.v"
+  part_netlists="$part_netlists $netlists/$unit.$part/netlist.v"
+done
+netlist_modules=$(awk '/^module / { sub(/\(.*/, "", $2); print $2 }' $netlist $part_netlists)
+for module in $netlist_modules; do
   [ "$module" = "$unit" ] || [[ $module == ${unit}_* ]] || fail "netlist module $module is not part of $unit"
 done
+
+# RTL parts with the unit's own files except its top
+part_rtl=""
+if [ -n "$rtl_parts" ]; then
+  grep -qx -- "rtl/$name/$unit.v" "rtl/$name/$name.f" || fail "rtl/$name/$unit.v is not in rtl/$name/$name.f"
+  part_rtl=$(grep -vx -- "rtl/$name/$unit.v" "rtl/$name/$name.f")
+  rtl_files=$(grep -v "^[+-]" <<<"$part_rtl")
+  rtl_modules=$(awk '/^ *module / { sub(/[(#].*/, "", $2); print $2 }' $rtl_files)
+  for part in $rtl_parts; do
+    rtl_modules="$rtl_modules ${unit}_$part"
+  done
+  for module in $netlist_modules; do
+    [[ " $(echo $rtl_modules) " != *" $module "* ]] || fail "netlist module $module is also in the RTL"
+  done
+fi
 
 # the file list of the design with the netlists in place of the unit's RTL
 rm -rf "$out"
 mkdir -p "$out"
-name=${unit#fi_}
 grep -vx -- "-f rtl/$name/$name.f" rtl/fi_irx.f >"$out/rtl.f"
 [ "$(wc -l <"$out/rtl.f")" -lt "$(wc -l <rtl/fi_irx.f)" ] || fail "rtl/$name/$name.f is not in rtl/fi_irx.f"
 {
   echo "$netlist"
-  for part in $parts; do
+  for part in $part_netlists; do
     echo "$part"
   done
+  if [ -n "$rtl_parts" ]; then
+    for part in $gate_parts; do
+      echo "+define+FI_GATE_NETLIST_$(tr '[:lower:]' '[:upper:]' <<<"$part")"
+    done
+    echo "$part_rtl"
+    echo "$wrappers"
+  fi
   echo "$out/cells.v"
 } >"$out/gate.f"
 
@@ -84,7 +153,7 @@ peak() {
   [ -s "$1" ] || { echo -; return; }
   awk -F': ' '/Maximum resident set size/ { printf "%.2f", $2 / 1048576 }' "$1"
 }
-cells_count=$(grep -c "_ASAP7_75t_R \|^ *fake[a-z0-9_]* " $netlist $parts | awk -F: '{ n += $NF } END { print n }')
+cells_count=$(grep -c "_ASAP7_75t_R \|^ *fake[a-z0-9_]* " $netlist $part_netlists | awk -F: '{ n += $NF } END { print n }')
 result=$(grep -m 1 "^TEST $test " "$out/run.log" 2>/dev/null)
 if [ $build_status -ne 0 ]; then
   grep -m 10 "%Error" "$out/build.log"
@@ -97,8 +166,14 @@ elif [ $run_status -ne 0 ] || [[ $result != "TEST $test PASS"* ]]; then
 else
   verdict="passed, $result"
 fi
-line=$(printf 'gate_top %s: %s cells, build %s s, build peak %s GB, run %s s, run peak %s GB, %s' "$unit" \
-  "$cells_count" "$(wall "$out/build_time.txt")" "$(peak "$out/build_time.txt")" "$(wall "$out/run_time.txt")" \
-  "$(peak "$out/run_time.txt")" "$verdict")
+selection=""
+if [ -n "$parts" ]; then
+  selection=" all"
+  [ -z "$rtl_parts" ] || selection=$(printf ' %s' ${gate_parts:-none})
+  selection=", netlist parts$selection"
+fi
+line=$(printf 'gate_top %s: %s cells%s, build %s s, build peak %s GB, run %s s, run peak %s GB, %s' "$run" \
+  "$cells_count" "$selection" "$(wall "$out/build_time.txt")" "$(peak "$out/build_time.txt")" \
+  "$(wall "$out/run_time.txt")" "$(peak "$out/run_time.txt")" "$verdict")
 echo "$line" | tee "$out/summary.txt"
 [[ $verdict == passed* ]]
