@@ -37,13 +37,6 @@ mkdir -p "$out"
 name=${unit#fi_}
 grep -vx -- "-f rtl/$name/$name.f" rtl/fi_irx.f >"$out/rtl.f"
 [ "$(wc -l <"$out/rtl.f")" -lt "$(wc -l <rtl/fi_irx.f)" ] || fail "rtl/$name/$name.f is not in rtl/fi_irx.f"
-{
-  echo "$netlist"
-  for part in $parts; do
-    echo "$part"
-  done
-  echo "$out/cells.v"
-} >"$out/gate.f"
 
 # Cell models written by Yosys from the Liberty functions of the synthesis
 # libraries. Under Verilator the platform's UDP models put the sample index
@@ -51,6 +44,35 @@ grep -vx -- "-f rtl/$name/$name.f" rtl/fi_irx.f >"$out/rtl.f"
 # functions give the RTL's outputs.
 TMPDIR=/tmp yosys -q -p "tcl syn/gate_cells.tcl $out/cells.v" >"$out/cells.log" 2>&1 ||
   fail "no cell models, see $out/cells.log"
+
+# Each netlist is flattened with the cell models by Yosys before Verilator
+# reads it, and the wires that only join ports are merged. Verilator's own
+# inlining of the cell instances takes time that grows faster than the square
+# of their number, and no longer finishes at 400,000 cells. Macros and the
+# modules of the other netlists stay instances.
+mkdir -p "$out/flat"
+macros=$(tr '\n' ' ' <rtl/lib/macros/macros.f)
+: >"$out/gate.f"
+flat_start=$(date +%s)
+for file in $netlist $parts; do
+  module=$(awk '/^module / { sub(/\(.*/, "", $2); print $2; exit }' "$file")
+  others=""
+  for other in $netlist $parts; do
+    [ "$other" = "$file" ] || others="$others $other"
+  done
+  TMPDIR=/tmp /usr/bin/time -v -o "$out/flat/$module.time" yosys -q -l "$out/flat/$module.log" -p "
+    read_verilog $out/cells.v
+    read_verilog -lib $macros $others
+    read_verilog $file
+    hierarchy -top $module
+    proc
+    flatten
+    opt_clean -purge
+    write_verilog -noattr $out/flat/$module.v" >/dev/null 2>&1 ||
+    fail "flattening $file failed, see $out/flat/$module.log"
+  echo "$out/flat/$module.v" >>"$out/gate.f"
+done
+flat_seconds=$(($(date +%s) - flat_start))
 
 # build
 eval "vflags=($GATE_VFLAGS)"
@@ -97,8 +119,9 @@ elif [ $run_status -ne 0 ] || [[ $result != "TEST $test PASS"* ]]; then
 else
   verdict="passed, $result"
 fi
-line=$(printf 'gate_top %s: %s cells, build %s s, build peak %s GB, run %s s, run peak %s GB, %s' "$unit" \
-  "$cells_count" "$(wall "$out/build_time.txt")" "$(peak "$out/build_time.txt")" "$(wall "$out/run_time.txt")" \
-  "$(peak "$out/run_time.txt")" "$verdict")
+flat_peak=$(for file in "$out"/flat/*.time; do peak "$file"; echo; done | sort -n | tail -1)
+line=$(printf 'gate_top %s: %s cells, flatten %s s, flatten peak %s GB, build %s s, build peak %s GB, run %s s, run peak %s GB, %s' \
+  "$unit" "$cells_count" "$flat_seconds" "$flat_peak" "$(wall "$out/build_time.txt")" "$(peak "$out/build_time.txt")" \
+  "$(wall "$out/run_time.txt")" "$(peak "$out/run_time.txt")" "$verdict")
 echo "$line" | tee "$out/summary.txt"
 [[ $verdict == passed* ]]
