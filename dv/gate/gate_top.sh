@@ -99,20 +99,6 @@ rm -rf "$out"
 mkdir -p "$out"
 grep -vx -- "-f rtl/$name/$name.f" rtl/fi_irx.f >"$out/rtl.f"
 [ "$(wc -l <"$out/rtl.f")" -lt "$(wc -l <rtl/fi_irx.f)" ] || fail "rtl/$name/$name.f is not in rtl/fi_irx.f"
-{
-  echo "$netlist"
-  for part in $part_netlists; do
-    echo "$part"
-  done
-  if [ -n "$rtl_parts" ]; then
-    for part in $gate_parts; do
-      echo "+define+FI_GATE_NETLIST_$(tr '[:lower:]' '[:upper:]' <<<"$part")"
-    done
-    echo "$part_rtl"
-    echo "$wrappers"
-  fi
-  echo "$out/cells.v"
-} >"$out/gate.f"
 
 # Cell models written by Yosys from the Liberty functions of the synthesis
 # libraries. Under Verilator the platform's UDP models put the sample index
@@ -120,6 +106,55 @@ grep -vx -- "-f rtl/$name/$name.f" rtl/fi_irx.f >"$out/rtl.f"
 # functions give the RTL's outputs.
 TMPDIR=/tmp yosys -q -p "tcl syn/gate_cells.tcl $out/cells.v" >"$out/cells.log" 2>&1 ||
   fail "no cell models, see $out/cells.log"
+
+# Each netlist is flattened with the cell models by Yosys before Verilator
+# reads it, and the wires that only join ports are merged. Verilator's own
+# inlining of the cell instances takes time that grows faster than the square
+# of their number, and no longer finishes at 400,000 cells. Macros and the
+# modules of the other netlists stay instances.
+mkdir -p "$out/flat"
+macros=$(tr '\n' ' ' <rtl/lib/macros/macros.f)
+: >"$out/gate.f"
+flat_start=$(date +%s)
+for file in $netlist $part_netlists; do
+  module=$(awk '/^module / { sub(/\(.*/, "", $2); print $2; exit }' "$file")
+  others=""
+  for other in $netlist $part_netlists; do
+    [ "$other" = "$file" ] || others="$others $other"
+  done
+  boxes="read_verilog -lib $macros $others"
+
+  # every part is a box of the unit's own netlist, whether it comes as a
+  # netlist or as RTL, so the boxes are taken from the wrappers
+  if [ -n "$parts" ] && [ "$file" = "$netlist" ]; then
+    includes=$(sed -n 's/^+incdir+/-I/p' "rtl/$name/$name.f" | tr '\n' ' ')
+    boxes="read_verilog -lib $macros
+    read_verilog -lib $includes $wrappers"
+  fi
+  TMPDIR=/tmp /usr/bin/time -v -o "$out/flat/$module.time" yosys -q -l "$out/flat/$module.log" -p "
+    read_verilog $out/cells.v
+    $boxes
+    read_verilog $file
+    hierarchy -top $module
+    proc
+    flatten
+    opt_clean -purge
+    write_verilog -noattr $out/flat/$module.v" >/dev/null 2>&1 ||
+    fail "flattening $file failed, see $out/flat/$module.log"
+  echo "$out/flat/$module.v" >>"$out/gate.f"
+done
+flat_seconds=$(($(date +%s) - flat_start))
+
+# RTL parts after the netlists, with the wrappers of netlist parts left out
+if [ -n "$rtl_parts" ]; then
+  {
+    for part in $gate_parts; do
+      echo "+define+FI_GATE_NETLIST_$(tr '[:lower:]' '[:upper:]' <<<"$part")"
+    done
+    echo "$part_rtl"
+    echo "$wrappers"
+  } >>"$out/gate.f"
+fi
 
 # build
 eval "vflags=($GATE_VFLAGS)"
@@ -172,8 +207,10 @@ if [ -n "$parts" ]; then
   [ -z "$rtl_parts" ] || selection=$(printf ' %s' ${gate_parts:-none})
   selection=", netlist parts$selection"
 fi
-line=$(printf 'gate_top %s: %s cells%s, build %s s, build peak %s GB, run %s s, run peak %s GB, %s' "$run" \
-  "$cells_count" "$selection" "$(wall "$out/build_time.txt")" "$(peak "$out/build_time.txt")" \
+flat_peak=$(for file in "$out"/flat/*.time; do peak "$file"; echo; done | sort -n | tail -1)
+line=$(printf 'gate_top %s: %s cells%s, flatten %s s, flatten peak %s GB, build %s s, build peak %s GB, run %s s, run peak %s GB, %s' \
+  "$run" "$cells_count" "$selection" "$flat_seconds" "$flat_peak" \
+  "$(wall "$out/build_time.txt")" "$(peak "$out/build_time.txt")" \
   "$(wall "$out/run_time.txt")" "$(peak "$out/run_time.txt")" "$verdict")
 echo "$line" | tee "$out/summary.txt"
 [[ $verdict == passed* ]]
