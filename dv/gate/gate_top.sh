@@ -74,11 +74,16 @@ for file in $netlist $parts; do
 done
 flat_seconds=$(($(date +%s) - flat_start))
 
-# build
+# Build. Verilator is run without its own build step, because it would keep
+# the memory of the front end through the C++ compile, and the compile then
+# runs alone.
 eval "vflags=($GATE_VFLAGS)"
+vflags=("${vflags[@]/--binary/--main --exe --timing}")
 /usr/bin/time -v -o "$out/build_time.txt" "${VERILATOR:-verilator}" "${vflags[@]}" -j "${JOBS:-2}" \
   -Mdir "$out/obj" -o Vtb_top -f "$out/rtl.f" -f "$out/gate.f" -f rtl/lib/macros/macros.f $GATE_SOURCES \
-  >"$out/build.log" 2>&1
+  >"$out/build.log" 2>&1 &&
+  /usr/bin/time -v -o "$out/compile_time.txt" make -C "$out/obj" -f Vtb_top.mk -j "${JOBS:-2}" \
+    >>"$out/build.log" 2>&1
 build_status=$?
 
 # run with the seed and arguments of the test's line in dv/tb/TESTS
@@ -119,9 +124,13 @@ elif [ $run_status -ne 0 ] || [[ $result != "TEST $test PASS"* ]]; then
 else
   verdict="passed, $result"
 fi
+build_wall=$(wall "$out/build_time.txt")
+compile_wall=$(wall "$out/compile_time.txt")
+[ "$build_wall" = - ] || [ "$compile_wall" = - ] || build_wall=$((build_wall + compile_wall))
+build_peak=$(printf '%s\n%s\n' "$(peak "$out/build_time.txt")" "$(peak "$out/compile_time.txt")" | sort -n | tail -1)
 flat_peak=$(for file in "$out"/flat/*.time; do peak "$file"; echo; done | sort -n | tail -1)
 line=$(printf 'gate_top %s: %s cells, flatten %s s, flatten peak %s GB, build %s s, build peak %s GB, run %s s, run peak %s GB, %s' \
-  "$unit" "$cells_count" "$flat_seconds" "$flat_peak" "$(wall "$out/build_time.txt")" "$(peak "$out/build_time.txt")" \
+  "$unit" "$cells_count" "$flat_seconds" "$flat_peak" "$build_wall" "$build_peak" \
   "$(wall "$out/run_time.txt")" "$(peak "$out/run_time.txt")" "$verdict")
 echo "$line" | tee "$out/summary.txt"
 [[ $verdict == passed* ]]
