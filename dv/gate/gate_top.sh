@@ -78,8 +78,15 @@ flat_seconds=$(($(date +%s) - flat_start))
 # the memory of the front end through the C++ compile, and the compile then
 # runs alone.
 eval "vflags=($GATE_VFLAGS)"
-vflags=("${vflags[@]/--binary/--main --exe --timing}")
-/usr/bin/time -v -o "$out/build_time.txt" "${VERILATOR:-verilator}" "${vflags[@]}" -j "${JOBS:-2}" \
+flags=()
+for flag in "${vflags[@]}"; do
+  if [ "$flag" = --binary ]; then
+    flags+=(--main --exe --timing)
+  else
+    flags+=("$flag")
+  fi
+done
+/usr/bin/time -v -o "$out/build_time.txt" "${VERILATOR:-verilator}" "${flags[@]}" -j "${JOBS:-2}" \
   -Mdir "$out/obj" -o Vtb_top -f "$out/rtl.f" -f "$out/gate.f" -f rtl/lib/macros/macros.f $GATE_SOURCES \
   >"$out/build.log" 2>&1 &&
   /usr/bin/time -v -o "$out/compile_time.txt" make -C "$out/obj" -f Vtb_top.mk -j "${JOBS:-2}" \
