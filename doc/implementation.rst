@@ -266,7 +266,7 @@ The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them 
 Gate-level top-level test
 -------------------------
 
-``make gate_top GATE_UNIT=<unit>`` runs one top-level test on fi_irx with the synthesized netlist of one unit in place of its RTL, under the same scoreboard as the RTL runs, so every output must equal the bit-true model. The file list is rtl/fi_irx.f without the unit's own file list, followed by the unit's netlist.v from make synth, cell models that syn/gate_cells.tcl writes with Yosys from the Liberty functions of the synthesis libraries (build/gate_top/<unit>/cells.v), and the project's macro models. The platform's Verilog cell models are not used, because under Verilator they put the sample index of the fi_ingress netlist one sample ahead of the RTL (see the results below). A unit synthesized in parts (fi_eq) also brings the netlist of every part (build/synth/fi_eq.u_*), whose modules its own netlist instantiates. ``GATE_PARTS`` limits this to some of the parts, and every other part is then simulated as RTL through its wrapper in dv/gate/fi_eq_parts.v together with the files of rtl/eq/eq.f except fi_eq.v. Each wrapper is guarded by a define (FI_GATE_NETLIST_U_FAC for u_fac), which the script sets for every part that comes as a netlist, so a wrapper and a netlist of the same module never meet. A listed part without a netlist, or a name that is not a part of the unit, fails the run. Every other unit stays RTL. The target is outside CI.
+``make gate_top GATE_UNIT=<unit>`` runs one top-level test on fi_irx with the synthesized netlist of one unit in place of its RTL, under the same scoreboard as the RTL runs, so every output must equal the bit-true model. The file list is rtl/fi_irx.f without the unit's own file list, followed by the unit's netlist.v from make synth and the project's macro models. The cells are modelled from the Liberty functions of the synthesis libraries, which syn/gate_cells.tcl writes as Verilog with Yosys (build/gate_top/<unit>/cells.v). The platform's Verilog cell models are not used, because under Verilator they put the sample index of the fi_ingress netlist one sample ahead of the RTL (see the results below). Yosys then flattens each netlist with these cell models into one module (flatten, then ``opt_clean -purge``, which merges the wires that only join ports and drops cells that drive nothing), and Verilator reads the flattened netlists from build/gate_top/<unit>/flat. Macros and the modules of other netlists stay instances. Left to Verilator, the inlining of the cell instances takes time that grows faster than the square of their number, and the builds of the units of about 400,000 cells did not leave the Verilator front end within 54 minutes. A unit synthesized in parts (fi_eq) also brings the netlist of every part (build/synth/fi_eq.u_*), whose modules its own netlist instantiates. ``GATE_PARTS`` limits this to some of the parts, and every other part is then simulated as RTL through its wrapper in dv/gate/fi_eq_parts.v together with the files of rtl/eq/eq.f except fi_eq.v. Each wrapper is guarded by a define (FI_GATE_NETLIST_U_FAC for u_fac), which the script sets for every part that comes as a netlist, so a wrapper and a netlist of the same module never meet. A listed part without a netlist, or a name that is not a part of the unit, fails the run. Every other unit stays RTL. The target is outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -295,7 +295,7 @@ The testbench is built with the flags of the RTL build. The checkers of dv/sva t
 
 The test is ``gate_smoke``, the acquisition of acq_pdsch at 512 points and 24 PRBs with both loops closed. It searches the first SSB burst, loads the coarse NCO and places the timeline from the best peak, runs the SSB job of the second burst and schedules a rank-1 MMSE PDSCH job of 12 PRBs in slot 4 from the cell identity of the SSB record. Every unit takes part. The peak list, the SEARCH, SSB, RS, JOB, EQ and LOOPS records, m_pbch, m_eq and the front-end registers are compared with the model. The test takes about 170,000 cycles and 40 s of CPU time on the RTL.
 
-The build time is the wall time of Verilator and the C++ compile with two jobs (``JOBS=2``). The peak memory is the largest resident set of one process of the build or the run, as /usr/bin/time -v reports it. The figures of each unit are written to build/gate_top/<unit>/summary.txt. A run with RTL parts is written to a folder named after the parts that were netlists (build/gate_top/fi_eq+u_fac, build/gate_top/fi_eq+none), and its summary line lists those parts and counts the cells of the netlists that were used.
+The flattening is timed on its own. The build time is the wall time of Verilator and of the C++ compile that follows it with two jobs (``JOBS=2``). Verilator runs without its own build step, so that the memory of its front end is released before the compile starts. The peak memory is the largest resident set of one process of the build or the run, as /usr/bin/time -v reports it. The figures of each unit are written to build/gate_top/<unit>/summary.txt. A run with RTL parts is written to a folder named after the parts that were netlists (build/gate_top/fi_eq+u_fac, build/gate_top/fi_eq+none), and its summary line lists those parts and counts the cells of the netlists that were used.
 
 Equivalence check
 -----------------
