@@ -94,86 +94,101 @@ if [ -n "$rtl_parts" ]; then
   done
 fi
 
-# the file list of the design with the netlists in place of the unit's RTL
-rm -rf "$out"
-mkdir -p "$out"
-grep -vx -- "-f rtl/$name/$name.f" rtl/fi_irx.f >"$out/rtl.f"
-[ "$(wc -l <"$out/rtl.f")" -lt "$(wc -l <rtl/fi_irx.f)" ] || fail "rtl/$name/$name.f is not in rtl/fi_irx.f"
-
-# Cell models written by Yosys from the Liberty functions of the synthesis
-# libraries. Under Verilator the platform's UDP models put the sample index
-# of the fi_ingress netlist one sample ahead of the RTL, while the Liberty
-# functions give the RTL's outputs.
-TMPDIR=/tmp yosys -q -p "tcl syn/gate_cells.tcl $out/cells.v" >"$out/cells.log" 2>&1 ||
-  fail "no cell models, see $out/cells.log"
-
-# Each netlist is flattened with the cell models by Yosys before Verilator
-# reads it, and the wires that only join ports are merged. Verilator's own
-# inlining of the cell instances takes time that grows faster than the square
-# of their number, and no longer finishes at 400,000 cells. Macros and the
-# modules of the other netlists stay instances.
-mkdir -p "$out/flat"
-macros=$(tr '\n' ' ' <rtl/lib/macros/macros.f)
-: >"$out/gate.f"
-flat_start=$(date +%s)
-for file in $netlist $part_netlists; do
-  module=$(awk '/^module / { sub(/\(.*/, "", $2); print $2; exit }' "$file")
-  others=""
-  for other in $netlist $part_netlists; do
-    [ "$other" = "$file" ] || others="$others $other"
+# GATE_REUSE=1 runs the test on the build of an earlier run of the same
+# selection, provided that no file of that build is older than its sources
+suffix=""
+if [ "${GATE_REUSE:-0}" = 1 ]; then
+  [ -x "$out/obj/Vtb_top" ] || fail "GATE_REUSE=1, but $out holds no build"
+  verilated=$(sed 's/^[^:]*://; s/\\$//' "$out/obj/Vtb_top__ver.d")
+  compiled=$(ls "$out"/obj/*.d | grep -v __ver.d | xargs sed 's/^[^:]*://; s/\\$//' | tr ' ' '\n' |
+    sed -n "s|^\([^/]\)|$out/obj/\1|p; s|^/.*|&|p" | sort -u)
+  for file in $netlist $part_netlists $verilated $compiled; do
+    [ ! "$file" -nt "$out/obj/Vtb_top" ] || fail "GATE_REUSE=1, but $file is newer than the build in $out"
   done
-  boxes="read_verilog -lib $macros $others"
+  suffix=_$test
+  build_status=0
+else
+  # the file list of the design with the netlists in place of the unit's RTL
+  rm -rf "$out"
+  mkdir -p "$out"
+  grep -vx -- "-f rtl/$name/$name.f" rtl/fi_irx.f >"$out/rtl.f"
+  [ "$(wc -l <"$out/rtl.f")" -lt "$(wc -l <rtl/fi_irx.f)" ] || fail "rtl/$name/$name.f is not in rtl/fi_irx.f"
 
-  # every part is a box of the unit's own netlist, whether it comes as a
-  # netlist or as RTL, so the boxes are taken from the wrappers
-  if [ -n "$parts" ] && [ "$file" = "$netlist" ]; then
-    includes=$(sed -n 's/^+incdir+/-I/p' "rtl/$name/$name.f" | tr '\n' ' ')
-    boxes="read_verilog -lib $macros
-    read_verilog -lib $includes $wrappers"
-  fi
-  TMPDIR=/tmp /usr/bin/time -v -o "$out/flat/$module.time" yosys -q -l "$out/flat/$module.log" -p "
-    read_verilog $out/cells.v
-    $boxes
-    read_verilog $file
-    hierarchy -top $module
-    proc
-    flatten
-    opt_clean -purge
-    write_verilog -noattr $out/flat/$module.v" >/dev/null 2>&1 ||
-    fail "flattening $file failed, see $out/flat/$module.log"
-  echo "$out/flat/$module.v" >>"$out/gate.f"
-done
-flat_seconds=$(($(date +%s) - flat_start))
+  # Cell models written by Yosys from the Liberty functions of the synthesis
+  # libraries. Under Verilator the platform's UDP models put the sample index
+  # of the fi_ingress netlist one sample ahead of the RTL, while the Liberty
+  # functions give the RTL's outputs.
+  TMPDIR=/tmp yosys -q -p "tcl syn/gate_cells.tcl $out/cells.v" >"$out/cells.log" 2>&1 ||
+    fail "no cell models, see $out/cells.log"
 
-# RTL parts after the netlists, with the wrappers of netlist parts left out
-if [ -n "$rtl_parts" ]; then
-  {
-    for part in $gate_parts; do
-      echo "+define+FI_GATE_NETLIST_$(tr '[:lower:]' '[:upper:]' <<<"$part")"
+  # Each netlist is flattened with the cell models by Yosys before Verilator
+  # reads it, and the wires that only join ports are merged. Verilator's own
+  # inlining of the cell instances takes time that grows faster than the square
+  # of their number, and no longer finishes at 400,000 cells. Macros and the
+  # modules of the other netlists stay instances.
+  mkdir -p "$out/flat"
+  macros=$(tr '\n' ' ' <rtl/lib/macros/macros.f)
+  : >"$out/gate.f"
+  flat_start=$(date +%s)
+  for file in $netlist $part_netlists; do
+    module=$(awk '/^module / { sub(/\(.*/, "", $2); print $2; exit }' "$file")
+    others=""
+    for other in $netlist $part_netlists; do
+      [ "$other" = "$file" ] || others="$others $other"
     done
-    echo "$part_rtl"
-    echo "$wrappers"
-  } >>"$out/gate.f"
-fi
+    boxes="read_verilog -lib $macros $others"
 
-# Build. Verilator is run without its own build step, because it would keep
-# the memory of the front end through the C++ compile, and the compile then
-# runs alone.
-eval "vflags=($GATE_VFLAGS)"
-flags=()
-for flag in "${vflags[@]}"; do
-  if [ "$flag" = --binary ]; then
-    flags+=(--main --exe --timing)
-  else
-    flags+=("$flag")
+    # every part is a box of the unit's own netlist, whether it comes as a
+    # netlist or as RTL, so the boxes are taken from the wrappers
+    if [ -n "$parts" ] && [ "$file" = "$netlist" ]; then
+      includes=$(sed -n 's/^+incdir+/-I/p' "rtl/$name/$name.f" | tr '\n' ' ')
+      boxes="read_verilog -lib $macros
+      read_verilog -lib $includes $wrappers"
+    fi
+    TMPDIR=/tmp /usr/bin/time -v -o "$out/flat/$module.time" yosys -q -l "$out/flat/$module.log" -p "
+      read_verilog $out/cells.v
+      $boxes
+      read_verilog $file
+      hierarchy -top $module
+      proc
+      flatten
+      opt_clean -purge
+      write_verilog -noattr $out/flat/$module.v" >/dev/null 2>&1 ||
+      fail "flattening $file failed, see $out/flat/$module.log"
+    echo "$out/flat/$module.v" >>"$out/gate.f"
+  done
+  flat_seconds=$(($(date +%s) - flat_start))
+
+  # RTL parts after the netlists, with the wrappers of netlist parts left out
+  if [ -n "$rtl_parts" ]; then
+    {
+      for part in $gate_parts; do
+        echo "+define+FI_GATE_NETLIST_$(tr '[:lower:]' '[:upper:]' <<<"$part")"
+      done
+      echo "$part_rtl"
+      echo "$wrappers"
+    } >>"$out/gate.f"
   fi
-done
-/usr/bin/time -v -o "$out/build_time.txt" "${VERILATOR:-verilator}" "${flags[@]}" -j "${JOBS:-2}" \
-  -Mdir "$out/obj" -o Vtb_top -f "$out/rtl.f" -f "$out/gate.f" -f rtl/lib/macros/macros.f $GATE_SOURCES \
-  >"$out/build.log" 2>&1 &&
-  /usr/bin/time -v -o "$out/compile_time.txt" make -C "$out/obj" -f Vtb_top.mk -j "${JOBS:-2}" \
-    >>"$out/build.log" 2>&1
-build_status=$?
+
+  # Build. Verilator is run without its own build step, because it would keep
+  # the memory of the front end through the C++ compile, and the compile then
+  # runs alone.
+  eval "vflags=($GATE_VFLAGS)"
+  flags=()
+  for flag in "${vflags[@]}"; do
+    if [ "$flag" = --binary ]; then
+      flags+=(--main --exe --timing)
+    else
+      flags+=("$flag")
+    fi
+  done
+  /usr/bin/time -v -o "$out/build_time.txt" "${VERILATOR:-verilator}" "${flags[@]}" -j "${JOBS:-2}" \
+    -Mdir "$out/obj" -o Vtb_top -f "$out/rtl.f" -f "$out/gate.f" -f rtl/lib/macros/macros.f $GATE_SOURCES \
+    >"$out/build.log" 2>&1 &&
+    /usr/bin/time -v -o "$out/compile_time.txt" make -C "$out/obj" -f Vtb_top.mk -j "${JOBS:-2}" \
+      >>"$out/build.log" 2>&1
+  build_status=$?
+fi
 
 # run with the seed and arguments of the test's line in dv/tb/TESTS
 run_status=1
@@ -182,8 +197,8 @@ if [ $build_status -eq 0 ]; then
   for arg in ${args:-}; do
     [[ $arg == timeout=* ]] || sim_args+=("$arg")
   done
-  /usr/bin/time -v -o "$out/run_time.txt" timeout "${GATE_TIMEOUT:-14400}" stdbuf -oL "$out/obj/Vtb_top" +test="$test" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" "${sim_args[@]}" >"$out/run.log" 2>&1
+  /usr/bin/time -v -o "$out/run_time$suffix.txt" timeout "${GATE_TIMEOUT:-14400}" stdbuf -oL "$out/obj/Vtb_top" +test="$test" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" "${sim_args[@]}" >"$out/run$suffix.log" 2>&1
   run_status=$?
 fi
 
@@ -201,14 +216,14 @@ peak() {
   awk -F': ' '/Maximum resident set size/ { printf "%.2f", $2 / 1048576 }' "$1"
 }
 cells_count=$(grep -c "_ASAP7_75t_R \|^ *fake[a-z0-9_]* " $netlist $part_netlists | awk -F: '{ n += $NF } END { print n }')
-result=$(grep -m 1 "^TEST $test " "$out/run.log" 2>/dev/null)
+result=$(grep -m 1 "^TEST $test " "$out/run$suffix.log" 2>/dev/null)
 if [ $build_status -ne 0 ]; then
   grep -m 10 "%Error" "$out/build.log"
   verdict="FAILED, build"
 elif [ $run_status -eq 124 ]; then
   verdict="FAILED, time-out after ${GATE_TIMEOUT:-14400} s"
 elif [ $run_status -ne 0 ] || [[ $result != "TEST $test PASS"* ]]; then
-  grep -m 5 "^ERROR\|%Error" "$out/run.log"
+  grep -m 5 "^ERROR\|%Error" "$out/run$suffix.log"
   verdict="FAILED, ${result:-exit $run_status, no result line}"
 else
   verdict="passed, $result"
@@ -219,13 +234,19 @@ if [ -n "$parts" ]; then
   [ -z "$rtl_parts" ] || selection=$(printf ' %s' ${gate_parts:-none})
   selection=", netlist parts$selection"
 fi
-build_wall=$(wall "$out/build_time.txt")
-compile_wall=$(wall "$out/compile_time.txt")
-[ "$build_wall" = - ] || [ "$compile_wall" = - ] || build_wall=$((build_wall + compile_wall))
-build_peak=$(printf '%s\n%s\n' "$(peak "$out/build_time.txt")" "$(peak "$out/compile_time.txt")" | sort -n | tail -1)
-flat_peak=$(for file in "$out"/flat/*.time; do peak "$file"; echo; done | sort -n | tail -1)
-line=$(printf 'gate_top %s: %s cells%s, flatten %s s, flatten peak %s GB, build %s s, build peak %s GB, run %s s, run peak %s GB, %s' \
-  "$run" "$cells_count" "$selection" "$flat_seconds" "$flat_peak" "$build_wall" "$build_peak" \
-  "$(wall "$out/run_time.txt")" "$(peak "$out/run_time.txt")" "$verdict")
-echo "$line" | tee "$out/summary.txt"
+if [ -n "$suffix" ]; then
+  line=$(printf 'gate_top %s: %s cells%s, test %s on the earlier build, run %s s, run peak %s GB, %s' \
+    "$run" "$cells_count" "$selection" "$test" "$(wall "$out/run_time$suffix.txt")" "$(peak "$out/run_time$suffix.txt")" \
+    "$verdict")
+else
+  build_wall=$(wall "$out/build_time.txt")
+  compile_wall=$(wall "$out/compile_time.txt")
+  [ "$build_wall" = - ] || [ "$compile_wall" = - ] || build_wall=$((build_wall + compile_wall))
+  build_peak=$(printf '%s\n%s\n' "$(peak "$out/build_time.txt")" "$(peak "$out/compile_time.txt")" | sort -n | tail -1)
+  flat_peak=$(for file in "$out"/flat/*.time; do peak "$file"; echo; done | sort -n | tail -1)
+  line=$(printf 'gate_top %s: %s cells%s, flatten %s s, flatten peak %s GB, build %s s, build peak %s GB, run %s s, run peak %s GB, %s' \
+    "$run" "$cells_count" "$selection" "$flat_seconds" "$flat_peak" "$build_wall" "$build_peak" \
+    "$(wall "$out/run_time.txt")" "$(peak "$out/run_time.txt")" "$verdict")
+fi
+echo "$line" | tee "$out/summary$suffix.txt"
 [[ $verdict == passed* ]]
