@@ -48,6 +48,9 @@ task reset_and_check;
     checked = 0;
     unknown = 0;
 
+    aclk = 1'b0;
+    aresetn = 1'b0;
+
     // +no_reset holds aresetn high from the start, and the run must then fail
     if ($test$plusargs("no_reset")) begin
       aresetn = 1'b1;

@@ -1,5 +1,6 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_cpml;
 
@@ -64,16 +65,10 @@ module tb_gate_cpml;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
     // configuration at its reset values
-    aresetn = 1'b0;
     flush = 1'b0;
-    sv_valid = 1'b0;
-    sv_data = 'bx;
-    sv_index = 'bx;
-    tl_valid = 1'b0;
-    tl_event = 'bx;
+    `FI_GATE_SV_IDLE
+    `FI_GATE_TL_IDLE
     slip_valid = 1'b0;
     slip_insert = 1'bx;
     cfg_cpml_win = 6'd8;

@@ -1,5 +1,6 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_ctrl;
 
@@ -329,11 +330,8 @@ module tb_gate_ctrl;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
     // every flop starts unknown, the valids are low, the readies and idle
     // flags high, and every data word stays unknown throughout
-    aresetn = 1'b0;
     s_axil_awvalid = 1'b0;
     s_axil_awaddr = 'bx;
     s_axil_awprot = 'bx;
@@ -348,8 +346,7 @@ module tb_gate_ctrl;
     m_meas_tready = 1'b1;
     ssb_idle = 1'b1;
     eq_idle = 1'b1;
-    tl_valid = 1'b0;
-    tl_event = 'bx;
+    `FI_GATE_TL_IDLE
     tl_boundary = 1'b0;
     tl_running = 1'b0;
     sv_index = 'bx;
@@ -363,17 +360,12 @@ module tb_gate_ctrl;
     srch_busy = 1'b0;
     srch_done = 1'b0;
     srch_peaks = 'bx;
-    est_valid = 1'b0;
-    est = 'bx;
+    `FI_GATE_EST_IDLE
     cpml_sco = 'bx;
     afc_word = 'bx;
-    tim_err = 'bx;
-    pil_cfo_valid = 1'b0;
-    pil_cfo = 'bx;
-    fpt_valid = 1'b0;
-    pil_epoch = 'bx;
+    tim_err  = 'bx;
+    `FI_GATE_PILOT_EST_IDLE
     loops_held = {`FI_NEPOCH{1'b0}};
-    fpt_timing = 'bx;
     page_start_valid = 1'b0;
     page_start_page = 'bx;
     page_start_slot = 'bx;

@@ -1,5 +1,6 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_eq;
 
@@ -97,25 +98,11 @@ module tb_gate_eq;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     flush = 1'b0;
-    wi_valid = 1'b0;
-    wi = 'bx;
-    rd_ready = 1'b1;
-    rd_rvalid = 1'b0;
-    rd_rdata = 'bx;
-    page_hdr = 'bx;
-    ti_set_ready = 1'b1;
-    ti_rd_ready = 1'b1;
-    ti_rsp_valid = 1'b0;
-    ti_rsp_h = 'bx;
-    ti_rsp_exp = 'bx;
-    ti_rsp_cov = 'bx;
-    ti_rsp_bstart = 1'bx;
+    `FI_GATE_PAGE_READER_IDLE
+    `FI_GATE_TINTERP_READER_IDLE
     m_eq_tready = 1'b1;
-    rep_ready = 1'b1;
+    rep_ready   = 1'b1;
 
     reset_and_check;
   end

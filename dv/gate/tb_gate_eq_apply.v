@@ -51,9 +51,6 @@ module tb_gate_eq_apply;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     w_valid = 1'b0;
     w_data = 'bx;
     w_exp = 'bx;

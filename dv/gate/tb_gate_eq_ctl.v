@@ -1,6 +1,7 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
 `include "fi_eq_fields.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_eq_ctl;
 
@@ -117,23 +118,9 @@ module tb_gate_eq_ctl;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     flush = 1'b0;
-    wi_valid = 1'b0;
-    wi = 'bx;
-    page_hdr = 'bx;
-    rd_ready = 1'b1;
-    rd_rvalid = 1'b0;
-    rd_rdata = 'bx;
-    ti_set_ready = 1'b1;
-    ti_rd_ready = 1'b1;
-    ti_rsp_valid = 1'b0;
-    ti_rsp_h = 'bx;
-    ti_rsp_exp = 'bx;
-    ti_rsp_cov = 'bx;
-    ti_rsp_bstart = 1'bx;
+    `FI_GATE_PAGE_READER_IDLE
+    `FI_GATE_TINTERP_READER_IDLE
     fac_made = 1'b0;
     fac_used = 1'b0;
     el_ready = 1'b1;

@@ -39,13 +39,10 @@ module tb_gate_eq_fac;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     in_valid = 1'b0;
-    in_cov = 'bx;
-    in_irc = 1'bx;
-    in_yexp = 'bx;
+    in_cov   = 'bx;
+    in_irc   = 1'bx;
+    in_yexp  = 'bx;
 
     reset_and_check;
   end

@@ -1,6 +1,7 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
 `include "fi_eq_fields.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_eq_fac_fifo;
 
@@ -41,12 +42,7 @@ module tb_gate_eq_fac_fifo;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
-    s_valid = 1'b0;
-    s_data = 'bx;
-    m_ready = 1'b1;
+    `FI_GATE_FIFO_IDLE
 
     reset_and_check;
   end

@@ -61,9 +61,6 @@ module tb_gate_eq_front;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     in_valid = 1'b0;
     in_y = 'bx;
     in_h = 'bx;

@@ -47,11 +47,8 @@ module tb_gate_eq_gram;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     in_valid = 1'b0;
-    in_tok = 'bx;
+    in_tok   = 'bx;
     fac_data = 'bx;
 
     reset_and_check;

@@ -57,9 +57,6 @@ module tb_gate_eq_load;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     in_valid = 1'b0;
     in_b = 'bx;
     in_q = 'bx;

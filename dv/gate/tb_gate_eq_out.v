@@ -57,9 +57,6 @@ module tb_gate_eq_out;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     flush = 1'b0;
     in_valid = 1'b0;
     in_elem = 'bx;

@@ -59,9 +59,6 @@ module tb_gate_eq_wgt;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     in_valid = 1'b0;
     in_recip = 'bx;
     in_exp = 'bx;

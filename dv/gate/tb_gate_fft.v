@@ -1,5 +1,6 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_fft;
 
@@ -126,16 +127,10 @@ module tb_gate_fft;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
     // every page free, as fi_ctrl leaves them after reset
-    aresetn = 1'b0;
     flush = 1'b0;
-    sv_valid = 1'b0;
-    sv_data = 'bx;
-    sv_index = 'bx;
-    tl_valid = 1'b0;
-    tl_event = 'bx;
+    `FI_GATE_SV_IDLE
+    `FI_GATE_TL_IDLE
     clip_valid = 1'b0;
     clip_flags = 'bx;
     clip_sym = 'bx;

@@ -1,6 +1,7 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
 `include "fi_chest_defs.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_finterp;
 
@@ -62,18 +63,13 @@ module tb_gate_finterp;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     flush = 1'b0;
-    coef_valid = 1'b0;
-    coef_addr = 'bx;
-    coef_data = 'bx;
+    `FI_GATE_COEF_IDLE
     comb_valid = 1'b0;
-    comb_data = 'bx;
+    comb_data  = 'bx;
     comb_first = 1'bx;
-    comb_ctrl = 'bx;
-    row_ready = 1'b1;
+    comb_ctrl  = 'bx;
+    row_ready  = 1'b1;
 
     reset_and_check;
   end

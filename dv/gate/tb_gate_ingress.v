@@ -1,4 +1,5 @@
 `timescale 1ns / 10ps
+`include "fi_gate_idle.vh"
 
 module tb_gate_ingress;
 
@@ -119,10 +120,7 @@ module tb_gate_ingress;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
     // configuration at its reset values
-    aresetn = 1'b0;
     flush = 1'b0;
     s_rx0_tvalid = 1'b0;
     s_rx1_tvalid = 1'b0;
@@ -139,8 +137,7 @@ module tb_gate_ingress;
     slip_valid = 1'b0;
     slip_insert = 1'bx;
     slip_index = 32'bx;
-    tl_valid = 1'b0;
-    tl_event = 122'bx;
+    `FI_GATE_TL_IDLE
     cfg_clip_thr = 12'd0;
     cfg_pwr_log2win = 5'd10;
 

@@ -1,5 +1,6 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_loops;
 
@@ -142,25 +143,16 @@ module tb_gate_loops;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
     // configuration at its reset values, both loops off
-    aresetn = 1'b0;
     flush = 1'b0;
     sv_valid = 1'b0;
     sv_index = 'bx;
-    est_valid = 1'b0;
-    est = 'bx;
-    pil_cfo_valid = 1'b0;
-    pil_cfo = 'bx;
-    fpt_valid = 1'b0;
-    fpt_timing = 'bx;
-    pil_sym = 'bx;
-    pil_slot = 'bx;
+    `FI_GATE_EST_IDLE
+    `FI_GATE_PILOT_EST_IDLE
+    pil_sym   = 'bx;
+    pil_slot  = 'bx;
     pil_first = 'bx;
-    pil_epoch = 'bx;
-    cfg_scs = 1'b1;
-    cfg_fft_log2 = 4'd12;
+    `FI_GATE_NUMEROLOGY_RESET
     cfg_n_prb = 9'd273;
     cfg_backoff = 8'd0;
     cfg_afc_gain = 16'd0;

@@ -1,6 +1,7 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
 `include "fi_chest_defs.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_ls;
 
@@ -150,16 +151,8 @@ module tb_gate_ls;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     flush = 1'b0;
-    wi_valid = 1'b0;
-    wi = 'bx;
-    rd_ready = 1'b1;
-    rd_rvalid = 1'b0;
-    rd_rdata = 'bx;
-    page_hdr = 'bx;
+    `FI_GATE_PAGE_READER_IDLE
     pil_setup_ready = 1'b1;
     pil_valid = 1'b0;
     pil_data = 'bx;

@@ -49,9 +49,6 @@ module tb_gate_pilot;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     flush = 1'b0;
     setup_valid = 1'b0;
     setup_cinit = 'bx;

@@ -1,5 +1,6 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_search;
 
@@ -58,20 +59,14 @@ module tb_gate_search;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
     // configuration at its reset values
-    aresetn = 1'b0;
     flush = 1'b0;
-    sv_valid = 1'b0;
-    sv_data = 'bx;
-    sv_index = 'bx;
-    cfg_scs = 1'b1;
-    cfg_fft_log2 = 4'd12;
+    `FI_GATE_SV_IDLE
+    `FI_GATE_NUMEROLOGY_RESET
     cfg_ssb_mix = 32'd0;
-    srch_start = 1'b0;
+    srch_start  = 1'b0;
     srch_window = 'bx;
-    rep_ready = 1'b1;
+    rep_ready   = 1'b1;
 
     reset_and_check;
   end

@@ -1,5 +1,6 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_ssb;
 
@@ -69,16 +70,8 @@ module tb_gate_ssb;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     flush = 1'b0;
-    wi_valid = 1'b0;
-    wi = 'bx;
-    rd_ready = 1'b1;
-    rd_rvalid = 1'b0;
-    rd_rdata = 'bx;
-    page_hdr = 'bx;
+    `FI_GATE_PAGE_READER_IDLE
     m_pbch_tready = 1'b1;
     rep_ready = 1'b1;
 

@@ -1,5 +1,6 @@
 `timescale 1ns / 10ps
 `include "fi_defs.vh"
+`include "fi_gate_idle.vh"
 
 module tb_gate_tinterp;
 
@@ -77,13 +78,8 @@ module tb_gate_tinterp;
   `include "fi_gate_run.vh"
 
   initial begin
-    aclk = 1'b0;
-
-    aresetn = 1'b0;
     flush = 1'b0;
-    coef_valid = 1'b0;
-    coef_addr = 'bx;
-    coef_data = 'bx;
+    `FI_GATE_COEF_IDLE
     row_valid = 1'b0;
     row_ready = 1'b1;
     row_entry = 'bx;
