@@ -290,12 +290,15 @@ Gate-level top-level test
    * - ``GATE_TIMEOUT``
      - 14400
      - wall-clock limit of the run in seconds
+   * - ``GATE_REUSE``
+     - 0
+     - 1 runs ``GATE_TEST`` on the build of an earlier run of the same unit and parts, which fails if a netlist or a source of that build is newer than the build
 
 The testbench is built with the flags of the RTL build. The checkers of dv/sva that are bound inside the unit are left out, because the netlist is flattened and has none of their signals. They are also left out when some parts of fi_eq come as RTL. The leaf checkers (fi_fifo, fi_ram_sp and the others) stay bound to the leaf instances of the other units. The cells are simulated without delay, because Verilator ignores specify blocks, so the run checks function and not timing. Verilator is two-state, and the flops start from random values (``+verilator+rand+reset+2``) as in the RTL runs, so the test also requires that reset brings the netlist into a known state. Unknown values are checked by make gate_check in Icarus.
 
 The test is ``gate_smoke``, the acquisition of acq_pdsch at 512 points and 24 PRBs with both loops closed. It searches the first SSB burst, loads the coarse NCO and places the timeline from the best peak, runs the SSB job of the second burst and schedules a rank-1 MMSE PDSCH job of 12 PRBs in slot 4 from the cell identity of the SSB record. Every unit takes part. The peak list, the SEARCH, SSB, RS, JOB, EQ and LOOPS records, m_pbch, m_eq and the front-end registers are compared with the model. The test takes about 170,000 cycles and 40 s of CPU time on the RTL.
 
-The flattening is timed on its own. The build time is the wall time of Verilator and of the C++ compile that follows it with two jobs (``JOBS=2``). Verilator runs without its own build step, so that the memory of its front end is released before the compile starts. The peak memory is the largest resident set of one process of the build or the run, as /usr/bin/time -v reports it. The figures of each unit are written to build/gate_top/<unit>/summary.txt. A run with RTL parts is written to a folder named after the parts that were netlists (build/gate_top/fi_eq+u_fac, build/gate_top/fi_eq+none), and its summary line lists those parts and counts the cells of the netlists that were used.
+The flattening is timed on its own. The build time is the wall time of Verilator and of the C++ compile that follows it with two jobs (``JOBS=2``). Verilator runs without its own build step, so that the memory of its front end is released before the compile starts. The peak memory is the largest resident set of one process of the build or the run, as /usr/bin/time -v reports it. The figures of each unit are written to build/gate_top/<unit>/summary.txt, and those of a test run on an earlier build to summary_<test>.txt beside it. A run with RTL parts is written to a folder named after the parts that were netlists (build/gate_top/fi_eq+u_fac, build/gate_top/fi_eq+none), and its summary line lists those parts and counts the cells of the netlists that were used.
 
 Equivalence check
 -----------------
