@@ -968,7 +968,7 @@ Which parts of each unit are not laid out:
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current RTL, all units in one run of ``make gate_check GATE_NETLISTS=<folder>`` and the runs without reset in a second one with ``GATE_NO_RESET=1`` beside it. Every unit and every part of fi_eq passes. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
+Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current RTL, all units in one run of ``make gate_check GATE_NETLISTS=<folder>`` and the runs without reset in a second one with ``GATE_NO_RESET=1`` beside it. Every unit and every part of fi_eq passes. When the idle set-up shared by the testbenches moved into dv/gate/fi_gate_idle.vh, every unit was run with the testbenches from before and after that change, one unit at a time, with and without reset, on the netlists of a second make synth run of the same RTL (same cell counts). The results are those of the table and the paragraph below it in both, and the logs are identical apart from times and memory. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
 
 .. list-table::
    :header-rows: 1
@@ -1222,4 +1222,4 @@ The fi_ingress netlist was then simulated beside its RTL in Verilator, unit alon
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Eleven of the thirteen layout blocks pass make pnr (see Layout), and the layout covers only fi_pilot and the sub-modules of the other units named there, so the routed timing and the hold slack of most of the design are not known. fi_loops has no layout on this revision and fi_tinterp_bank fails hold. No unit was synthesized with ``EFFORT=full``. The gate-level check from X passes on all twelve unit netlists of the current RTL. The top-level test on unit netlists passes on fi_ingress, fi_search, fi_cpml, fi_loops, fi_ssb, fi_pilot and fi_ctrl with the cell models written from the Liberty functions, and has no result on fi_fft, fi_ls, fi_finterp, fi_tinterp and fi_eq, whose builds were stopped (Gate-level top-level test).
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Eleven of the thirteen layout blocks pass make pnr (see Layout), and the layout covers only fi_pilot and the sub-modules of the other units named there, so the routed timing and the hold slack of most of the design are not known. fi_loops has no layout on this revision and fi_tinterp_bank fails hold. No unit was synthesized with ``EFFORT=full``. The gate-level check from X passes on all twelve unit netlists of the current RTL. The top-level test on unit netlists passes on all twelve units with the cell models written from the Liberty functions, fi_eq in four builds of its parts, and no build holds the whole fi_eq netlist (Gate-level top-level test).
