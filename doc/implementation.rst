@@ -266,7 +266,7 @@ The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them 
 Gate-level top-level test
 -------------------------
 
-``make gate_top GATE_UNIT=<unit>`` runs one top-level test on fi_irx with the synthesized netlist of one unit in place of its RTL, under the same scoreboard as the RTL runs, so every output must equal the bit-true model. The file list is rtl/fi_irx.f without the unit's own file list, followed by the unit's netlist.v from make synth and the project's macro models. The cells are modelled from the Liberty functions of the synthesis libraries, which syn/gate_cells.tcl writes as Verilog with Yosys (build/gate_top/<unit>/cells.v). The platform's Verilog cell models are not used, because under Verilator they put the sample index of the fi_ingress netlist one sample ahead of the RTL (see the results below). Yosys then flattens each netlist with these cell models into one module (flatten, then ``opt_clean -purge``, which merges the wires that only join ports and drops cells that drive nothing), and Verilator reads the flattened netlists from build/gate_top/<unit>/flat. Macros and the modules of other netlists stay instances. Left to Verilator, the inlining of the cell instances takes time that grows faster than the square of their number, and the builds of the units of about 400,000 cells did not leave the Verilator front end within 54 minutes. A unit synthesized in parts (fi_eq) also brings the netlist of every part (build/synth/fi_eq.u_*), whose modules its own netlist instantiates. ``GATE_PARTS`` limits this to some of the parts, and every other part is then simulated as RTL through its wrapper in dv/gate/fi_eq_parts.v together with the files of rtl/eq/eq.f except fi_eq.v. Each wrapper is guarded by a define (FI_GATE_NETLIST_U_FAC for u_fac), which the script sets for every part that comes as a netlist, so a wrapper and a netlist of the same module never meet. A listed part without a netlist, or a name that is not a part of the unit, fails the run. Every other unit stays RTL. The target is outside CI.
+``make gate_top GATE_UNIT=<unit>`` runs one top-level test on fi_irx with the synthesized netlist of one unit in place of its RTL, under the same scoreboard as the RTL runs, so every output must equal the bit-true model. The file list is rtl/fi_irx.f without the unit's own file list, followed by the unit's netlist.v from make synth and the project's macro models. The cells are modelled from the Liberty functions of the synthesis libraries, which syn/gate_cells.tcl writes as Verilog with Yosys (cells.v in the run's folder under build/gate_top). The platform's Verilog cell models are not used, because under Verilator they put the sample index of the fi_ingress netlist one sample ahead of the RTL (see the results below). Yosys then flattens each netlist with these cell models into one module (flatten, then ``opt_clean -purge``, which merges the wires that only join ports and drops cells that drive nothing), and Verilator reads the flattened netlists (flat/<module>.v in the run's folder) in place of netlist.v. Macros and the modules of other netlists stay instances. Left to Verilator, the inlining of the cell instances takes time that grows faster than the square of their number, and the builds of the units of about 400,000 cells were stopped in the Verilator front end after 31 to 54 minutes. A unit synthesized in parts (fi_eq) also brings the netlist of every part (build/synth/fi_eq.u_*), whose modules its own netlist instantiates. ``GATE_PARTS`` limits this to some of the parts, and every other part is then simulated as RTL through its wrapper in dv/gate/fi_eq_parts.v together with the files of rtl/eq/eq.f except fi_eq.v. Each wrapper is guarded by a define (FI_GATE_NETLIST_U_FAC for u_fac), which the script sets for every part that comes as a netlist, so a wrapper and a netlist of the same module never meet. A listed part without a netlist, or a name that is not a part of the unit, fails the run. Every other unit stays RTL. The target is outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -276,25 +276,25 @@ Gate-level top-level test
      - Default
      - Meaning
    * - ``GATE_UNIT``
-     - none
+     - empty
      - the unit whose netlist replaces its RTL
    * - ``GATE_NETLISTS``
      - build/synth
-     - the folder that holds build/synth/<unit>/netlist.v of a make synth run
+     - the folder of a make synth run, which holds <unit>/netlist.v and, for fi_eq, <unit>.<part>/netlist.v
    * - ``GATE_PARTS``
      - all
      - the parts of a unit synthesized in parts that come as netlists, either all, none or a list (``GATE_PARTS="u_fac u_gram"``)
    * - ``GATE_TEST``
      - gate_smoke
-     - the top-level test, run with the seed and arguments of its line in dv/tb/TESTS
+     - the top-level test, run with the seed and arguments of its line in dv/tb/TESTS, except its timeout, for which ``GATE_TIMEOUT`` stands
    * - ``GATE_TIMEOUT``
      - 14400
      - wall-clock limit of the run in seconds
    * - ``GATE_REUSE``
      - 0
-     - 1 runs ``GATE_TEST`` on the build of an earlier run of the same unit and parts, which fails if a netlist or a source of that build is newer than the build
+     - 1 runs ``GATE_TEST`` on the build of an earlier run of the same unit and parts, and fails if the netlists (by checksum), the flags or the source list differ from those of the build, or if a file that the build read is newer than the build
 
-The testbench is built with the flags of the RTL build. The checkers of dv/sva that are bound inside the unit are left out, because the netlist is flattened and has none of their signals. They are also left out when some parts of fi_eq come as RTL. The leaf checkers (fi_fifo, fi_ram_sp and the others) stay bound to the leaf instances of the other units. The cells are simulated without delay, because Verilator ignores specify blocks, so the run checks function and not timing. Verilator is two-state, and the flops start from random values (``+verilator+rand+reset+2``) as in the RTL runs, so the test also requires that reset brings the netlist into a known state. Unknown values are checked by make gate_check in Icarus.
+The testbench is built with the flags of the RTL build. The checkers of dv/sva that are bound inside the unit are left out, because the netlist is flattened and has none of their signals, and so is the epoch checker of fi_irx when the netlist is that of fi_ctrl, fi_loops or fi_ls, whose registers it reads. They are also left out when some parts of fi_eq come as RTL. The leaf checkers (fi_fifo, fi_ram_sp and the others) stay bound to the leaf instances of the other units. The cells are simulated without delay, because Verilator ignores specify blocks, so the run checks function and not timing. Verilator is two-state, and the flops start from random values (``+verilator+rand+reset+2``) as in the RTL runs, so the test also requires that reset brings the netlist into a known state. Unknown values are checked by make gate_check in Icarus.
 
 The test is ``gate_smoke``, the acquisition of acq_pdsch at 512 points and 24 PRBs with both loops closed. It searches the first SSB burst, loads the coarse NCO and places the timeline from the best peak, runs the SSB job of the second burst and schedules a rank-1 MMSE PDSCH job of 12 PRBs in slot 4 from the cell identity of the SSB record. Every unit takes part. The peak list, the SEARCH, SSB, RS, JOB, EQ and LOOPS records, m_pbch, m_eq and the front-end registers are compared with the model. The test takes about 170,000 cycles and 40 s of CPU time on the RTL.
 
@@ -1173,7 +1173,7 @@ With the cell models written from the Liberty functions, ``make gate_top GATE_UN
      - 81 s
      - passes, 209 checks
 
-The runs below used the platform's UDP-based cell models and are kept for the record. Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a make synth run of this revision. The machine was shared with other builds and layout runs at a load average of 20 to 30 on eight cores, so the wall times depend on that load, and the CPU times are listed as well. The RTL build of the same testbench took 404 s on a less loaded machine, and gate_smoke takes 40 to 60 s of CPU time on the RTL. Every run needed less than 0.03 GB.
+The runs below used the platform's UDP-based cell models and are kept for the record. Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a make synth run of an earlier revision. The machine was shared with other builds and layout runs at a load average of 20 to 30 on eight cores, so the wall times depend on that load, and the CPU times are listed as well. The RTL build of the same testbench took 404 s on a less loaded machine. Every run needed less than 0.03 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1217,7 +1217,7 @@ Equivalence check
 
 Run on the fi_ingress netlist of ``make synth UNIT=fi_ingress`` of this revision (62,094 cells), the equivalence check with ``OUTPUTS="sv_index sv_valid"`` proves both outputs equal to the RTL in every cycle from the zero state, for any input sequence. The miter of these two cones holds 774 flops and 2,285 AND nodes, which scorr reduces to a constant in about 4 s. The same check on a copy of that netlist in which one reset gate of hold_reg was turned from AND2 into OR2 fails with a counterexample in frame 10. The sample index and its valid are therefore the same in the netlist and the RTL. The samples themselves (sv_data) were not proved, so a difference in them, which can move a correlation peak, is not excluded, and neither the RTL nor the flow has been shown to cause the failure. The gate-level run differs from this check in the cell models (the Verilog models of the platform in Verilator instead of the Liberty functions) and in the start values of the flops, which are random in both runs and independent between the netlist and the RTL. The RTL of fi_ingress, as read by read_slang, also matched the RTL in Verilator on every output port (sv_valid, sv_index, sv_data included) in three runs of 20,000 cycles each with random samples, NCO, slip and flush commands from random start values. Ports that carry data qualified by a valid (clip fields, pwr) differed there before they were first written. The whole-unit miter of fi_ingress (9,836 flops), and with it sv_data, was not proved within 20 minutes. On fi_cpml, whose netlist came from the revision before the four-entry event queues, the cones of est_valid, acq_valid and event_lost_valid (10,980 flops) were not proved within 30 minutes, so the check is undecided there.
 
-The fi_ingress netlist was then simulated beside its RTL in Verilator, unit alone, with the stimulus above for 20,000 cycles. With the platform's cell models (the UDP-based models of asap7sc7p5t_*_RVT_TT), sv_index of the netlist is one sample ahead of the RTL from the first output vector on, and sv_data differs with it, in 19,986 of the 20,000 cycles from a zero start. With cell models written by Yosys from the Liberty functions, the same netlist gives the RTL's outputs in every cycle from a zero start, and from random start values it differs only in the clip and pwr fields before they are first written, as the RTL does against itself. The failure of make gate_top on fi_ingress is therefore explained by the platform's cell models under Verilator and not by the RTL or the flow. DFFHQx4 is the only sequential cell of the netlist, and the combinational cell models had been found to match their Liberty functions, so the flop model is the likely one. make gate_top now takes the Liberty-derived models, and has not been rerun with them. The same cause is expected on fi_cpml and on every other unit, because every netlist uses the same flop, but it has not been shown there.
+The fi_ingress netlist was then simulated beside its RTL in Verilator, unit alone, with the stimulus above for 20,000 cycles. With the platform's cell models (the UDP-based models of asap7sc7p5t_*_RVT_TT), sv_index of the netlist is one sample ahead of the RTL from the first output vector on, and sv_data differs with it, in 19,986 of the 20,000 cycles from a zero start. With cell models written by Yosys from the Liberty functions, the same netlist gives the RTL's outputs in every cycle from a zero start, and from random start values it differs only in the clip and pwr fields before they are first written, as the RTL does against itself. The failure of make gate_top on fi_ingress is therefore explained by the platform's cell models under Verilator and not by the RTL or the flow. DFFHQx4 is the only sequential cell of the netlist, and the combinational cell models had been found to match their Liberty functions, so the flop model is the likely one. make gate_top now takes the Liberty-derived models (Gate-level top-level test above). The same cause is expected on fi_cpml and on every other unit, because every netlist uses the same flop, but it has not been shown there.
 
 Not run
 ~~~~~~~

@@ -3,15 +3,22 @@
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 export TMPDIR=/tmp
+[ $# -eq 3 ] || [ $# -eq 4 ] || { echo "usage: gate_top.sh UNIT NETLISTS TEST [PARTS]"; exit 1; }
 unit=$1
 netlists=$2
 test=$3
 choice=${4-all}
+: "${GATE_VFLAGS:?run through make gate_top}" "${GATE_SOURCES:?run through make gate_top}"
 units="fi_ingress fi_search fi_cpml fi_loops fi_fft fi_ssb fi_pilot fi_ls fi_finterp fi_tinterp fi_eq fi_ctrl"
 run=$unit
 
+summary=""
 fail() {
-  echo "gate_top $run: FAILED, $*"
+  if [ -n "$summary" ]; then
+    echo "gate_top $run: FAILED, $*" | tee "$summary"
+  else
+    echo "gate_top $run: FAILED, $*"
+  fi
   exit 1
 }
 
@@ -95,24 +102,45 @@ if [ -n "$rtl_parts" ]; then
 fi
 
 # GATE_REUSE=1 runs the test on the build of an earlier run of the same
-# selection, provided that no file of that build is older than its sources
+# selection. The build keeps the checksums of its netlists, its flags and
+# sources and a stamp taken before it started, and the reuse fails if any of
+# them differs or if a file that the build read is newer than the stamp.
+case ${GATE_REUSE:-0} in
+  0 | 1) ;;
+  *) fail "GATE_REUSE must be 0 or 1" ;;
+esac
+checksums=$(sha256sum $netlist $part_netlists | awk '{ print $1 }')
+inputs="$GATE_VFLAGS $GATE_SOURCES"
 suffix=""
 if [ "${GATE_REUSE:-0}" = 1 ]; then
-  [ -x "$out/obj/Vtb_top" ] || fail "GATE_REUSE=1, but $out holds no build"
-  verilated=$(sed 's/^[^:]*://; s/\\$//' "$out/obj/Vtb_top__ver.d")
-  compiled=$(ls "$out"/obj/*.d | grep -v __ver.d | xargs sed 's/^[^:]*://; s/\\$//' | tr ' ' '\n' |
-    sed -n "s|^\([^/]\)|$out/obj/\1|p; s|^/.*|&|p" | sort -u)
-  for file in $netlist $part_netlists $verilated $compiled; do
-    [ ! "$file" -nt "$out/obj/Vtb_top" ] || fail "GATE_REUSE=1, but $file is newer than the build in $out"
-  done
   suffix=_$test
+  summary=$out/summary$suffix.txt
+  rm -f "$summary"
+  [ -x "$out/obj/Vtb_top" ] && [ -f "$out/build.stamp" ] || fail "GATE_REUSE=1, but $out holds no finished build"
+  [ "$(cat "$out/netlists.sha256")" = "$checksums" ] || fail "GATE_REUSE=1, but the netlists are not those of the build in $out"
+  [ "$(cat "$out/inputs.txt")" = "$inputs" ] || fail "GATE_REUSE=1, but the flags or sources are not those of the build in $out"
+  [ -s "$out/obj/Vtb_top__ver.d" ] || fail "GATE_REUSE=1, but $out/obj/Vtb_top__ver.d is missing"
+  verilated=$(sed 's/^[^:]*://; s/\\$//' "$out/obj/Vtb_top__ver.d")
+
+  # the compile's own dependencies outside obj, which it names from there
+  compiled=$(ls "$out"/obj/*.d | grep -v __ver.d | xargs sed 's/^[^:]*://; s/\\$//' | tr ' ' '\n' |
+    sed -n "s|^\(\.\./.*\)|$out/obj/\1|p; s|^/.*|&|p" | sort -u)
+  [ -n "$compiled" ] || fail "GATE_REUSE=1, but $out/obj holds no dependencies of the compile"
+  for file in rtl/fi_irx.f "rtl/$name/$name.f" syn/gate_cells.tcl dv/gate/gate_top.sh $verilated $compiled; do
+    [ -e "$file" ] || fail "GATE_REUSE=1, but $file, read by the build in $out, is gone"
+    [ ! "$file" -nt "$out/build.stamp" ] || fail "GATE_REUSE=1, but $file is newer than the build in $out"
+  done
   build_status=0
 else
   # the file list of the design with the netlists in place of the unit's RTL
+  summary=$out/summary.txt
   rm -rf "$out"
   mkdir -p "$out"
+  touch "$out/build.stamp"
+  echo "$checksums" >"$out/netlists.sha256"
+  echo "$inputs" >"$out/inputs.txt"
+  grep -qx -- "-f rtl/$name/$name.f" rtl/fi_irx.f || fail "rtl/$name/$name.f is not in rtl/fi_irx.f"
   grep -vx -- "-f rtl/$name/$name.f" rtl/fi_irx.f >"$out/rtl.f"
-  [ "$(wc -l <"$out/rtl.f")" -lt "$(wc -l <rtl/fi_irx.f)" ] || fail "rtl/$name/$name.f is not in rtl/fi_irx.f"
 
   # Cell models written by Yosys from the Liberty functions of the synthesis
   # libraries. Under Verilator the platform's UDP models put the sample index
@@ -124,8 +152,8 @@ else
   # Each netlist is flattened with the cell models by Yosys before Verilator
   # reads it, and the wires that only join ports are merged. Verilator's own
   # inlining of the cell instances takes time that grows faster than the square
-  # of their number, and no longer finishes at 400,000 cells. Macros and the
-  # modules of the other netlists stay instances.
+  # of their number, and builds of 400,000 cells were stopped in it after 31 to
+  # 54 minutes. Macros and the modules of the other netlists stay instances.
   mkdir -p "$out/flat"
   macros=$(tr '\n' ' ' <rtl/lib/macros/macros.f)
   : >"$out/gate.f"
@@ -224,7 +252,7 @@ elif [ $run_status -eq 124 ]; then
   verdict="FAILED, time-out after ${GATE_TIMEOUT:-14400} s"
 elif [ $run_status -ne 0 ] || [[ $result != "TEST $test PASS"* ]]; then
   grep -m 5 "^ERROR\|%Error" "$out/run$suffix.log"
-  verdict="FAILED, ${result:-exit $run_status, no result line}"
+  verdict="FAILED, exit $run_status, ${result:-no result line}"
 else
   verdict="passed, $result"
 fi
@@ -248,5 +276,5 @@ else
     "$run" "$cells_count" "$selection" "$flat_seconds" "$flat_peak" "$build_wall" "$build_peak" \
     "$(wall "$out/run_time.txt")" "$(peak "$out/run_time.txt")" "$verdict")
 fi
-echo "$line" | tee "$out/summary$suffix.txt"
+echo "$line" | tee "$summary"
 [[ $verdict == passed* ]]
