@@ -120,7 +120,9 @@ if [ "${GATE_REUSE:-0}" = 1 ]; then
   [ "$(cat "$out/netlists.sha256")" = "$checksums" ] || fail "GATE_REUSE=1, but the netlists are not those of the build in $out"
   [ "$(cat "$out/inputs.txt")" = "$inputs" ] || fail "GATE_REUSE=1, but the flags or sources are not those of the build in $out"
   [ -s "$out/obj/Vtb_top__ver.d" ] || fail "GATE_REUSE=1, but $out/obj/Vtb_top__ver.d is missing"
-  verilated=$(sed 's/^[^:]*://; s/\\$//' "$out/obj/Vtb_top__ver.d")
+
+  # what Verilator read, less the flattened netlists that the build wrote
+  verilated=$(sed 's/^[^:]*://; s/\\$//' "$out/obj/Vtb_top__ver.d" | tr ' ' '\n' | grep -v "^$out/")
 
   # the compile's own dependencies outside obj, which it names from there
   compiled=$(ls "$out"/obj/*.d | grep -v __ver.d | xargs sed 's/^[^:]*://; s/\\$//' | tr ' ' '\n' |
