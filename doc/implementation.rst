@@ -1118,60 +1118,146 @@ Without reset (``GATE_NO_RESET=1``), the testbench of every unit reports an unkn
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With the cell models written from the Liberty functions, ``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the netlists of fi_ingress, fi_search, fi_cpml, fi_loops, fi_ssb, fi_pilot and fi_ctrl, every output equal to the model. The fi_ingress and fi_cpml lines are from an earlier run on netlists of the same RTL, beside ``.ci/run``. The other lines were run on the netlists of the synthesis table, up to four builds at a time. On fi_eq, the whole netlist of 1,500,030 cells with its ten parts, the Verilator front end reached 14.6 GB after 5 minutes while three other builds ran, and the build was stopped with 1 GB of the machine left. It has not been tried alone on the machine. The builds of fi_finterp, fi_fft, fi_ls and fi_tinterp (about 400,000 cells each, near 4.2 GB each) were still in the Verilator front end after 31 to 54 minutes when they were stopped, so they have no result. fi_search took 1,207 s to build at 154,943 cells, and the build time grows faster than the cell count.
+``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the netlists of all twelve units, every output of gate_smoke equal to the model (209 checks). fi_eq ran in four builds chosen with ``GATE_PARTS``, each with the netlist of fi_eq's own logic and some of its ten parts, and with the other parts as RTL, so that every part was a netlist in one build. The netlists are those of the synthesis table, from one make synth run of the current RTL. Up to three builds ran at a time, beside make gate_check and the further tests below, so the wall times depend on that load.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 11 17 12 17 31
+   :widths: 24 10 10 10 10 10 10 16
 
-   * - Unit
+   * - Unit (fi_eq parts as netlists)
      - Netlist cells
+     - Flatten, wall
+     - Flatten peak memory
      - Build, wall
      - Build peak memory
      - Run, wall
      - Result
    * - fi_ingress
      - 62,094
-     - 883 s
-     - 1.74 GB
-     - 69 s
+     - 28 s
+     - 1.13 GB
+     - 463 s
+     - 1.38 GB
+     - 55 s
      - passes, 209 checks
    * - fi_search
      - 154,943
-     - 1,207 s
-     - 3.76 GB
-     - 81 s
+     - 62 s
+     - 2.75 GB
+     - 844 s
+     - 2.68 GB
+     - 67 s
      - passes, 209 checks
    * - fi_cpml
      - 91,628
-     - 798 s
-     - 2.39 GB
-     - 50 s
+     - 43 s
+     - 1.66 GB
+     - 626 s
+     - 1.79 GB
+     - 60 s
      - passes, 209 checks
    * - fi_loops
      - 38,255
-     - 383 s
-     - 1.17 GB
-     - 41 s
+     - 15 s
+     - 0.63 GB
+     - 322 s
+     - 1.23 GB
+     - 42 s
+     - passes, 209 checks
+   * - fi_fft
+     - 401,285
+     - 214 s
+     - 7.02 GB
+     - 1,833 s
+     - 6.58 GB
+     - 156 s
      - passes, 209 checks
    * - fi_ssb
      - 118,397
-     - 893 s
-     - 2.98 GB
-     - 70 s
+     - 61 s
+     - 2.12 GB
+     - 727 s
+     - 2.17 GB
+     - 53 s
      - passes, 209 checks
    * - fi_pilot
      - 17,650
-     - 347 s
-     - 1.16 GB
-     - 32 s
+     - 8 s
+     - 0.32 GB
+     - 264 s
+     - 1.14 GB
+     - 35 s
+     - passes, 209 checks
+   * - fi_ls
+     - 419,433
+     - 202 s
+     - 7.42 GB
+     - 2,131 s
+     - 7.09 GB
+     - 155 s
+     - passes, 209 checks
+   * - fi_finterp
+     - 398,090
+     - 204 s
+     - 7.20 GB
+     - 2,348 s
+     - 7.04 GB
+     - 151 s
+     - passes, 209 checks
+   * - fi_tinterp
+     - 410,374
+     - 209 s
+     - 7.37 GB
+     - 2,197 s
+     - 7.22 GB
+     - 309 s
+     - passes, 209 checks
+   * - fi_eq, u_gram
+     - 425,481
+     - 217 s
+     - 7.85 GB
+     - 2,458 s
+     - 7.82 GB
+     - 295 s
+     - passes, 209 checks
+   * - fi_eq, u_wgt
+     - 403,179
+     - 208 s
+     - 7.20 GB
+     - 2,346 s
+     - 6.91 GB
+     - 151 s
+     - passes, 209 checks
+   * - fi_eq, u_fac, u_apply
+     - 387,718
+     - 231 s
+     - 4.65 GB
+     - 2,028 s
+     - 6.58 GB
+     - 201 s
+     - passes, 209 checks
+   * - fi_eq, u_ctl, u_fac_fifo, u_front, u_side, u_load, u_out
+     - 283,796
+     - 272 s
+     - 3.29 GB
+     - 1,121 s
+     - 4.00 GB
+     - 107 s
      - passes, 209 checks
    * - fi_ctrl
      - 125,016
-     - 789 s
-     - 2.94 GB
-     - 81 s
+     - 55 s
+     - 2.00 GB
+     - 450 s
+     - 1.70 GB
+     - 51 s
      - passes, 209 checks
+
+The whole of fi_eq (1,500,030 cells) was not built in one piece. The Verilator front end needs about 7 GB for 400,000 flattened cells (the build peaks above), so the whole unit would need more memory than the machine's 23 GB.
+
+gate_smoke runs one rank-1 MMSE job. Twenty more tests of dv/tb/TESTS then ran on every build above with ``GATE_REUSE=1`` and ``GATE_TIMEOUT=2400``: port_idle, reg_first_access, reset_traffic, reset_jobs, reset_queued, flush_front, flush_page, slip_dmrs, clip_burst, numerology_change, pdsch_r1, pdsch_r2_irc, pdsch_r3_zf, pdsch_r4_pair, pdsch_15k, pdcch, ssb_lmax8_hf1, loops_cfo, acq_ssb, random_1. They cover reset under traffic and with queued jobs, the first register access after reset, flushes, a sample slip in a DMRS symbol, clipping, a numerology change, ranks 1 to 4 with IRC, ZF and per-pair weights, PDCCH, 15 kHz, SSB detection and acquisition, the frequency loop and one random plan. The four fi_eq builds also ran pdsch_r4_perre, rank_deficient_mmse and rank_deficient_zf. All 312 runs pass, every output equal to the model, the longest in 480 s. The builds and these runs were made with the script as it was before the reuse check compared the checksums of the netlists, the flags and a stamp of the build, and no netlist or source changed between a build and its runs. With the final script, the fi_pilot build and a reuse run of reg_first_access passed again, and the reuse was refused after an RTL file, a model source, the script or the netlist had changed.
+
+Before the netlists were flattened by Yosys, Verilator inlined the cell instances itself. fi_search then took 1,207 s to build, the builds of fi_fft, fi_ls, fi_finterp and fi_tinterp had not left the front end after 31 to 54 minutes at about 4.2 GB, and the whole of fi_eq reached 14.6 GB within 5 minutes.
 
 The runs below used the platform's UDP-based cell models and are kept for the record. Measured with ``make gate_top GATE_UNIT=<unit> JOBS=2`` on the netlists of a make synth run of an earlier revision. The machine was shared with other builds and layout runs at a load average of 20 to 30 on eight cores, so the wall times depend on that load, and the CPU times are listed as well. The RTL build of the same testbench took 404 s on a less loaded machine. Every run needed less than 0.03 GB.
 
