@@ -1253,7 +1253,7 @@ Gate-level top-level test
      - 51 s
      - passes, 209 checks
 
-The whole of fi_eq (1,500,030 cells) was not built in one piece. The Verilator front end needs about 7 GB for 400,000 flattened cells (the build peaks above), so the whole unit would need more memory than the machine's 23 GB.
+The whole of fi_eq (1,500,030 cells) was not built in one piece. The Verilator front end needed about 7 GB for each 400,000 flattened cells (the build peaks above), so the whole unit would need an estimated 25 GB, more than the machine's 23 GB, and it was not tried.
 
 gate_smoke runs one rank-1 MMSE job. Twenty more tests of dv/tb/TESTS then ran on every build above with ``GATE_REUSE=1`` and ``GATE_TIMEOUT=2400``: port_idle, reg_first_access, reset_traffic, reset_jobs, reset_queued, flush_front, flush_page, slip_dmrs, clip_burst, numerology_change, pdsch_r1, pdsch_r2_irc, pdsch_r3_zf, pdsch_r4_pair, pdsch_15k, pdcch, ssb_lmax8_hf1, loops_cfo, acq_ssb, random_1. They cover reset under traffic and with queued jobs, the first register access after reset, flushes, a sample slip in a DMRS symbol, clipping, a numerology change, ranks 1 to 4 with IRC, ZF and per-pair weights, PDCCH, 15 kHz, SSB detection and acquisition, the frequency loop and one random plan. The four fi_eq builds also ran pdsch_r4_perre, rank_deficient_mmse and rank_deficient_zf. All 312 runs pass, every output equal to the model, the longest in 480 s. The builds and these runs were made with the script as it was before the reuse check compared the checksums of the netlists, the flags and a stamp of the build, and no netlist or source changed between a build and its runs. With the final script, the fi_pilot build and a reuse run of reg_first_access passed again, and the reuse was refused after an RTL file, a model source, the script or the netlist had changed.
 

@@ -169,7 +169,7 @@ Features, targets and tests that are not finished, each with its reason.
 - The interface specification (Requests that meet) gives a CP estimate to a region whose first vector comes three or more cycles after the last vector of the last old region. The RTL gives a late estimate at a gap of three cycles and needs four or more for an estimate, because after the last vector of a region the fi_cpml writer spends one cycle each on the hand-over, the next event and its bounds. This was shown with a unit-level bench of fi_cpml outside the suite (dv/tb/FAILURES.md, entry 6), and no test of the suite covers it.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) uses cell models that Yosys writes from the Liberty functions, not the platform's ASAP7 Verilog models. With the platform's models it failed on the fi_ingress netlist with 120 of 206 checks wrong and on the fi_cpml netlist with 102 wrong. The fi_ingress netlist is proved equal to its RTL on the sample index and its valid (syn/equiv.tcl), and beside its RTL in Verilator it differs in 19,986 of 20,000 cycles with the platform's models and in none with the Liberty ones. The sample data of fi_ingress and the whole of fi_cpml were not proved (the proofs did not finish).
-- `make gate_top` runs fi_eq in four builds, each with the netlist of fi_eq's own logic and some of its ten parts (`GATE_PARTS`) and the other parts as RTL, so no build holds the whole fi_eq netlist of 1,500,030 cells. The Verilator front end needs about 7 GB for 400,000 flattened cells, so the whole unit would need more than the machine's 23 GB. Each part was a netlist in one of the four builds, and all four pass gate_smoke and the further tests (doc/implementation.rst, Gate-level top-level test).
+- `make gate_top` runs fi_eq in four builds, each with the netlist of fi_eq's own logic and some of its ten parts (`GATE_PARTS`) and the other parts as RTL, so no build holds the whole fi_eq netlist of 1,500,030 cells. The Verilator front end needed about 7 GB for each 400,000 flattened cells in these builds, so the whole unit would need an estimated 25 GB, more than the machine's 23 GB. It was not tried. Each part was a netlist in one of the four builds, and all four pass gate_smoke and the further tests (doc/implementation.rst, Gate-level top-level test).
 - `make gate_check` passes on the netlists of all twelve units of the current RTL, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB. Run without reset it fails on every unit and part but fi_eq.u_apply, whose watched outputs come from a valid pipeline that the low input valid fills within the reset cycles, so that one check does not show that reset is needed.
 - The placement hold is checked in simulation only, by the epoch checkers of fi_ctrl, fi_loops_fuse and fi_irx. The fi_ctrl_jobs harness proves the stale-page rule with a free epoch and a free fi_loops report of the loop inputs. A placement on a timeline far in the past waits until fi_loops has served the inputs that it holds of the reused epoch.
 - The specification does not say when an estimate entry that no data symbol lists is freed ("when the last data symbol that lists it is done, and when its job ends"). The RTL frees it once the estimate is complete and the model at the end of its job, so the fi_ls order differs when a waiting job could take the entry (dv/tb/FAILURES.md, entry 5). No test of the suite depends on it.
