@@ -98,7 +98,7 @@ Each figure names the make target that measured it.
 | mutants | 27 killed, 2 proved equivalent (M06, M26), 1 waived (M19, proved at a reduced size) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
 | cover points of the test plan | 173 of 173 bins hit | every bin | `make cover_top` |
 
-Every row is from one `.ci/run` on a clean clone of revision 4020fe2 with an empty home folder and an empty compiler cache, which passed in 47 minutes on eight cores. It ran with `JOBS=2` while the last two layouts of `make pnr` finished, and gate-level checks ran beside its coverage step, so the time is not that of a run on an idle machine. Later revisions change only documentation and the gate-level testbenches and scripts, which `.ci/run` does not use.
+Every row is from one `.ci/run` on a clean clone of revision affe39b with an empty home folder and an empty compiler cache, which passed in 37 minutes on eight cores with `JOBS=2`. For its first 20 minutes gate-level tests ran beside it, so the time is not that of a run on an idle machine. Later revisions change only documentation and the gate-level scripts, which `.ci/run` does not use.
 
 ### Synthesis
 
