@@ -266,7 +266,7 @@ The fi_ctrl testbench holds ssb_idle and eq_idle high, as the units behind them 
 Gate-level top-level test
 -------------------------
 
-``make gate_top GATE_UNIT=<unit>`` runs one top-level test on fi_irx with the synthesized netlist of one unit in place of its RTL, under the same scoreboard as the RTL runs, so every output must equal the bit-true model. The file list is rtl/fi_irx.f without the unit's own file list, followed by the unit's netlist.v from make synth and the project's macro models. The cells are modelled from the Liberty functions of the synthesis libraries, which syn/gate_cells.tcl writes as Verilog with Yosys (cells.v in the run's folder under build/gate_top). The platform's Verilog cell models are not used, because under Verilator they put the sample index of the fi_ingress netlist one sample ahead of the RTL (see the results below). Yosys then flattens each netlist with these cell models into one module (flatten, then ``opt_clean -purge``, which merges the wires that only join ports and drops cells that drive nothing), and Verilator reads the flattened netlists (flat/<module>.v in the run's folder) in place of netlist.v. Macros and the modules of other netlists stay instances. Left to Verilator, the inlining of the cell instances takes time that grows faster than the square of their number, and the builds of the units of about 400,000 cells were stopped in the Verilator front end after 31 to 54 minutes. A unit synthesized in parts (fi_eq) also brings the netlist of every part (build/synth/fi_eq.u_*), whose modules its own netlist instantiates. ``GATE_PARTS`` limits this to some of the parts, and every other part is then simulated as RTL through its wrapper in dv/gate/fi_eq_parts.v together with the files of rtl/eq/eq.f except fi_eq.v. Each wrapper is guarded by a define (FI_GATE_NETLIST_U_FAC for u_fac), which the script sets for every part that comes as a netlist, so a wrapper and a netlist of the same module never meet. A listed part without a netlist, or a name that is not a part of the unit, fails the run. Every other unit stays RTL. The target is outside CI.
+``make gate_top GATE_UNIT=<unit>`` runs one top-level test on fi_irx with the synthesized netlist of one unit in place of its RTL, under the same scoreboard as the RTL runs, so every output must equal the bit-true model. The file list is rtl/fi_irx.f without the unit's own file list, followed by the unit's netlist.v from make synth and the project's macro models. The cells are modelled from the Liberty functions of the synthesis libraries, which syn/gate_cells.tcl writes as Verilog with Yosys (cells.v in the run's folder under build/gate_top). The platform's Verilog cell models are not used, because under Verilator they put the sample index of the fi_ingress netlist one sample ahead of the RTL (see the results below). Yosys then flattens each netlist with these cell models into one module (flatten, then ``opt_clean -purge``, which merges the wires that only join ports and drops cells that drive nothing), and Verilator reads the flattened netlists (flat/<module>.v in the run's folder) in place of netlist.v. Macros stay instances, and so do the parts in the netlist of fi_eq's own logic. Left to Verilator, the inlining of the cell instances takes time that grows faster than the square of their number, and the builds of the units of about 400,000 cells were stopped in the Verilator front end after 31 to 54 minutes. A unit synthesized in parts (fi_eq) also brings the netlist of every part (build/synth/fi_eq.u_*), whose modules its own netlist instantiates. ``GATE_PARTS`` limits this to some of the parts, and every other part is then simulated as RTL through its wrapper in dv/gate/fi_eq_parts.v together with the files of rtl/eq/eq.f except fi_eq.v. Each wrapper is guarded by a define (FI_GATE_NETLIST_U_FAC for u_fac), which the script sets for every part that comes as a netlist, so a wrapper and a netlist of the same module never meet. A listed part without a netlist, or a name that is not a part of the unit, fails the run. Every other unit stays RTL. The target is outside CI.
 
 .. list-table::
    :header-rows: 1

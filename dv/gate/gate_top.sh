@@ -14,12 +14,12 @@ run=$unit
 
 summary=""
 fail() {
-  if [ -n "$summary" ]; then
-    echo "gate_top $run: FAILED, $*" | tee "$summary"
-  else
-    echo "gate_top $run: FAILED, $*"
-  fi
+  echo "gate_top $run: FAILED, $*" | tee ${summary:+"$summary"}
   exit 1
+}
+
+modules_of() {
+  awk '/^module / { sub(/\(.*/, "", $2); print $2 }' "$@"
 }
 
 # inputs
@@ -81,7 +81,7 @@ for part in $gate_parts; do
   [ -s "$netlists/$unit.$part/netlist.v" ] || fail "no netlist $netlists/$unit.$part/netlist.v"
   part_netlists="$part_netlists $netlists/$unit.$part/netlist.v"
 done
-netlist_modules=$(awk '/^module / { sub(/\(.*/, "", $2); print $2 }' $netlist $part_netlists)
+netlist_modules=$(modules_of $netlist $part_netlists)
 for module in $netlist_modules; do
   [ "$module" = "$unit" ] || [[ $module == ${unit}_* ]] || fail "netlist module $module is not part of $unit"
 done
@@ -155,24 +155,20 @@ else
   # reads it, and the wires that only join ports are merged. Verilator's own
   # inlining of the cell instances takes time that grows faster than the square
   # of their number, and builds of 400,000 cells were stopped in it after 31 to
-  # 54 minutes. Macros and the modules of the other netlists stay instances.
+  # 54 minutes. Macros and, in the unit's own netlist, its parts stay instances.
   mkdir -p "$out/flat"
   macros=$(tr '\n' ' ' <rtl/lib/macros/macros.f)
   : >"$out/gate.f"
   flat_start=$(date +%s)
   for file in $netlist $part_netlists; do
-    module=$(awk '/^module / { sub(/\(.*/, "", $2); print $2; exit }' "$file")
-    others=""
-    for other in $netlist $part_netlists; do
-      [ "$other" = "$file" ] || others="$others $other"
-    done
-    boxes="read_verilog -lib $macros $others"
+    module=$(modules_of "$file" | head -1)
+    boxes="read_verilog -lib $macros"
 
     # every part is a box of the unit's own netlist, whether it comes as a
     # netlist or as RTL, so the boxes are taken from the wrappers
     if [ -n "$parts" ] && [ "$file" = "$netlist" ]; then
       includes=$(sed -n 's/^+incdir+/-I/p' "rtl/$name/$name.f" | tr '\n' ' ')
-      boxes="read_verilog -lib $macros
+      boxes="$boxes
       read_verilog -lib $includes $wrappers"
     fi
     TMPDIR=/tmp /usr/bin/time -v -o "$out/flat/$module.time" yosys -q -l "$out/flat/$module.log" -p "
