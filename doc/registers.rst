@@ -208,6 +208,8 @@ bit  field            set when
 8    JOB_RETIRED      a job is retired before it started (late or unfit)
 9    BUS              an unmapped address or a partial write is answered
 10   CMD              a HOLD release names a tag that is not an active HOLD
+11   PLACE_PAST       a placement is refused because its index lies 16 N or
+                      more samples behind the sample index (`Placement hold`_)
 ===  ===============  ========================================================
 
 EVT_ENABLE (0x0028) and ERR_ENABLE (0x002C) are RW with one enable per status
@@ -311,7 +313,10 @@ A write to ``PLACE_CMD`` with bit 0 set requests a placement with the values
 that ``PLACE_INDEX`` and ``PLACE_POS`` hold at that write. The request pulses
 ``place_valid`` for one cycle with these values, in the cycle after the write
 is executed when the placement need not wait, and otherwise when the wait
-described under `Placement hold`_ ends. A write to ``RENUM``
+described under `Placement hold`_ ends, unless the placement is refused
+there because its index lies 16 N or more samples in the past. fi_loops
+then announces the first symbol at its lead point, one symbol length before
+``PLACE_INDEX`` (front-end numerics, Timeline). A write to ``RENUM``
 pulses ``renum_valid`` for one cycle with the written slot number, and
 fi_loops numbers the slot after the next boundary with it. A write to
 ``NCO_LOAD`` pulses ``fw_nco_valid`` with the written word. The pulses are
@@ -320,7 +325,11 @@ driven in the cycle after the write is executed.
 TL_POS (0x0194, RO) holds the symbol of the latest ``tl_event`` in [3:0],
 ``tl_running`` in bit 4, PLACE_PENDING in bit 5 and the slot of that event in
 [31:16]. PLACE_PENDING reads 1 while a placement requested through
-``PLACE_CMD`` waits in fi_ctrl. SV_INDEX
+``PLACE_CMD`` waits in fi_ctrl. It reads 0 once ``place_valid`` is pulsed or
+the placement is refused, and so it is 0 while fi_loops waits for the lead
+point of the first symbol. In that wait ``tl_running`` (bit 4) reads 1 and
+the symbol and slot fields keep the latest announced event, which belongs
+to the earlier timeline (or read 0 after reset or flush). SV_INDEX
 (0x0198, RO) is ``sv_index``, the index of the latest vector that fi_ingress
 has produced (the vector output with the highest index so far).
 
@@ -729,7 +738,14 @@ Placement hold
 
 fi_ctrl keeps a copy of the placement epoch. Reset and flush clear it, and
 every ``place_valid`` pulse advances it, so it equals the epoch of fi_loops
-whenever fi_loops has no placement waiting. With the copy at E, the next
+whenever fi_loops has no ``place_valid`` still to take (at most a few cycles
+after the pulse). fi_loops advances its epoch when it takes the placement,
+not when the first event leaves at its lead point, so the two also agree
+while the first event waits, and a placement that is replaced or stopped
+before its first event has used its epoch in both. Advancing at the first
+event instead would leave the copy ahead of fi_loops for the whole wait, by
+two after a further GO, and a later placement could then reuse an epoch
+whose items are still in the block. With the copy at E, the next
 placement would reuse epoch E + 1 modulo 4. fi_ctrl keeps one live bit per
 epoch value and holds a requested placement while the bit of E + 1 is set.
 The bit of an epoch is set while any of the items below is in the block.
@@ -759,7 +775,9 @@ An fi_ls RS item is therefore covered by its pages until its outputs have
 reached fi_loops.
 
 fi_loops holds up to two inputs of each kind in its queues and serves them one
-at a time between events, estimates first. An input can therefore wait there
+at a time between events, estimates first. A late estimate never enters its
+queue, and any input that finds its queue full is discarded before it, in
+the cycle of its pulse (front-end numerics, Errors and updates). An input can therefore wait there
 for any number of cycles, for example behind the events of a timeline placed
 in the past or, as a first-path timing, behind a stream of estimates. fi_loops
 reports the epochs of the inputs it holds on ``loops_held`` (``held_epochs``
@@ -771,8 +789,15 @@ pulse to the end of its service:
 cycle        where the input is                  what sets the live bit
 ===========  ==================================  ============================
 t            on the ports that feed fi_loops     the port pulse and its epoch
-t + 1        in its fi_loops queue, or dropped   ``loops_held``, registered
-             there if the queue is full          from the arrivals of cycle t
+t + 1        in its fi_loops queue, or gone: a   ``loops_held``, registered
+             late estimate (metric and gate 0)   from the inputs that entered
+             was discarded at the fi_loops       a queue in cycle t. A
+             input in cycle t, as is any other   discarded input sets nothing
+             input that found two of its kind    from t + 1 on, and is counted
+             queued. A queue is offered an       in LOOPS word 7 (late
+             input only with room.               estimates in [31:24], full
+                                                 queue in [7:0], [15:8] or
+                                                 [23:16])
 t + 2 to c   in its queue, then in the fusion    ``loops_held``
              pipeline, c being the cycle in
              which fi_loops applies or drops it
@@ -801,6 +826,24 @@ after the first cycle in which the event counts, the loop-input terms and
 write replaces its index, symbol and slot, and a flush or reset clears it. The
 started-symbol record of the job table is cleared by the ``place_valid``
 pulse, not by the write.
+
+In the cycle in which the placement would be pulsed, fi_ctrl compares its
+index with ``sv_index``. When ``sv_index - PLACE_INDEX``, as a signed 32-bit
+value, is at least 16 N (N the FFT size of the active set in that cycle,
+4,096 samples at N = 256 and 65,536 at N = 4096), the placement is refused:
+no ``place_valid`` is pulsed, the pending placement is cleared (PLACE_PENDING
+reads 0), ``ERR_STATUS.PLACE_PAST`` is set, and neither the epoch copy, nor
+the started-symbol record, nor the 16-cycle spacing changes. fi_loops sees
+nothing, so a running timeline runs on under its old placement and a stopped
+one stays stopped. No ERROR record and no counter is written. A placement
+less far in the past, or any placement ahead (difference negative, up to
+2^31 samples), is pulsed. fi_ctrl decides this, and not fi_loops, because
+fi_ctrl advances its epoch copy with the pulse and would otherwise need a
+report back. A placement up to 16 N samples in the past catches up over at
+most 17 events, with page drops and late estimates, within the bound of the
+front-end numerics (Lead and queue bounds). A placement far ahead is
+pulsed, and fi_loops waits for its lead point with nothing of its epoch in
+the block, so it holds no later placement.
 
 fi_ctrl passes the epoch that a placement starts to fi_ls with
 ``place_valid``. fi_ls drops the RS symbol that it keeps for the Doppler and

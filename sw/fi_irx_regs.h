@@ -82,7 +82,8 @@
 #define FI_ERR_JOB_RETIRED (1u << 8)
 #define FI_ERR_BUS (1u << 9)
 #define FI_ERR_CMD (1u << 10)
-#define FI_ERR_ALL 0x000007FFu
+#define FI_ERR_PLACE_PAST (1u << 11)
+#define FI_ERR_ALL 0x00000FFFu
 
 /* counters, a write of any value clears */
 #define FI_CNT_MEAS_DROP 0x0040u
