@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed twice before and during design, and its later changes once more, each time independently of its design. Concrete cases were worked through the architecture, and only faults that could be shown were reported. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. The last column names the tests and says whether they pass. A known failure is listed in the README with its reason.
+The architecture was reviewed twice before and during design, its later changes once more, and the placement rules that answer CR10 and CR11 again before their RTL, each time independently of its design. Concrete cases were worked through the architecture, and only faults that could be shown were reported. Each row gives the failing case, its severity, the fix taken (or the reason for none) and the test or run that covers it. The last column names the tests and says whether they pass. A known failure is listed in the README with its reason.
 
 First review
 ------------
@@ -196,10 +196,55 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
    * - CR11
      - A placement far ahead corrected by a second one, at N = 256 and one vector every 3 cycles: GO at index 2000 with PLACE_INDEX 102000, then GO at index 2300 with PLACE_INDEX 2500. The first event of the first placement stays at the head of the fi_fft queue and in the writer of fi_cpml until its window and region arrive at index 102000, because both units serve events in the order announced. The second timeline fills both queues behind it, fi_loops waits for room from index 3053, and every symbol of the current placement gets a page drop and a late estimate until index 109213, after about 390 events of catch-up. The offset can be up to 2^31 samples. The interface section on requests that meet says that the old timeline keeps at most the symbol whose start the sample index last reached and the next one, which does not hold here.
      - hang
-     - Specified, RTL to follow. Lead rule: the first event of a placement at index p is announced at its lead point p - (N + cp), with N and cp those of the configuration active in the cycle of the comparison and cp that of the placed symbol itself (the longer first CP where it is symbol 0, or symbol 7 at 15 kHz). The point is compared with sv_index by the sign of the 32-bit difference in every cycle, so a point that has passed means at once. The placement still takes effect at place_valid: the epoch advances, the table and counters clear and the old timeline announces no more events. A placement waiting for its lead point has announced nothing, so the second GO of the case replaces it without leaving an event in fi_fft or fi_cpml, and a stop or flush drops it. PLACE_PENDING reads 0 and tl_running 1 during the wait, and no slip or NCO word leaves, because both leave only with events. Every announced event then starts at most N + cp_max samples after the sample index at its announcement, and an event at the head of the fi_fft queue leaves within 2N + 2 cp_max + 4 vectors (front-end numerics, Lead and queue bounds). Retiring queued events, the alternative, would have changed the outcomes of ``loops_replace`` and ``replace_jobs``. The lead rule changes only when first events are announced. In the case above, placement 1 waits for index 101,722. Placement 2 (lead point 2226, GO at 2300) is announced at once behind the old events of symbols 6 and 7, and its symbol 8 at 2500 gets a page, a CP estimate and its m_eq output.
+     - Specified, RTL to follow. Lead rule: the first event of a placement at index p is announced at its lead point p - (N + cp), with N and cp those of the configuration active in the cycle of the comparison and cp that of the placed symbol itself (the longer first CP where it is symbol 0, or symbol 7 at 15 kHz). The point is compared with sv_index by the sign of the 32-bit difference in every cycle, so a point that has passed means at once. The placement still takes effect at place_valid: the epoch advances, the table and counters clear and the old timeline announces no more events. A placement waiting for its lead point has announced nothing, so the second GO of the case replaces it without leaving an event in fi_fft or fi_cpml, and a stop or flush drops it. PLACE_PENDING reads 0 and tl_running 1 during the wait, and no slip or NCO word leaves, because both leave only with events. Every announced event then starts at most N + cp_max samples after the sample index at its announcement, and an event at the head of the fi_fft queue leaves within 2N + 2 cp_max + 4 vectors (front-end numerics, Lead and queue bounds). Retiring queued events, the alternative, would have changed the outcomes of ``loops_replace`` and ``replace_jobs``. The lead rule changes only when first events are announced. In the case above, placement 1 waits for index 101,722. Placement 2 (lead point 2226, GO at 2300) is announced at once, while fi_fft captures the window of old symbol 7 and fi_cpml reads its region (symbol 6 has left both), and its symbol 8 at 2500 gets a page, a CP estimate and its m_eq output.
      - ``place_correct`` in ``make test_top`` (fails, listed in the README known issues). The loss of four estimates after index 102000 was shown in the simulation outside the suite only.
    * - CR12
      - A stop, a smaller FFT size and a placement while the old windows run: N = 4096 with backoff 0 at one vector every 2 cycles, TL_STOP at index 4555 (71 samples into symbol 2, after symbol 3 was announced), N = 256 with backoff 4 made active at once because the timeline is stopped, then GO at index 4571 with PLACE_INDEX 4670. The two old windows keep fi_fft capturing until index 13251, the queue fills, and fi_loops waits for room from index 5219 to 13254 apart from two short breaks. It then catches up at one event per 27 vectors. Slot 11 symbols 5, 6 and 7, whose windows start at 13460, 13734 and 14008, after every earlier window, are announced at 14017, 14044 and 14071 and dropped, although the interface section on requests that meet gives each such symbol a page. The list of waiting cases in the front-end numerics (Event queues) lacks a placement after a stop with a smaller FFT size, and after any wait the symbols whose windows start during the catch-up are lost, not only those whose windows have passed.
      - documentation
      - None in the RTL. The front-end numerics (Event queues) list a stop followed by a smaller FFT size and a placement among the cases in which an event waits, with this case as the example, and state that after any wait fi_loops catches up at up to one event a vector. Every symbol whose window has begun by the cycle in which its event is announced gets a page drop and a late estimate, during the catch-up as well as during the wait. The interface section on requests that meet gives a page only to a symbol whose event is announced before its window and a CP estimate only to one whose region comes three or more cycles after its announcement. The README lists the loss as a known limitation. The lead rule of CR11 does not change this example: the lead point of PLACE_INDEX 4670 at N = 256 is at most 4670 - 274 = 4396, before the GO at 4571, so the first event is announced at once as before. The GO is ahead of its index, so the refusal of placements 16 N in the past does not apply. The wait and the loss stay as described.
      - None. The case was shown in a simulation outside the suite, and no test of the suite covers it.
+
+Review of the placement rules
+-----------------------------
+
+The lead rule for the first event of a placement, the refusal of placements 16 N or more samples in the past and the discard of late estimates at the fi_loops input were reviewed against the requirements before the RTL and the model follow them, and the bounds of the front-end numerics (Lead and queue bounds) were computed again. The CR9, CR10, CR11 and CR12 cases, a far placement corrected after its lead point but before its first window, a stop and a flush while a placement waits for its lead point, a GO refused while another placement is held pending, four placements in a row that each replace a waiting one (the epoch copy of fi_ctrl and the live bits still hold the fourth while the first timeline has items in the block, and no epoch is reused with items in it), the new error bit with its interrupt cause, and the placements of ``place_past`` follow the rules without a fault (its fourth placed symbol, at 2248, gets a page drop and a late estimate because its region begins before the reader of fi_cpml takes the late symbol 0 at 2303, and word 7 of the first LOOPS record of the placement reads 0x04000002, for four late estimates and the dropped estimates of old symbols 6 and 7). Plain wording errors found in the same pass were corrected in place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PR1
+     - Sv leaves out the writing of the last page of the reused epoch. N = 4096 at 30 kHz, backoff 0, one vector every 8 cycles: timeline E announces symbol 1 at the vector of symbol 0 (s0) and is replaced 64 cycles later (i_E = s0 + 8) by a placement far ahead. Two more far placements follow 16 cycles apart, and placement P, which reuses the epoch of E, is written 48 cycles after i_E. The window of symbol 1 runs from s0 + 4,736 to s0 + 8,831, and its page, which has no reader, is written within N + 80 cycles of that last vector (FFT numerics, Buffer and bursts). P is pulsed about 74,766 cycles after i_E, later than Sv at 8.0 cycles a vector (71,944 cycles, the value of ``FI_PLACE_SETTLE_CYC``), although every rule is kept. The estimates of E are done by about 71,376 cycles.
+     - documentation
+     - Proposed: Sv adds N + 86 cycles for the page (the write, page_written_valid, page_free and the three cycles of the hold), together with the service time of PR2, so that ``Sv(N) = (2 N + 2 cpx + W + 4) vectors + (N + 290) cycles``. ``FI_PLACE_SETTLE_CYC`` becomes 76,090 cycles, and Sv at 3.0 cycles a vector 2,415 cycles at N = 256 and 31,275 at N = 4096.
+     - ``place_seq``, whose progress check takes Sv (being added, fails until the RTL follows)
+   * - PR2
+     - The sequencer can be busy with three events, not two, before it takes a queued estimate. N = 256: the vector of s_n starts event n + 1 in cycle t, an estimate of an earlier region arrives in t + 1, and place_valid arrives in t + 63, one cycle before the tl_valid of n + 1, so that event is not dropped. The placement, its first event (lead point passed) and its second (the vectors reach p during the first) go ahead of the estimate, which starts in about t + 193, and a second queued estimate in about t + 202, against the 137 cycles stated in the front-end numerics (Lead and queue bounds, Errors and updates). The 240 cycles of Sv, 80 + 137 + 3 with 20 to spare, then do not cover the estimate term (80 + 201 + 3 cycles and one a late ticket).
+     - documentation
+     - Proposed: a queued estimate is taken within 3 x 64 + 9 = 201 cycles, and Sv takes the larger of the page term of PR1 and the estimate term, both within N + 290 cycles. Two non-late estimates still fit the queue, because the regions of the last old symbol and of the first placed one are the only two that can end within 201 cycles of each other.
+     - ``place_seq`` (being added, fails until the RTL follows)
+   * - PR3
+     - The catch-up of a placement into the past takes more than 17 events, because the sample index advances while fi_loops waits for room and while each event is computed. N = 256 at 30 kHz, one vector every 3 cycles, events of 64 cycles, GO at the start of old symbol n as in CR10 with PLACE_INDEX p = i - 4,095: fi_loops announces placed symbols 0 to 3, then waits for room until the capture of n ends (about i + 272) and the reader of fi_cpml has finished n (about i + 282). It then announces an event every 21.3 vectors, and placed symbol 17 (start p + 4,662) is announced at about p + 4,678, so symbol 18 is due at once. The catch-up is 19 events, symbols 0 to 18.
+     - documentation
+     - Proposed: the catch-up count includes the waiting of Ev vectors and 64 / 2.9 = 22.1 vectors an event at the fastest pace, so it is at most ``2 + (16 N + Ev + 22.1 K) / (N + 9 N / 128)`` events K, which is 20 at N = 256 and 19 at N = 4096. The catch-up then ends within Ev + 20 vectors and 1,280 cycles of the placement. Across a change of FFT size, Ev is that of the larger size and the symbol that of the smaller, which gives 54 events from 4096 to 256. No job hangs, because every event of the catch-up still leaves with a page drop and a late estimate.
+     - ``place_past`` (the case of CR10 with 600 samples, fails until the RTL follows) and ``place_seq`` (being added, fails until the RTL follows)
+   * - PR4
+     - fi_ctrl measures the distance into the past with the FFT size that is active at the pulse, but the catch-up can run with the next one. N = 4096 to 256 armed at 30 kHz: the event of symbol 13 leaves with tl_boundary in cycle t and the set becomes active in t + 1. place_valid arrives in t - 1 with PLACE_INDEX 60,000 samples behind sv_index, below 16 x 4096 = 65,536, so it is taken and does not drop that event. Its first event is computed with N = 256 (front-end numerics, Timeline), and the catch-up covers about 220 symbols of 274 samples, and more while the long old windows are captured, against the 17 of the register section (Placement hold).
+     - documentation
+     - Proposed: while a set is armed, fi_ctrl compares with 16 times the smaller of the active and the armed FFT size. The catch-up then stays within the 54 events of PR3. Otherwise the register section states the catch-up for this case, up to about 300 events and 19,200 cycles.
+     - ``place_seq`` with a numerology change at a slot boundary around a GO (being added, fails until the RTL follows)
+   * - PR5
+     - The lead rule removes the four-entry case from the top-level tests of CR9. In ``place_cp_cr9`` (N = 256, backoff 3, GO at 14,049, 7 samples into the CP of slot 3 symbol 7, placed symbol 9 at 14,590) the lead point is 14,316. The capture of old symbol 7 has ended at 14,312, so fi_fft holds only old symbol 8 when the first placed event arrives, and two entries suffice. ``place_random`` places two or three symbols after the GO symbol. Both tests place symbols on the grid of the old timeline, and such a first symbol gets a page only where the old timeline has not announced it, so at most one old event is queued when it is announced and two entries suffice. Both tests now pass on the two-entry queues, and the CR9 row claims the opposite.
+     - documentation
+     - Proposed: the CR9 row names ``n256_place``, the placement segment of ``make test_fft`` and the formal tasks as the cover of the four entries once the RTL follows, and ``place_seq`` adds GOs in the CP of a symbol after the next is announced, with PLACE_INDEX inside that CP and no jobs, which fill four entries.
+     - ``place_seq`` (being added, fails until the RTL follows)
+   * - PR6
+     - The interface section (Requests that meet) gives a CP estimate to a placed symbol whose region begins three or more cycles after the last vector of the last old region, and states that the RTL needs four. At one vector every 3 cycles, a placed region that begins with the vector after the old region ends is three cycles later, and the model and the RTL differ on whether the symbol gets a late estimate, which decides the loop update and every later output.
+     - documentation
+     - Proposed: the rule states four cycles, as the writer of fi_cpml spends one cycle each on the hand-over to the reader, the next event and its bounds, and the model follows. The text cited a testbench file for this and now cites this row.
+     - None. No test of the suite places a region one vector after an old one.
