@@ -187,7 +187,7 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
      - The same GO: the dropped event is the first symbol of the new placement, which gets no page and no CP estimate.
      - corruption
      - fi_fft and fi_cpml queue four events and show events_room, and fi_loops starts an event only while both have room. Four entries cover a placement whose GO and first symbol fall in the cyclic prefix of a symbol after the next symbol is announced, so such a placement never waits (front-end numerics, Event queues). The first placed symbol gets its page and estimate whenever its window and region come after those of the old events still queued, its event is announced before the cycle of its window start, and its region begins three or more cycles after the announcement (interface specification, Requests that meet).
-     - ``n256_place`` in ``make test_front`` and the placement segment of ``make test_fft`` (pass, and fail on the two-entry queues), ``a_events_fit`` of the fi_fft and fi_cpml checkers in every simulation, the fi_fft_capture and fi_cpml tasks of ``make formal`` (pass, run alone with ``FORMAL_ONLY``), ``place_cp_cr9`` and ``place_random`` in ``make test_top`` (pass, and fail on the two-entry queues)
+     - ``n256_place`` in ``make test_front`` and the placement segment of ``make test_fft`` (pass, and fail on the two-entry queues), ``a_events_fit`` of the fi_fft and fi_cpml checkers in every simulation, the fi_fft_capture and fi_cpml tasks of ``make formal`` (pass, run alone with ``FORMAL_ONLY``), ``place_cp_cr9`` and ``place_random`` in ``make test_top`` (pass). Under the lead rule of CR11 the two top-level tests no longer fill four entries (PR5), so the four-entry case is covered by the unit tests and proofs named here and by the GOs in a cyclic prefix of ``place_seq``
    * - CR10
      - A placement 600 samples in the past at N = 256, 30 kHz, one vector every 3 cycles: GO at index 2022, the start of symbol 7, with PLACE_INDEX 1422. fi_loops announces placed symbols 0 to 3 at indexes 2034 to 2084 while the reader of fi_cpml works on old symbol 7, so the writer holds placed symbol 0 and three more are queued, all late. At index 2303 the ticket of symbol 7 enters the four-entry ticket FIFO of fi_cpml_final and waits about 80 cycles for its estimate. The late tickets of placed symbols 0, 1 and 2 follow 6 cycles apart, and the ticket of symbol 3 finds the FIFO full and is discarded. Symbol 3 never gets an estimate, the fi_cpml event count of its epoch in fi_ctrl stays at 1, and the fourth placement after it, which would reuse that epoch, waits for ever (PLACE_PENDING reads 1 until a flush or reset). The statement that fi_cpml turns every queued event into exactly one estimate (register section, Placement hold) no longer holds. The same happens after one placement at or before its first symbol while the last window before a slot boundary at which the FFT size shrank from 4096 to 256 is captured (GO at index 12752 with PLACE_INDEX 12802, old symbol 13 at 13252), and after placements 100 samples apart.
      - hang
@@ -221,30 +221,30 @@ The lead rule for the first event of a placement, the refusal of placements 16 N
    * - PR1
      - Sv leaves out the writing of the last page of the reused epoch. N = 4096 at 30 kHz, backoff 0, one vector every 8 cycles: timeline E announces symbol 1 at the vector of symbol 0 (s0) and is replaced 64 cycles later (i_E = s0 + 8) by a placement far ahead. Two more far placements follow 16 cycles apart, and placement P, which reuses the epoch of E, is written 48 cycles after i_E. The window of symbol 1 runs from s0 + 4,736 to s0 + 8,831, and its page, which has no reader, is written within N + 80 cycles of that last vector (FFT numerics, Buffer and bursts). P is pulsed about 74,766 cycles after i_E, later than Sv at 8.0 cycles a vector (71,944 cycles, the value of ``FI_PLACE_SETTLE_CYC``), although every rule is kept. The estimates of E are done by about 71,376 cycles.
      - documentation
-     - Proposed: Sv adds N + 86 cycles for the page (the write, page_written_valid, page_free and the three cycles of the hold), together with the service time of PR2, so that ``Sv(N) = (2 N + 2 cpx + W + 4) vectors + (N + 290) cycles``. ``FI_PLACE_SETTLE_CYC`` becomes 76,090 cycles, and Sv at 3.0 cycles a vector 2,415 cycles at N = 256 and 31,275 at N = 4096.
+     - Sv adds N + 86 cycles for the page (the write, page_written_valid, page_free and the three cycles of the hold), together with the service time of PR2, so that ``Sv(N) = (2 N + 2 cpx + W + 4) vectors + (N + 290) cycles``. ``FI_PLACE_SETTLE_CYC`` becomes 76,090 cycles, and Sv at 3.0 cycles a vector 2,415 cycles at N = 256 and 31,275 at N = 4096.
      - ``place_seq``, whose progress check takes Sv (being added, fails until the RTL follows)
    * - PR2
      - The sequencer can be busy with three events, not two, before it takes a queued estimate. N = 256: the vector of s_n starts event n + 1 in cycle t, an estimate of an earlier region arrives in t + 1, and place_valid arrives in t + 63, one cycle before the tl_valid of n + 1, so that event is not dropped. The placement, its first event (lead point passed) and its second (the vectors reach p during the first) go ahead of the estimate, which starts in about t + 193, and a second queued estimate in about t + 202, against the 137 cycles stated in the front-end numerics (Lead and queue bounds, Errors and updates). The 240 cycles of Sv, 80 + 137 + 3 with 20 to spare, then do not cover the estimate term (80 + 201 + 3 cycles and one a late ticket).
      - documentation
-     - Proposed: a queued estimate is taken within 3 x 64 + 9 = 201 cycles, and Sv takes the larger of the page term of PR1 and the estimate term, both within N + 290 cycles. Two non-late estimates still fit the queue, because the regions of the last old symbol and of the first placed one are the only two that can end within 201 cycles of each other.
+     - a queued estimate is taken within 3 x 64 + 9 = 201 cycles, and Sv takes the larger of the page term of PR1 and the estimate term, both within N + 290 cycles. Two non-late estimates still fit the queue, because the regions of the last old symbol and of the first placed one are the only two that can end within 201 cycles of each other.
      - ``place_seq`` (being added, fails until the RTL follows)
    * - PR3
      - The catch-up of a placement into the past takes more than 17 events, because the sample index advances while fi_loops waits for room and while each event is computed. N = 256 at 30 kHz, one vector every 3 cycles, events of 64 cycles, GO at the start of old symbol n as in CR10 with PLACE_INDEX p = i - 4,095: fi_loops announces placed symbols 0 to 3, then waits for room until the capture of n ends (about i + 272) and the reader of fi_cpml has finished n (about i + 282). It then announces an event every 21.3 vectors, and placed symbol 17 (start p + 4,662) is announced at about p + 4,678, so symbol 18 is due at once. The catch-up is 19 events, symbols 0 to 18.
      - documentation
-     - Proposed: the catch-up count includes the waiting of Ev vectors and 64 / 2.9 = 22.1 vectors an event at the fastest pace, so it is at most ``2 + (16 N + Ev + 22.1 K) / (N + 9 N / 128)`` events K, which is 20 at N = 256 and 19 at N = 4096. The catch-up then ends within Ev + 20 vectors and 1,280 cycles of the placement. Across a change of FFT size, Ev is that of the larger size and the symbol that of the smaller, which gives 54 events from 4096 to 256. No job hangs, because every event of the catch-up still leaves with a page drop and a late estimate.
+     - the catch-up count includes the waiting of Ev vectors and 64 / 2.9 = 22.1 vectors an event at the fastest pace, so it is at most ``2 + (16 N + Ev + 22.1 K) / (N + 9 N / 128)`` events K, which is 20 at N = 256 and 19 at N = 4096. The catch-up then ends within Ev + 20 vectors and 1,280 cycles of the placement. Across a change of FFT size, Ev is that of the larger size and the symbol that of the smaller, which gives 54 events from 4096 to 256. No job hangs, because every event of the catch-up still leaves with a page drop and a late estimate.
      - ``place_past`` (the case of CR10 with 600 samples, fails until the RTL follows) and ``place_seq`` (being added, fails until the RTL follows)
    * - PR4
      - fi_ctrl measures the distance into the past with the FFT size that is active at the pulse, but the catch-up can run with the next one. N = 4096 to 256 armed at 30 kHz: the event of symbol 13 leaves with tl_boundary in cycle t and the set becomes active in t + 1. place_valid arrives in t - 1 with PLACE_INDEX 60,000 samples behind sv_index, below 16 x 4096 = 65,536, so it is taken and does not drop that event. Its first event is computed with N = 256 (front-end numerics, Timeline), and the catch-up covers about 220 symbols of 274 samples, and more while the long old windows are captured, against the 17 of the register section (Placement hold).
      - documentation
-     - Proposed: while a set is armed, fi_ctrl compares with 16 times the smaller of the active and the armed FFT size. The catch-up then stays within the 54 events of PR3. Otherwise the register section states the catch-up for this case, up to about 300 events and 19,200 cycles.
+     - while a set is armed, fi_ctrl compares with 16 times the smaller of the active and the armed FFT size. The catch-up then stays within the 54 events of PR3. Otherwise the register section states the catch-up for this case, up to about 300 events and 19,200 cycles.
      - ``place_seq`` with a numerology change at a slot boundary around a GO (being added, fails until the RTL follows)
    * - PR5
      - The lead rule removes the four-entry case from the top-level tests of CR9. In ``place_cp_cr9`` (N = 256, backoff 3, GO at 14,049, 7 samples into the CP of slot 3 symbol 7, placed symbol 9 at 14,590) the lead point is 14,316. The capture of old symbol 7 has ended at 14,312, so fi_fft holds only old symbol 8 when the first placed event arrives, and two entries suffice. ``place_random`` places two or three symbols after the GO symbol. Both tests place symbols on the grid of the old timeline, and such a first symbol gets a page only where the old timeline has not announced it, so at most one old event is queued when it is announced and two entries suffice. Both tests now pass on the two-entry queues, and the CR9 row claims the opposite.
      - documentation
-     - Proposed: the CR9 row names ``n256_place``, the placement segment of ``make test_fft`` and the formal tasks as the cover of the four entries once the RTL follows, and ``place_seq`` adds GOs in the CP of a symbol after the next is announced, with PLACE_INDEX inside that CP and no jobs, which fill four entries.
+     - the CR9 row names ``n256_place``, the placement segment of ``make test_fft`` and the formal tasks as the cover of the four entries once the RTL follows, and ``place_seq`` adds GOs in the CP of a symbol after the next is announced, with PLACE_INDEX inside that CP and no jobs, which fill four entries.
      - ``place_seq`` (being added, fails until the RTL follows)
    * - PR6
      - The interface section (Requests that meet) gives a CP estimate to a placed symbol whose region begins three or more cycles after the last vector of the last old region, and states that the RTL needs four. At one vector every 3 cycles, a placed region that begins with the vector after the old region ends is three cycles later, and the model and the RTL differ on whether the symbol gets a late estimate, which decides the loop update and every later output.
      - documentation
-     - Proposed: the rule states four cycles, as the writer of fi_cpml spends one cycle each on the hand-over to the reader, the next event and its bounds, and the model follows. The text cited a testbench file for this and now cites this row.
+     - the rule states four cycles, as the writer of fi_cpml spends one cycle each on the hand-over to the reader, the next event and its bounds, and the model follows. The text cited a testbench file for this and now cites this row.
      - None. No test of the suite places a region one vector after an old one.

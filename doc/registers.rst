@@ -829,9 +829,12 @@ pulse, not by the write.
 
 In the cycle in which the placement would be pulsed, fi_ctrl compares its
 index with ``sv_index``. When ``sv_index - PLACE_INDEX``, as a signed 32-bit
-value, is at least 16 N (N the FFT size of the active set in that cycle,
-4,096 samples at N = 256 and 65,536 at N = 4096), the placement is refused:
-no ``place_valid`` is pulsed, the pending placement is cleared (PLACE_PENDING
+value, is at least 16 N, the placement is refused. N is the FFT size of the
+active set in that cycle or, while a set is armed for the next boundary, the
+smaller of the active and the armed size, because the first event of the
+placement can be computed with the armed set (4,096 samples at N = 256 and
+65,536 at N = 4096). A refused placement sends
+no ``place_valid``, the pending placement is cleared (PLACE_PENDING
 reads 0), ``ERR_STATUS.PLACE_PAST`` is set, and neither the epoch copy, nor
 the started-symbol record, nor the 16-cycle spacing changes. fi_loops sees
 nothing, so a running timeline runs on under its old placement and a stopped
@@ -839,8 +842,9 @@ one stays stopped. No ERROR record and no counter is written. A placement
 less far in the past, or any placement ahead (difference negative, up to
 2^31 samples), is pulsed. fi_ctrl decides this, and not fi_loops, because
 fi_ctrl advances its epoch copy with the pulse and would otherwise need a
-report back. A placement up to 16 N samples in the past catches up over at
-most 17 events, with page drops and late estimates, within the bound of the
+report back. A placement less than 16 N samples in the past catches up over
+at most 20 events at one FFT size (54 across a change from 4096 to 256
+points), with page drops and late estimates, within the bound of the
 front-end numerics (Lead and queue bounds). A placement far ahead is
 pulsed, and fi_loops waits for its lead point with nothing of its epoch in
 the block, so it holds no later placement.
