@@ -49,12 +49,16 @@ module fi_cpml_formal (
   `include "fi_event_env.svh"
 
   always @(posedge aclk) begin
+    // the event queue is closed in the first cycle after a reset or flush, so this
+    // check includes that cycle
+    if (aresetn && !flush) begin
+      a_events_fit : assert (!tl_valid || dut.events_ready);
+    end
     if (live && aresetn && !flush) begin
-      a_events_fit : assert (!tl_valid || dut.queue_count_reg < 3'(EVENTS));
       a_ticket_room : assert (!dut.ticket_valid_reg || dut.u_final.ticket_ready);
       c_tickets_full : cover (dut.u_final.ticket_count == 3'd4);
-      a_room_promise : assert (!events_room || dut.queue_count_reg < 3'(EVENTS));
-      c_full : cover (dut.queue_count_reg == 3'(EVENTS) && !events_room);
+      a_room_promise : assert (!events_room || dut.events_count < 3'(EVENTS));
+      c_full : cover (dut.events_count == 3'(EVENTS) && !events_room);
     end
   end
 

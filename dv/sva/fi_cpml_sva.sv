@@ -3,7 +3,7 @@ module fi_cpml_sva (
     input logic        aresetn,
     input logic        flush,
     input logic        tl_valid,
-    input logic [ 2:0] queue_count,
+    input logic        events_ready,
     input logic        est_valid,
     input logic [62:0] est,
     input logic [15:0] cfg_gate,
@@ -16,14 +16,10 @@ module fi_cpml_sva (
     input logic        acq_valid
 );
 
-  // at most four announced symbols wait
+  // at most four announced symbols wait, and no event comes while the queue is closed
   a_events_fit :
-  assert property (@(posedge aclk) disable iff (!aresetn || flush) tl_valid |-> queue_count < 3'd4)
-  else $error("fi_cpml: more than four pending events");
-
-  a_queue_range :
-  assert property (@(posedge aclk) disable iff (!aresetn) queue_count <= 3'd4)
-  else $error("fi_cpml: event count out of range");
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) tl_valid |-> events_ready)
+  else $error("fi_cpml: event refused by a full or closed queue");
 
   // the side queue tracks the cordic exactly
   a_side_room :
@@ -58,7 +54,7 @@ bind fi_cpml fi_cpml_sva u_fi_cpml_sva (
     .aresetn     (aresetn),
     .flush       (flush),
     .tl_valid    (tl_valid),
-    .queue_count (queue_count_reg),
+    .events_ready(events_ready),
     .est_valid   (est_valid),
     .est         (est),
     .cfg_gate    (cfg_gate),

@@ -66,47 +66,43 @@ module fi_cpml (
   end
 
   // four pending events, sized like the fi_fft queue
-  localparam QUEUE_LOG2 = 2;
-  localparam QUEUE_DEPTH = 1 << QUEUE_LOG2;
+  localparam EVENTS_LOG2 = 2;
+  localparam EVENTS = 1 << EVENTS_LOG2;
 
-  reg  [   EVENT_W-1:0] queue_data_reg  [0:QUEUE_DEPTH-1];
-  reg  [  QUEUE_LOG2:0] queue_count_reg;
-  reg  [QUEUE_LOG2-1:0] queue_head_reg;
-  reg  [QUEUE_LOG2-1:0] queue_tail_reg;
-  reg                   room_reg;
-  wire                  queue_pop;
-  wire [   EVENT_W-1:0] queue_head;
-  wire [   EVENT_W-1:0] queue_in;
-  wire                  queue_push;
-  wire [QUEUE_LOG2+1:0] queue_held;
+  wire                 head_valid;
+  wire [  EVENT_W-1:0] head;
+  wire                 head_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // fi_loops announces an event only with room for it
+  wire                 events_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [EVENTS_LOG2:0] events_count;
 
-  assign queue_in   = {event_adj, event_id, event_sym, event_log2, event_cp, event_start};
-  assign queue_push = tl_valid;
-  assign queue_head = queue_data_reg[queue_head_reg];
-  assign queue_held = {1'b0, queue_count_reg} + {{(QUEUE_LOG2 + 1) {1'b0}}, tl_valid};
+  fi_fifo #(
+      .WIDTH     (EVENT_W),
+      .DEPTH_LOG2(EVENTS_LOG2)
+  ) u_events (
+      .aclk   (aclk),
+      .aresetn(aresetn && !flush),
+      .s_valid(tl_valid),
+      .s_ready(events_ready),
+      .s_data ({event_adj, event_id, event_sym, event_log2, event_cp, event_start}),
+      .m_valid(head_valid),
+      .m_ready(head_pop),
+      .m_data (head),
+      .count  (events_count)
+  );
+
+  // room for one more event, counting the one announced in this cycle
+  wire [EVENTS_LOG2+1:0] events_held;
+  reg                    room_reg;
+
+  assign events_held = {1'b0, events_count} + {{(EVENTS_LOG2 + 1) {1'b0}}, tl_valid};
 
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
-      queue_count_reg <= {(QUEUE_LOG2 + 1) {1'b0}};
-      queue_head_reg  <= {QUEUE_LOG2{1'b0}};
-      queue_tail_reg  <= {QUEUE_LOG2{1'b0}};
-      room_reg        <= 1'b1;
+      room_reg <= 1'b1;
     end else begin
-      if (queue_pop) begin
-        queue_head_reg <= queue_head_reg + 1'b1;
-      end
-      if (queue_push) begin
-        queue_tail_reg <= queue_tail_reg + 1'b1;
-      end
-      queue_count_reg <= queue_count_reg + {{QUEUE_LOG2{1'b0}}, queue_push} -
-          {{QUEUE_LOG2{1'b0}}, queue_pop};
-      room_reg <= queue_held < QUEUE_DEPTH;
-    end
-  end
-
-  always @(posedge aclk) begin
-    if (queue_push) begin
-      queue_data_reg[queue_tail_reg] <= queue_in;
+      room_reg <= events_held < EVENTS;
     end
   end
 
@@ -140,7 +136,7 @@ module fi_cpml (
   wire [       3:0] ticket_held;
   wire              ticket_room;
 
-  assign queue_pop   = (w_state_reg == W_IDLE) && (queue_count_reg != {(QUEUE_LOG2 + 1) {1'b0}});
+  assign head_pop    = (w_state_reg == W_IDLE) && head_valid;
   assign w_from_lo   = sv_index - w_lo_reg;
   assign w_from_hi   = sv_index - w_hi_reg;
   assign w_in_region = !w_from_lo[IDX_W-1] && w_from_hi[IDX_W-1];
@@ -161,7 +157,7 @@ module fi_cpml (
       wr_en_reg <= 1'b0;
       case (w_state_reg)
         W_IDLE: begin
-          if (queue_pop) begin
+          if (head_pop) begin
             w_state_reg <= W_LOAD;
           end
         end
@@ -194,8 +190,8 @@ module fi_cpml (
   end
 
   always @(posedge aclk) begin
-    if (queue_pop) begin
-      {w_adj_reg, w_id_reg, w_sym_reg, w_log2_reg, w_cp_reg, w_start_reg} <= queue_head;
+    if (head_pop) begin
+      {w_adj_reg, w_id_reg, w_sym_reg, w_log2_reg, w_cp_reg, w_start_reg} <= head;
       w_win_reg <= cfg_cpml_win;
     end
     if (w_state_reg == W_LOAD) begin
