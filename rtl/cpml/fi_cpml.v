@@ -132,8 +132,6 @@ module fi_cpml (
   wire              w_in_region;
   wire              w_done;
   wire              hand_ok;
-  wire [       2:0] ticket_count;
-  wire [       3:0] ticket_held;
   wire              ticket_room;
 
   assign head_pop    = (w_state_reg == W_IDLE) && head_valid;
@@ -315,10 +313,6 @@ module fi_cpml (
     rq_data_reg <= sv_data;
   end
 
-  // ticket room, counting the ticket on its way
-  assign ticket_held = {1'b0, ticket_count} + {3'b000, ticket_valid_reg};
-  assign ticket_room = (ticket_held < 4'd4);
-
   // products, window sums, candidate search and the estimate
   wire                    prod_valid;
   wire        [TAG_W-1:0] prod_tag;
@@ -388,7 +382,7 @@ module fi_cpml (
       .ticket_sym  (ticket_sym_reg),
       .ticket_id   (ticket_id_reg),
       .ticket_adj  (ticket_adj_reg),
-      .ticket_count(ticket_count),
+      .ticket_room (ticket_room),
       .best_valid  (best_valid),
       .best_time   (best_time),
       .best_angle  (best_angle),

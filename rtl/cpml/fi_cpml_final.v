@@ -12,7 +12,7 @@ module fi_cpml_final (
     input  wire        [             `FI_SYM_W-1:0] ticket_sym,
     input  wire        [`FI_EPOCH_W+`FI_SLOT_W-1:0] ticket_id,
     input  wire        [                       1:0] ticket_adj,
-    output wire        [                       2:0] ticket_count,
+    output wire                                     ticket_room,
     input  wire                                     best_valid,
     input  wire signed [                       7:0] best_time,
     input  wire        [                      15:0] best_angle,
@@ -50,16 +50,20 @@ module fi_cpml_final (
   localparam S_OUT = 2'd3;
 
   // estimate tickets in symbol order
-  wire                ticket_head_valid;
-  wire [TICKET_W-1:0] ticket_head;
-  reg                 ticket_pop;
+  localparam TICKETS_LOG2 = 2;
+  localparam TICKETS = 1 << TICKETS_LOG2;
+
+  wire                  ticket_head_valid;
+  wire [  TICKET_W-1:0] ticket_head;
+  reg                   ticket_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // the reader starts only with room for its ticket
-  wire                ticket_ready;
+  wire                  ticket_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [TICKETS_LOG2:0] ticket_count;
 
   fi_fifo #(
       .WIDTH     (TICKET_W),
-      .DEPTH_LOG2(2)
+      .DEPTH_LOG2(TICKETS_LOG2)
   ) u_tickets (
       .aclk   (aclk),
       .aresetn(aresetn && !flush),
@@ -71,6 +75,12 @@ module fi_cpml_final (
       .m_data (ticket_head),
       .count  (ticket_count)
   );
+
+  // room for the ticket of the next region, counting the ticket on its way in
+  wire [TICKETS_LOG2+1:0] ticket_held;
+
+  assign ticket_held = {1'b0, ticket_count} + {{(TICKETS_LOG2 + 1) {1'b0}}, ticket_valid};
+  assign ticket_room = (ticket_held < TICKETS);
 
   wire             head_late;
   wire [ADJ_W-1:0] head_adj;
