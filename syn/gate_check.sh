@@ -20,44 +20,11 @@ peak() {
   awk '/^peak/ { printf "peak %d MB", $2 / 1024 }' "$1"
 }
 
-# the unit ports behind the watched and low_in_reset wires of a testbench,
-# through its helper wires
+# the watched ports of a testbench, from dv/gate/<bench>.ports: one unit port a line,
+# separated by commas, as the testbench includes the file as its watched concatenation
+# (the ports of low_in_reset are in that list as well)
 watched_ports() {
-  sed 's://.*$::' "$1" | tr '\n' ' ' | tr ';' '\n' | awk '
-    /^ *wire[^=]*=/ {
-      name = $0
-      sub(/ *=.*/, "", name)
-      sub(/.*[] ]/, "", name)
-      helper[name] = substr($0, index($0, "=") + 1)
-    }
-    {
-      text = $0
-      while (match(text, /\.[A-Za-z0-9_]+ *\( *[A-Za-z0-9_]+ *\)/)) {
-        pair = substr(text, RSTART + 1, RLENGTH - 2)
-        text = substr(text, RSTART + RLENGTH)
-        split(pair, names, /[ (]+/)
-        port[names[2]] = names[1]
-      }
-    }
-    END {
-      pending = "watched low_in_reset"
-      while (pending != "") {
-        name = pending
-        sub(/ .*/, "", name)
-        sub(/^[^ ]+ ?/, "", pending)
-        if (name in seen) continue
-        seen[name] = 1
-        if (name in helper) {
-          expression = helper[name]
-          gsub(/[^A-Za-z0-9_]+/, " ", expression)
-          pending = pending " " expression
-          gsub(/ +/, " ", pending)
-          gsub(/^ | $/, "", pending)
-        } else if (name in port) {
-          print port[name]
-        }
-      }
-    }' | sort
+  tr ',' ' ' <"$1"
 }
 
 # one simulation: run name, testbench, top module, netlists, further sources
@@ -90,7 +57,7 @@ check() {
     if [ "$cone" = 1 ]; then
       design=$out/cone.v
       if ! (ulimit -v $cone_memory_kb && CONE_TOP=$top CONE_NETLIST="$found" CONE_OUT=$design \
-        CONE_PORTS="$(watched_ports "dv/gate/$bench.v")" CONE_LIB="$(printf '%s\n' $extra | grep '_parts\.v$')" \
+        CONE_PORTS="$(watched_ports "dv/gate/$bench.ports")" CONE_LIB="$(printf '%s\n' $extra | grep '_parts\.v$')" \
         CONE_INCDIRS="rtl/include dv/gate $incdirs" \
         /usr/bin/time -f "peak %M KB" yosys -q -l "$out/cone.log" -c dv/gate/gate_cone.tcl) >"$out/cone.out" 2>&1 ||
         ! grep -q "^gate_cone $top: .*watched" "$out/cone.out"; then

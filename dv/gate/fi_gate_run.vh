@@ -1,3 +1,8 @@
+// Included by every testbench, which declares watched, the concatenation of the unit
+// ports listed in dv/gate/<testbench>.ports (included as the body of that
+// concatenation, and read by syn/gate_check.sh for the cone cut), and low_in_reset,
+// ports of that list that must be low in reset.
+
 localparam RESET_CYCLES = 16;
 localparam CHECK_CYCLES = 64;
 localparam WATCHDOG_CYCLES = 1000;

@@ -52,7 +52,9 @@ module tb_gate_cpml;
   );
 
   // sco is read through CPML_SCO at any time
-  wire [18:0] watched = {est_valid, events_room, acq_valid, sco};
+  wire [18:0] watched = {
+    `include "tb_gate_cpml.ports"
+  };
 
   // no port of fi_cpml leaves the block
   wire low_in_reset = 1'b0;

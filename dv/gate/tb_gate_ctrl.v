@@ -269,8 +269,14 @@ module tb_gate_ctrl;
       .eq_rep_data(eq_rep_data)
   );
 
+  localparam CONFIG_W = 1 + `FI_FFT_LOG2_W + `FI_PRB_W + `FI_BACKOFF_W + 2 * `FI_PHASE_W + 101;
+
+  // the 14 handshakes, the 10 request valids, page_free and the configuration fields;
   // srch_window and cpml_acq_log2n carry register fields, as cfg_* do
-  wire [13:0] handshakes = {
+  wire [24+`FI_NPAGE+CONFIG_W-1:0] watched = {
+    `include "tb_gate_ctrl.ports"
+  };
+  wire [7:0] low_in_reset = {
     s_axil_awready,
     s_axil_wready,
     s_axil_arready,
@@ -278,52 +284,13 @@ module tb_gate_ctrl;
     s_axil_rvalid,
     m_meas_tvalid,
     irq_event,
-    irq_error,
-    srch_rep_ready,
-    lp_rep_ready,
-    ssb_rep_ready,
-    ls_rep_ready,
-    eq_rep_ready,
-    flush
+    irq_error
   };
-  wire [9:0] requests = {
-    place_valid,
-    renum_valid,
-    fw_nco_valid,
-    tl_stop,
-    srch_start,
-    cpml_acq_start,
-    ssb_wi_valid,
-    ls_wi_valid,
-    eq_wi_valid,
-    coef_valid
-  };
-  localparam CONFIG_W = 1 + `FI_FFT_LOG2_W + `FI_PRB_W + `FI_BACKOFF_W + 2 * `FI_PHASE_W + 101;
-
-  wire [CONFIG_W-1:0] config_fields = {
-    cfg_scs,
-    cfg_fft_log2,
-    cfg_n_prb,
-    cfg_backoff,
-    cfg_afc_gain,
-    cfg_tim_gain,
-    cfg_loop_en,
-    cfg_carrier_step,
-    cfg_cpml_win,
-    cfg_gate,
-    cfg_clip_thr,
-    cfg_pwr_log2win,
-    cfg_ssb_mix,
-    srch_window,
-    cpml_acq_log2n
-  };
-  wire [24+`FI_NPAGE+CONFIG_W-1:0] watched = {handshakes, requests, page_free, config_fields};
-  wire [7:0] low_in_reset = handshakes[13:6];
 
   task show_outputs;
     begin
-      $display("  handshakes=%b requests=%b page_free=%b", handshakes, requests, page_free);
-      $display("  config=%b", config_fields);
+      $display("  low_in_reset=%b page_free=%b", low_in_reset, page_free);
+      $display("  watched=%b", watched);
     end
   endtask
 

@@ -82,7 +82,7 @@ module tb_gate_eq;
   );
 
   wire [7:0] watched = {
-    idle, wi_ready, done_valid, rd_valid, ti_set_valid, ti_rd_valid, m_eq_tvalid, rep_valid
+    `include "tb_gate_eq.ports"
   };
   wire low_in_reset = m_eq_tvalid;
 

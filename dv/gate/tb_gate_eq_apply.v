@@ -39,7 +39,9 @@ module tb_gate_eq_apply;
       .out_elem(out_elem)
   );
 
-  wire [1:0] watched = {side_ready, out_valid};
+  wire [1:0] watched = {
+    `include "tb_gate_eq_apply.ports"
+  };
 
   // no port of this part leaves the block
   wire low_in_reset = 1'b0;

@@ -103,7 +103,7 @@ module tb_gate_eq_ctl;
   );
 
   wire [6:0] watched = {
-    wi_ready, rd_valid, ti_set_valid, ti_rd_valid, fac_in_valid, el_valid, busy
+    `include "tb_gate_eq_ctl.ports"
   };
 
   // no port of this part leaves the block

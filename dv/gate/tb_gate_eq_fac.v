@@ -27,7 +27,9 @@ module tb_gate_eq_fac;
       .out_fac(out_fac)
   );
 
-  wire [0:0] watched = {out_valid};
+  wire [0:0] watched = {
+    `include "tb_gate_eq_fac.ports"
+  };
 
   // no port of this part leaves the block
   wire low_in_reset = 1'b0;

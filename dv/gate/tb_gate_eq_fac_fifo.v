@@ -30,7 +30,9 @@ module tb_gate_eq_fac_fifo;
       .count(count)
   );
 
-  wire [6:0] watched = {s_ready, m_valid, count};
+  wire [6:0] watched = {
+    `include "tb_gate_eq_fac_fifo.ports"
+  };
 
   // no port of this part leaves the block
   wire low_in_reset = 1'b0;

@@ -49,7 +49,9 @@ module tb_gate_eq_front;
       .side_data(side_data)
   );
 
-  wire [2:0] watched = {in_ready, tok_valid, side_valid};
+  wire [2:0] watched = {
+    `include "tb_gate_eq_front.ports"
+  };
 
   // no port of this part leaves the block
   wire low_in_reset = 1'b0;

@@ -35,7 +35,9 @@ module tb_gate_eq_gram;
       .out_lam(out_lam)
   );
 
-  wire [1:0] watched = {out_valid, fac_pop};
+  wire [1:0] watched = {
+    `include "tb_gate_eq_gram.ports"
+  };
 
   // no port of this part leaves the block
   wire low_in_reset = 1'b0;

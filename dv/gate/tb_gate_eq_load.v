@@ -45,7 +45,9 @@ module tb_gate_eq_load;
       .out_meta(out_meta)
   );
 
-  wire [0:0] watched = {out_valid};
+  wire [0:0] watched = {
+    `include "tb_gate_eq_load.ports"
+  };
 
   // no port of this part leaves the block
   wire low_in_reset = 1'b0;

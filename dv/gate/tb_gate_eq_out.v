@@ -45,7 +45,9 @@ module tb_gate_eq_out;
       .busy(busy)
   );
 
-  wire [4:0] watched = {elem_release, m_eq_tvalid, done_valid, rep_valid, busy};
+  wire [4:0] watched = {
+    `include "tb_gate_eq_out.ports"
+  };
 
   wire low_in_reset = m_eq_tvalid;
 

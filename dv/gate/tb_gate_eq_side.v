@@ -30,7 +30,9 @@ module tb_gate_eq_side;
       .count(count)
   );
 
-  wire [10:0] watched = {s_ready, m_valid, count};
+  wire [10:0] watched = {
+    `include "tb_gate_eq_side.ports"
+  };
 
   // no port of this part leaves the block
   wire low_in_reset = 1'b0;

@@ -100,16 +100,7 @@ module tb_gate_fft;
   );
 
   wire [9:0] watched = {
-    page_start_valid,
-    page_written_valid,
-    page_drop_valid,
-    events_room,
-    ssb_rd_ready,
-    ssb_rd_rvalid,
-    ls_rd_ready,
-    ls_rd_rvalid,
-    eq_rd_ready,
-    eq_rd_rvalid
+    `include "tb_gate_fft.ports"
   };
 
   // no port of fi_fft leaves the block

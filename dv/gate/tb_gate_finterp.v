@@ -51,7 +51,9 @@ module tb_gate_finterp;
   );
 
   // the row fields are read by fi_ls and fi_tinterp only with row_valid
-  wire [1:0] watched = {comb_ready, row_valid};
+  wire [1:0] watched = {
+    `include "tb_gate_finterp.ports"
+  };
 
   // no port of fi_finterp leaves the block
   wire low_in_reset = 1'b0;

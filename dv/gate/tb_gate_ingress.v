@@ -92,19 +92,7 @@ module tb_gate_ingress;
 
   // sv_index is read through SV_INDEX at any time
   wire [8+32+2*16+32+4*16-1:0] watched = {
-    s_rx0_tready,
-    s_rx1_tready,
-    s_rx2_tready,
-    s_rx3_tready,
-    sv_valid,
-    clip_valid,
-    lane_err,
-    pwr_valid,
-    sv_index,
-    slip_count,
-    insert_count,
-    nco_phase,
-    clip_count
+    `include "tb_gate_ingress.ports"
   };
   wire [3:0] low_in_reset = {s_rx0_tready, s_rx1_tready, s_rx2_tready, s_rx3_tready};
 

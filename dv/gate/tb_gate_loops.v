@@ -118,15 +118,7 @@ module tb_gate_loops;
   // afc_word and tim_err are read through AFC_WORD and TIM_ERR at any time, and
   // held_epochs holds placements back in fi_ctrl
   wire [6+`FI_NEPOCH+`FI_PHASE_W+16-1:0] watched = {
-    tl_valid,
-    tl_boundary,
-    tl_running,
-    nco_valid,
-    slip_valid,
-    rep_valid,
-    held_epochs,
-    afc_word,
-    tim_err
+    `include "tb_gate_loops.ports"
   };
 
   // no port of fi_loops leaves the block

@@ -122,17 +122,7 @@ module tb_gate_ls;
 
   // comb_first and comb_ctrl are fields of the comb beat and are read only with comb_valid
   wire [10:0] watched = {
-    wi_ready,
-    done_valid,
-    rd_valid,
-    pil_setup_valid,
-    pil_ready,
-    comb_valid,
-    row_ready,
-    cov_valid,
-    pil_cfo_valid,
-    fpt_valid,
-    rep_valid
+    `include "tb_gate_ls.ports"
   };
 
   // no port of fi_ls leaves the block

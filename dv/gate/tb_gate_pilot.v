@@ -37,7 +37,9 @@ module tb_gate_pilot;
       .pil_data(pil_data)
   );
 
-  wire [1:0] watched = {setup_ready, pil_valid};
+  wire [1:0] watched = {
+    `include "tb_gate_pilot.ports"
+  };
 
   // no port of fi_pilot leaves the block
   wire low_in_reset = 1'b0;

@@ -46,7 +46,9 @@ module tb_gate_search;
   );
 
   // the peak list is read through PEAKn at any time
-  wire [3+`FI_NPEAK*`FI_PEAK_W-1:0] watched = {srch_busy, srch_done, rep_valid, srch_peaks};
+  wire [3+`FI_NPEAK*`FI_PEAK_W-1:0] watched = {
+    `include "tb_gate_search.ports"
+  };
 
   // no port of fi_search leaves the block
   wire low_in_reset = 1'b0;

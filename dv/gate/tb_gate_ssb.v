@@ -59,7 +59,9 @@ module tb_gate_ssb;
       .rep_data(rep_data)
   );
 
-  wire [5:0] watched = {idle, wi_ready, done_valid, rd_valid, m_pbch_tvalid, rep_valid};
+  wire [5:0] watched = {
+    `include "tb_gate_ssb.ports"
+  };
   wire low_in_reset = m_pbch_tvalid;
 
   task show_outputs;

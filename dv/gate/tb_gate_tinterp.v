@@ -65,7 +65,9 @@ module tb_gate_tinterp;
       .ti_rsp_bstart(ti_rsp_bstart)
   );
 
-  wire [2:0] watched = {ti_set_ready, ti_rd_ready, ti_rsp_valid};
+  wire [2:0] watched = {
+    `include "tb_gate_tinterp.ports"
+  };
 
   // no port of fi_tinterp leaves the block
   wire low_in_reset = 1'b0;
