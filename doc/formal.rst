@@ -48,7 +48,7 @@ Proofs
    * - fi_cpml
      - fi_cpml whole with its register-file macros as black boxes and the outputs of its candidate search free, free vectors, indexes, windows and event fields, events from the fi_loops rule
      - prove
-     - the same for the fi_cpml queue, and no ticket finds the ticket FIFO full
+     - the same for the fi_cpml queue, where an event also never comes in the first cycle after a reset or flush, in which the FIFO is still closed, and no ticket finds the ticket FIFO full
    * - fi_ctrl_jobs invariants
      - 2 jobs, 6 symbols, 6 pages, 3 entries of up to 2 RS estimates, 4-bit slot numbers, 2-bit epochs
      - prove

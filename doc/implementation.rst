@@ -158,7 +158,7 @@ Gate-level check
 
 ``make gate_check`` simulates the netlist of each unit from make synth with the ASAP7 standard-cell models and the project's macro models in Icarus. Every flop starts at X and the data inputs stay X throughout. Valid inputs are low, ready inputs are high, and the configuration inputs (cfg_*) hold the reset values of their registers. Each testbench (dv/gate/tb_gate_<unit>.v) applies reset for 16 cycles and checks that the top-level ports the unit drives are idle. It then requires every watched output to be 0 or 1 in that reset cycle and in the 64 cycles after reset. The watched outputs are the valid and ready of every port, the interrupts and flags, and the state that fi_ctrl reads back through a register at any time or that another unit uses as control (cfg_*, page_free, events_room, idle and busy). Data words and fields qualified by a valid are not watched. The target is outside CI.
 
-Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (407,638 cells) does not build within 4 GB. Each netlist is therefore cut in Yosys (dv/gate/gate_cone.tcl) to the fan-in cone of the watched outputs. Yosys reads the slow-corner Liberty files of the cells and macros as boxes, for their pin directions, and for the own netlist of fi_eq also the part wrappers of dv/gate/fi_eq_parts.v. It then reads the unit netlist, selects the watched output ports, expands that selection with ``%ci*`` through cells, flops, macros and parts back to the unit's inputs, deletes every other cell and writes the netlist again with all its declarations. Yosys selects whole wires, so the cone is found on a copy with every port split into bits (splitnets -ports). Otherwise an output bus that the unit also reads would pull the drivers of all its bits into the cone. The cells in the cone are unchanged, and a cell outside it cannot reach a watched output, so the check gives the result of the whole netlist. The watched ports are the unit ports behind the ``watched`` and ``low_in_reset`` wires of the testbench, through its helper wires, so the testbench holds the only list of them. Reading a netlist of 400,000 cells takes Yosys about 3.5 GB, so the cut runs under a memory cap of its own.
+Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (407,638 cells) does not build within 4 GB. Each netlist is therefore cut in Yosys (dv/gate/gate_cone.tcl) to the fan-in cone of the watched outputs. Yosys reads the slow-corner Liberty files of the cells and macros as boxes, for their pin directions, and for the own netlist of fi_eq also the part wrappers of dv/gate/fi_eq_parts.v. It then reads the unit netlist, selects the watched output ports, expands that selection with ``%ci*`` through cells, flops, macros and parts back to the unit's inputs, deletes every other cell and writes the netlist again with all its declarations. Yosys selects whole wires, so the cone is found on a copy with every port split into bits (splitnets -ports). Otherwise an output bus that the unit also reads would pull the drivers of all its bits into the cone. The cells in the cone are unchanged, and a cell outside it cannot reach a watched output, so the check gives the result of the whole netlist. The watched ports are listed once, in dv/gate/<testbench>.ports (tb_gate_cpml.ports for fi_cpml), one unit port a line and separated by commas. The testbench includes that file as the body of its ``watched`` concatenation, the cut reads the same file, and the ports of ``low_in_reset`` are among them. Reading a netlist of 400,000 cells takes Yosys about 3.5 GB, so the cut runs under a memory cap of its own.
 
 The cut was compared cell by cell with the netlist walk that it replaced, which in addition stopped at flops more than 82 stages from the watched outputs (the cut has no such limit). On the netlists of ``make synth UNIT=<unit>`` both keep the same watched ports and the same cells of fi_pilot (799 of 17,650), fi_ingress (9,583 of 62,094), fi_ctrl (91,226 of 125,016) and fi_fft (4,016 of 407,638, the netlist and testbench from before the event queues). Yosys took 6 s, 20 s, 59 s and 220 s for them and at most 4.0 GB. On fi_ssb the cut keeps 85,311 of 118,397 cells and the walk kept 84,960. The 351 cells more are all more than 82 flop stages from the watched outputs, so they cannot change the result of a run, and without its stage limit the walk keeps the same 85,311 cells.
 
@@ -404,7 +404,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). Every line is from the current RTL, each unit synthesized alone with ``make synth UNIT=<unit>`` (fi_eq with ``SYNTH_JOBS=2``, the others with ``SYNTH_JOBS=1``) on a machine shared with two layout runs. The runs took 16 min (fi_fft), 19 min (fi_tinterp), 2 min (fi_loops), 5 min (fi_cpml), 1 min (fi_pilot), 3 min (fi_ingress), 11 min (fi_ctrl), 5 min (fi_ssb), 6 min (fi_search), 20 min (fi_finterp), 24 min (fi_ls) and 44 min (fi_eq with its ten parts). fi_fft had 408,351 cells, 421,717 um2 and 31,845 flops with its two-entry event queue, before the placement hold. fi_loops had 37,868 cells, 5,175 um2 and 5,485 flops before its FFT-size shift register was reset. fi_search had 501,338 cells before its redesign, and fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). Every line but that of fi_cpml is from the current RTL, each unit synthesized alone with ``make synth UNIT=<unit>`` (fi_eq with ``SYNTH_JOBS=2``, the others with ``SYNTH_JOBS=1``) on a machine shared with two layout runs. The runs took 16 min (fi_fft), 19 min (fi_tinterp), 2 min (fi_loops), 5 min (fi_cpml), 1 min (fi_pilot), 3 min (fi_ingress), 11 min (fi_ctrl), 5 min (fi_ssb), 6 min (fi_search), 20 min (fi_finterp), 24 min (fi_ls) and 44 min (fi_eq with its ten parts). fi_cpml was synthesized before its event queue became an fi_fifo and its ticket room moved into fi_cpml_final, with the same behaviour, and not again since. The FIFO adds two flops to the elaborated RTL (its registered s_ready and m_valid). fi_fft had 408,351 cells, 421,717 um2 and 31,845 flops with its two-entry event queue, before the placement hold. fi_loops had 37,868 cells, 5,175 um2 and 5,485 flops before its FFT-size shift register was reset. fi_search had 501,338 cells before its redesign, and fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~
@@ -942,7 +942,7 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - 24 min
      - 2.4 GB
 
-Each block was run from the syn/ files of main at the time it started. fi_ingress_meas, fi_cpml_final, fi_fft_twmul, fi_ssb_sss, fi_ls_cordic, fi_eq_qnorm and fi_ctrl_commit were laid out on revision 2bc6ff9 with ``NUM_CORES=3``. fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan passed on earlier revisions with ``NUM_CORES=2`` (00a0838 for fi_pilot and fi_search_peak, fc42bc0 for fi_fft_bank, 751138a for fi_finterp_plan), and the files of their top modules and sub-modules have not changed since, so those results stand. No file of a laid-out block has changed after 2bc6ff9. fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
+Each block was run from the syn/ files of main at the time it started. fi_ingress_meas, fi_cpml_final, fi_fft_twmul, fi_ssb_sss, fi_ls_cordic, fi_eq_qnorm and fi_ctrl_commit were laid out on revision 2bc6ff9 with ``NUM_CORES=3``. fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan passed on earlier revisions with ``NUM_CORES=2`` (00a0838 for fi_pilot and fi_search_peak, fc42bc0 for fi_fft_bank, 751138a for fi_finterp_plan), and the files of their top modules and sub-modules have not changed since, so those results stand. No file of a laid-out block has changed after 2bc6ff9 but fi_cpml_final.v, into which the ticket-room comparison later moved from fi_cpml (a ticket_room output in place of ticket_count), and that block was not laid out again. fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
 
 The RAM bank blocks were first laid out at the size of the design. The fi_fft page-ring bank at 3,276 words (52 fakeram7_256x32) failed in clock-tree synthesis. Its input ports reach the macro pins with no register, and after the clock tree the hold repair stopped at the flow's buffer limit with -506.8 ps at a macro write-data pin (2,084 endpoints, 1,531 buffers, an average clock sink wire of 334 um). Both banks were then reduced to 512 words. At 40% utilization the eight macros of fi_fft_bank did not tile (MPL-0003), so it is placed at 15%. With the flow's buffer limit it failed hold by -152.5 ps, and with syn/pnr_hold.tcl it passes with 2,002 hold buffers. fi_tinterp_bank (4 fakeram7_256x256) failed hold by -370.1 ps at a macro write-enable pin with the flow's limit and by -275.6 ps with syn/pnr_hold.tcl (5,275 buffers), both in clock-tree synthesis. In the unit, both banks are fed from flops on the same clock tree, so these hold paths are those of the block's ports against the 20 ps minimum input delay of the constraint file.
 

@@ -120,7 +120,7 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ctrl | 125,016 | 16,583 | 12,699 | 12 | +368.4 |
 | fi_irx, linked | 3,737,196 | 1,355,529 | 294,572 | 1,827 | +368.4 (+767.5 between units) |
 
-Every line is from the current RTL, each unit synthesized alone and the design linked from those runs with `make synth UNIT=link`. fi_fft had 408,351 cells with its two-entry event queue, before the placement hold, and fi_loops 37,868 cells before its FFT-size shift register was reset. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded, and fi_search 501,338 cells before its redesign.
+Every line but fi_cpml is from the current RTL, each unit synthesized alone and the design linked from those runs with `make synth UNIT=link`. fi_cpml was synthesized before its event queue became an fi_fifo and its ticket room moved into fi_cpml_final, with the same behaviour (the FIFO adds two flops). fi_fft had 408,351 cells with its two-entry event queue, before the placement hold, and fi_loops 37,868 cells before its FFT-size shift register was reset. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded, and fi_search 501,338 cells before its redesign.
 
 ### Layout
 
