@@ -105,7 +105,7 @@ Layout
 
 A line of the list gives the block name, the unit whose file list is read, the top module and any top-level parameters (``NAME=VALUE``), defines (``-DNAME``) or flow settings of that block alone (``@NAME=VALUE``). The parameters reach the flow through VERILOG_TOP_PARAMS. The block name becomes DESIGN_NICKNAME, so every block has its own work folder build/pnr/<block>/. A whole unit is listed with its own name as block and top module and runs with exactly the settings below.
 
-Three blocks carry flow settings of their own, and none of them touches the constraint file. fi_fft_bank is placed at 15% utilization, because its eight macros with their halos do not tile in the floorplan of 40%. fi_ctrl_commit is placed at 25%, because its 2,400 port pins need a die perimeter of 230 um. fi_fft_bank, fi_tinterp_bank and fi_eq_qnorm source syn/pnr_hold.tcl before clock-tree synthesis and global routing. Their ports reach macro pins or flops with no logic between, so every input bit needs its own hold padding once the clock tree adds its insertion delay, and the flow's repair stops at a buffer count of 20% of the instances, far short of that in a block made mostly of macros or of one register row. The script lets the repair add up to as many buffers as there are instances.
+Three blocks carry flow settings of their own, and none of them touches the constraint file. fi_fft_bank is placed at 15% utilization, because its eight macros with their halos do not tile in the floorplan of 40%. fi_ctrl_commit is placed at 25%, because its 2,400 port pins need a die perimeter of 230 um. fi_fft_bank, fi_tinterp_bank and fi_eq_qnorm source syn/pnr_hold.tcl before clock-tree synthesis and global routing. Their ports reach macro pins (fi_fft_bank) or flops (fi_tinterp_bank and fi_eq_qnorm) with no logic between, so every input bit needs its own hold padding once the clock tree adds its insertion delay, and the flow's repair stops at a buffer count of 20% of the instances, far short of that in a block made mostly of macros or of one register row. The script lets the repair add up to as many buffers as there are instances.
 
 .. list-table::
    :header-rows: 1
@@ -386,11 +386,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 12
      - +951.8
    * - fi_tinterp
-     - 410,374
-     - 496,585
-     - 16,311
+     - 417,943
+     - 497,558
+     - 17,248
      - 396
-     - +994.0
+     - +1,052.5
    * - fi_ctrl
      - 125,016
      - 16,583
@@ -404,7 +404,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). Every line is from the current RTL, each unit synthesized alone with ``make synth UNIT=<unit>`` (fi_eq with ``SYNTH_JOBS=2``, the others with ``SYNTH_JOBS=1``) on a machine shared with two layout runs. The runs took 16 min (fi_fft), 19 min (fi_tinterp), 2 min (fi_loops), 5 min (fi_cpml), 1 min (fi_pilot), 3 min (fi_ingress), 11 min (fi_ctrl), 5 min (fi_ssb), 6 min (fi_search), 20 min (fi_finterp), 24 min (fi_ls) and 44 min (fi_eq with its ten parts). fi_fft had 408,351 cells, 421,717 um2 and 31,845 flops with its two-entry event queue, before the placement hold. fi_loops had 37,868 cells, 5,175 um2 and 5,485 flops before its FFT-size shift register was reset. fi_search had 501,338 cells before its redesign, and fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). Every line is from the current RTL, each unit synthesized alone with ``make synth UNIT=<unit>`` (fi_eq with ``SYNTH_JOBS=2``, the others with ``SYNTH_JOBS=1``) on a machine shared with two layout runs. The runs took 16 min (fi_fft), 19 min (fi_tinterp), 2 min (fi_loops), 5 min (fi_cpml), 1 min (fi_pilot), 3 min (fi_ingress), 11 min (fi_ctrl), 5 min (fi_ssb), 6 min (fi_search), 20 min (fi_finterp), 24 min (fi_ls) and 44 min (fi_eq with its ten parts). fi_tinterp was synthesized again after its store banks got the registers of their macro pins, in 13 min with ``SYNTH_JOBS=1`` beside one layout run and top-level tests. It had 410,374 cells, 496,585 um2, 16,311 flops and +994.0 ps before. Its worst path is now c2_recip_reg to ti_rsp_cov in the covariance mean. The write-data registers of the six row banks take the same row every cycle and are merged by Yosys into one, as are those of the six covariance banks, so the unit gains 937 flops and not the 4,884 of twelve separate banks. fi_fft had 408,351 cells, 421,717 um2 and 31,845 flops with its two-entry event queue, before the placement hold. fi_loops had 37,868 cells, 5,175 um2 and 5,485 flops before its FFT-size shift register was reset. fi_search had 501,338 cells before its redesign, and fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~
@@ -489,7 +489,7 @@ The worst slack of fi_eq (+654.8 ps) is the input path of u_load from in_q[143] 
 Whole design
 ~~~~~~~~~~~~
 
-Measured with ``make synth UNIT=link`` from the unit runs above.
+Measured with ``make synth UNIT=link`` from the unit runs above, before fi_tinterp's store banks got the registers of their macro pins. The fi_tinterp line above has 7,569 cells, 973 um2 and 937 flops more than the fi_tinterp of this link.
 
 .. list-table::
    :header-rows: 1
@@ -708,9 +708,9 @@ The blocks of syn/pnr_blocks.txt are listed below with the cells of the flow's o
      - Phase plan with its phasor, from the RTL structure
    * - fi_tinterp_bank
      - fi_tinterp
-     - fi_ram_sp, WIDTH 512, DEPTH 512, ADDR_W 12
-     - 1,150
-     - One entry of the row store (u_rows) at 512 of its 3,276 words, 4 fakeram7_256x256, from the RTL structure
+     - fi_tinterp_bank, WIDTH 512, DEPTH 512, ADDR_W 12
+     - 1,677
+     - One row-store bank (g_entry[e].u_rows) with the 526 registers of its macro pins, at 512 of its 3,276 words and the real row width of 512 bits, 4 fakeram7_256x256, from the RTL structure
    * - fi_eq_qnorm
      - fi_eq
      - fi_eq_bnorm, N 16, W 36, TRUNC 0
@@ -722,7 +722,7 @@ The blocks of syn/pnr_blocks.txt are listed below with the cells of the flow's o
      - 8,072
      - Worst paths, page_drop_slot through u_jobs.u_commit to u_jobs.commit_amount_reg
 
-Some sub-modules that hold the worst paths could not be laid out as they are. fi_eq_load (u_load) has 169,468 cells in make synth and no size parameter, so the block is its normalizer u_qnorm at 16 entries instead of 32 (16,247 cells at 32). Its leading-sign tree is one level shallower than in the unit. fi_ctrl_jobs (u_jobs) synthesizes to 103,339 cells in the flow and has no size parameter, so the block is its combinational commit decision u_commit, which has no clock port. fi_finterp_filter multiplies 128 pairs of 16-bit coefficient and sample words in one cycle, which at the size of fi_cmul_16 (four such products in 7,387 cells) comes to about 236,000 cells. Its flow synthesis was stopped, and fi_finterp is represented by its phase plan. The arithmetic of fi_tinterp is in fi_tinterp itself and its only sub-modules are the stores. fi_fft_twiddle at the second stage has 36,485 cells, so only one of its four multipliers is laid out.
+Some sub-modules that hold the worst paths could not be laid out as they are. fi_eq_load (u_load) has 169,468 cells in make synth and no size parameter, so the block is its normalizer u_qnorm at 16 entries instead of 32 (16,247 cells at 32). Its leading-sign tree is one level shallower than in the unit. fi_ctrl_jobs (u_jobs) synthesizes to 103,339 cells in the flow and has no size parameter, so the block is its combinational commit decision u_commit, which has no clock port. fi_finterp_filter multiplies 128 pairs of 16-bit coefficient and sample words in one cycle, which at the size of fi_cmul_16 (four such products in 7,387 cells) comes to about 236,000 cells. Its flow synthesis was stopped, and fi_finterp is represented by its phase plan. The arithmetic of fi_tinterp is in fi_tinterp itself and its only sub-modules are the store banks (fi_tinterp_bank). fi_fft_twiddle at the second stage has 36,485 cells, so only one of its four multipliers is laid out.
 
 The table below names for each block the paths that leave it. The input or output delay of the constraint file stands in for the unit's logic on the other side of these ports, so their slack is not that of the unit.
 
@@ -740,8 +740,10 @@ The table below names for each block the paths that leave it. The input or outpu
      - Inputs through logic to registers. The worst path into u_final starts at the unit input cfg_gate and is the same in the block.
    * - fi_fft_twmul
      - Inputs through the first multiplier stage to its registers. In the unit in_re and in_im come from registers of fi_fft_twiddle, so the block adds 555.6 ps in front of them, and cos and sin come from the table of fi_fft_sincos.
-   * - fi_fft_bank, fi_tinterp_bank
+   * - fi_fft_bank
      - Address, enable and write data to the macro pins, and read data from the macros through the column multiplexer to rdata
+   * - fi_tinterp_bank
+     - Address, enable, write enable and write data to the bank registers, and read data from the macros through the column multiplexer to rdata. In the unit the inputs come from the request multiplexers of fi_tinterp, and rdata goes through the entry select of the four list positions to r1_data_reg.
    * - fi_ssb_sss
      - Inputs through logic to the accumulators. The worst path of the unit is between registers inside the block.
    * - fi_ls_cordic
@@ -753,7 +755,7 @@ The table below names for each block the paths that leave it. The input or outpu
    * - fi_ctrl_commit
      - Every path, from input to output. The constraint file leaves 1,666.8 ps for its logic, while the path of the unit, from the input page_drop_slot to commit_amount_reg, has 2,222.4 ps less the setup time of the flop.
 
-Results of ``make pnr`` follow, two blocks at a time. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. Eleven blocks pass. fi_tinterp_bank fails hold in clock-tree synthesis after two attempts, and fi_loops was not laid out on this revision.
+Results of ``make pnr`` follow, two blocks at a time. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. Eleven blocks pass. fi_tinterp_bank has not been laid out since it became the bank with its registers. Its earlier form, a bare fi_ram_sp, failed hold in clock-tree synthesis after two attempts. fi_loops was not laid out on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -904,7 +906,7 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - 3.2 GB
    * - fi_tinterp_bank
      - fi_tinterp
-     - failed in clock-tree synthesis (hold -275.6 ps, see below)
+     - not laid out as fi_tinterp_bank with its registers. The earlier bare fi_ram_sp failed in clock-tree synthesis (hold -275.6 ps, see below)
      -
      -
      -
@@ -944,7 +946,9 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
 
 Each block was run from the syn/ files of main at the time it started. fi_ingress_meas, fi_cpml_final, fi_fft_twmul, fi_ssb_sss, fi_ls_cordic, fi_eq_qnorm and fi_ctrl_commit were laid out on revision 2bc6ff9 with ``NUM_CORES=3``. fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan passed on earlier revisions with ``NUM_CORES=2`` (00a0838 for fi_pilot and fi_search_peak, fc42bc0 for fi_fft_bank, 751138a for fi_finterp_plan), and the files of their top modules and sub-modules have not changed since, so those results stand. No file of a laid-out block has changed after 2bc6ff9. fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
 
-The RAM bank blocks were first laid out at the size of the design. The fi_fft page-ring bank at 3,276 words (52 fakeram7_256x32) failed in clock-tree synthesis. Its input ports reach the macro pins with no register, and after the clock tree the hold repair stopped at the flow's buffer limit with -506.8 ps at a macro write-data pin (2,084 endpoints, 1,531 buffers, an average clock sink wire of 334 um). Both banks were then reduced to 512 words. At 40% utilization the eight macros of fi_fft_bank did not tile (MPL-0003), so it is placed at 15%. With the flow's buffer limit it failed hold by -152.5 ps, and with syn/pnr_hold.tcl it passes with 2,002 hold buffers. fi_tinterp_bank (4 fakeram7_256x256) failed hold by -370.1 ps at a macro write-enable pin with the flow's limit and by -275.6 ps with syn/pnr_hold.tcl (5,275 buffers), both in clock-tree synthesis. In the unit, both banks are fed from flops on the same clock tree, so these hold paths are those of the block's ports against the 20 ps minimum input delay of the constraint file.
+The RAM bank blocks were first laid out at the size of the design. The fi_fft page-ring bank at 3,276 words (52 fakeram7_256x32) failed in clock-tree synthesis. Its input ports reach the macro pins with no register, and after the clock tree the hold repair stopped at the flow's buffer limit with -506.8 ps at a macro write-data pin (2,084 endpoints, 1,531 buffers, an average clock sink wire of 334 um). Both banks were then reduced to 512 words. At 40% utilization the eight macros of fi_fft_bank did not tile (MPL-0003), so it is placed at 15%. With the flow's buffer limit it failed hold by -152.5 ps, and with syn/pnr_hold.tcl it passes with 2,002 hold buffers. fi_tinterp_bank, then a bare fi_ram_sp with 4 fakeram7_256x256, failed hold by -370.1 ps at a macro write-enable pin with the flow's limit and by -275.6 ps with syn/pnr_hold.tcl (5,275 buffers), both in clock-tree synthesis. In the unit, both banks are fed from flops on the same clock tree, so these hold paths are those of the block's ports against the 20 ps minimum input delay of the constraint file.
+
+fi_tinterp's stores were then split into banks that register their own macro inputs, and the block became one of them. In the fi_tinterp of that time every store was a fi_ram_sp whose enable, write enable, address and write data were multiplexers of fi_tinterp state and ports, so the block could only be the bare RAM, with its ports on the macro pins. Every row store (g_entry[e].u_rows) and covariance store (g_entry[e].u_cov) is now a fi_tinterp_bank: one fi_ram_sp behind one register for each of en, we, addr and wdata, shared by reads and writes, with only the enable reset. Read data leave the macros through the column multiplexer without a register, as in the fi_ram_sp before, and in the unit they go through the entry select to r1_data_reg as before. A request is done one cycle after fi_tinterp makes it, so its read data arrive two cycles after it, and fi_tinterp takes one more pipeline stage for the rows (response six cycles after the read instead of five) and keeps its current and next bundle covariance one cycle behind the reads. Every output of fi_tinterp keeps its value and order. The block is a part of the unit as it is. Every macro pin is driven from a flop of the block, and its ports reach flops with no logic between (the enable through its reset gate), as those of fi_eq_qnorm do, so it keeps syn/pnr_hold.tcl. The registers are 526 flops in a row bank and 288 in a covariance bank, and the longer pipeline adds two more. fi_tinterp_bank at 512 words has 1,677 cells in the flow's synthesis against 1,150 for the bare RAM. In the flattened unit the write-data registers of the six row banks, which all take the same row every cycle, are merged into one by Yosys, as are those of the six covariance banks, so ``make synth UNIT=fi_tinterp`` gains 937 flops (Synthesis). The block has not been laid out in this form.
 
 fi_eq_qnorm failed hold in clock-tree synthesis by -84.4 ps with the flow's buffer limit, because its 576 data inputs reach flops directly, and it is run with syn/pnr_hold.tcl. Its first run with that script met setup and hold after global routing and was stopped in detailed routing with 3,499 violations, and its second run passes. fi_ctrl_commit failed pin placement at 40% (2,400 pins on a 193 um perimeter) and is placed at 25%. Its first run at 25% was stopped in detailed routing with 4,063 violations, and its second run passes with the least setup margin of all blocks (+158.6 ps at WC).
 
@@ -961,14 +965,14 @@ Which parts of each unit are not laid out:
 - fi_pilot: nothing, the whole unit passes.
 - fi_ls: everything but one CORDIC of u_tail.u_meas, which passes.
 - fi_finterp: u_filter and the logic of fi_finterp itself. The phase plan u_plan passes.
-- fi_tinterp: the whole unit, because its bank block fails hold.
+- fi_tinterp: the whole unit, because its bank block has not passed (the bank with its registers has not been laid out).
 - fi_eq: everything but the normalizer u_load.u_qnorm, which passes at half of its 32 entries.
 - fi_ctrl: everything but the commit decision u_jobs.u_commit, which passes.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current RTL, all units in one run of ``make gate_check GATE_NETLISTS=<folder>`` and the runs without reset in a second one with ``GATE_NO_RESET=1`` beside it. Every unit and every part of fi_eq passes. When the idle set-up shared by the testbenches moved into dv/gate/fi_gate_idle.vh, every unit was run with the testbenches from before and after that change, one unit at a time, with and without reset, on the netlists of a second make synth run of the same RTL (same cell counts). The results are those of the table and the paragraph below it in both, and the logs are identical apart from times and memory. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
+Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current RTL, all units in one run of ``make gate_check GATE_NETLISTS=<folder>`` and the runs without reset in a second one with ``GATE_NO_RESET=1`` beside it. Every unit and every part of fi_eq passes. When the idle set-up shared by the testbenches moved into dv/gate/fi_gate_idle.vh, every unit was run with the testbenches from before and after that change, one unit at a time, with and without reset, on the netlists of a second make synth run of the same RTL (same cell counts). The results are those of the table and the paragraph below it in both, and the logs are identical apart from times and memory. fi_tinterp was checked again alone, with and without reset, on the netlist of its run after the store banks got their registers. It had 410,374 cells and 46 in the cone before (102 s, 0 s, 4,000 MB). A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
 
 .. list-table::
    :header-rows: 1
@@ -1035,11 +1039,11 @@ Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current 
      - failed
      - 93 s, 0 s, 3,704 MB
    * - fi_tinterp
-     - 410,374
-     - 46
+     - 417,943
+     - 47
      - passed
      - failed
-     - 102 s, 0 s, 4,000 MB
+     - 66 s, 0 s, 4,089 MB
    * - fi_ctrl
      - 125,016
      - 91,226
@@ -1118,7 +1122,7 @@ Without reset (``GATE_NO_RESET=1``), the testbench of every unit reports an unkn
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the netlists of all twelve units, every output of gate_smoke equal to the model (209 checks). fi_eq ran in four builds chosen with ``GATE_PARTS``, each with the netlist of fi_eq's own logic and some of its ten parts, and with the other parts as RTL, so that every part was a netlist in one build. The netlists are those of the synthesis table, from one make synth run of the current RTL. Up to three builds ran at a time, beside make gate_check and the further tests below, so the wall times depend on that load.
+``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the netlists of all twelve units, every output of gate_smoke equal to the model (209 checks). fi_eq ran in four builds chosen with ``GATE_PARTS``, each with the netlist of fi_eq's own logic and some of its ten parts, and with the other parts as RTL, so that every part was a netlist in one build. The netlists are those of the synthesis table, from one make synth run of the current RTL, except that of fi_tinterp, which is from before its store banks got the registers of their macro pins (410,374 cells). The new fi_tinterp netlist has not been run in make gate_top. Up to three builds ran at a time, beside make gate_check and the further tests below, so the wall times depend on that load.
 
 .. list-table::
    :header-rows: 1
@@ -1308,4 +1312,4 @@ The fi_ingress netlist was then simulated beside its RTL in Verilator, unit alon
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Eleven of the thirteen layout blocks pass make pnr (see Layout), and the layout covers only fi_pilot and the sub-modules of the other units named there, so the routed timing and the hold slack of most of the design are not known. fi_loops has no layout on this revision and fi_tinterp_bank fails hold. No unit was synthesized with ``EFFORT=full``. The gate-level check from X passes on all twelve unit netlists of the current RTL. The top-level test on unit netlists passes on all twelve units with the cell models written from the Liberty functions, fi_eq in four builds of its parts, and no build holds the whole fi_eq netlist (Gate-level top-level test).
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Eleven of the thirteen layout blocks pass make pnr (see Layout), and the layout covers only fi_pilot and the sub-modules of the other units named there, so the routed timing and the hold slack of most of the design are not known. fi_loops has no layout on this revision, and fi_tinterp_bank has not been laid out since it became the bank with its registers (its earlier bare-RAM form failed hold). No unit was synthesized with ``EFFORT=full``. The gate-level check from X passes on all twelve unit netlists of the current RTL. The top-level test on unit netlists passes on all twelve units with the cell models written from the Liberty functions, fi_eq in four builds of its parts and fi_tinterp on its netlist from before its store banks got their registers, and no build holds the whole fi_eq netlist (Gate-level top-level test).

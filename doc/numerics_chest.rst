@@ -286,7 +286,7 @@ Wiener weights are written with coef_addr[11] = 1 at the local address ``64 set 
 Reads
 ~~~~~
 
-A read accepted in cycle t (ti_rd_valid and ti_rd_ready high) is answered with ti_rsp_valid in cycle t + 5, with no backpressure. ti_rd_ready is high once the setup of the last ti_set is complete, four cycles after its acceptance, and stays high until the next ti_set is accepted. A ti_set is accepted only when no read is in flight and ti_rd_valid is low, so a reader that holds both valids finishes its reads first. Reads of one setup must come with ascending subcarriers and must touch every bundle of the PRB range, because the bundle covariance moves on by one bundle when a read reaches the next bundle edge (a multiple of 2^b PRBs from carrier PRB 0, none for bundle code 0). ti_rsp_bstart is set on the first read of a setup and on every read that moves to the next bundle, and ti_rsp_cov holds the mean covariance of the read's bundle.
+A read accepted in cycle t (ti_rd_valid and ti_rd_ready high) is answered with ti_rsp_valid in cycle t + 6, with no backpressure. ti_rd_ready is high once the setup of the last ti_set is complete, four cycles after its acceptance, and stays high until the next ti_set is accepted. A ti_set is accepted only when no read is in flight and ti_rd_valid is low, so a reader that holds both valids finishes its reads first. Reads of one setup must come with ascending subcarriers and must touch every bundle of the PRB range, because the bundle covariance moves on by one bundle when a read reaches the next bundle edge (a multiple of 2^b PRBs from carrier PRB 0, none for bundle code 0). ti_rsp_bstart is set on the first read of a setup and on every read that moves to the next bundle, and ti_rsp_cov holds the mean covariance of the read's bundle.
 
 Unit interfaces
 ---------------
@@ -348,7 +348,7 @@ fi_ls is the only unit that talks to fi_ctrl, fi_fft and fi_loops. The other por
      - Meaning
    * - row_valid, row_ready
      - 1
-     - A row is taken when both are high. row_ready comes from fi_ls, and fi_tinterp writes the row in the same cycle.
+     - A row is taken when both are high. row_ready comes from fi_ls, and fi_tinterp registers the row in the same cycle and writes it into its store in the next.
    * - row_entry, row_sc
      - 3, 12
      - Entry and page address of the row

@@ -9,16 +9,23 @@ module fi_ram_sp_sva #(
     input logic [ADDR_W-1:0] addr
 );
 
+  // Inputs that come from registers (fi_tinterp_bank) hold their initial
+  // values at the first clock edge, before a reset can have acted, so the
+  // checks start at the second edge.
+  logic started = 1'b0;
+
+  always @(posedge aclk) started <= 1'b1;
+
   a_known :
-  assert property (@(posedge aclk) !$isunknown(en))
+  assert property (@(posedge aclk) disable iff (!started) !$isunknown(en))
   else $error("fi_ram_sp: unknown enable");
 
   a_known_access :
-  assert property (@(posedge aclk) en |-> !$isunknown({we, addr}))
+  assert property (@(posedge aclk) disable iff (!started) en |-> !$isunknown({we, addr}))
   else $error("fi_ram_sp: unknown control");
 
   a_addr_range :
-  assert property (@(posedge aclk) en |-> int'(addr) < DEPTH)
+  assert property (@(posedge aclk) disable iff (!started) en |-> int'(addr) < DEPTH)
   else $error("fi_ram_sp: address %0d beyond depth %0d", addr, DEPTH);
 
   // the address must fit the depth

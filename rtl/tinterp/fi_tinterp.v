@@ -42,7 +42,7 @@ module fi_tinterp (
   localparam COV_W = `FI_COV_REC_W;
   localparam NFIELD = 16;
   localparam EXPS_W = NLAYER * `FI_EXP_W;
-  localparam LATENCY = 5;
+  localparam LATENCY = 6;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WEIGHT = 3'd1;
@@ -233,7 +233,8 @@ module fi_tinterp (
   assign rd_fire = ti_rd_valid && ti_rd_ready;
   assign advance = rd_fire && !first_reg && ({1'b0, ti_rd_sc} >= next_edge_reg);
 
-  // estimate banks
+  // estimate banks: each bank registers its request and does it one cycle
+  // later, so read data arrive two cycles after the request
   wire [NENTRY*ROW_W-1:0] bank_rdata;
   wire [NENTRY*COV_W-1:0] cov_rdata;
   reg  [      NENTRY-1:0] bank_read;
@@ -269,37 +270,40 @@ module fi_tinterp (
       assign write_row = row_fire && (row_entry == e);
       assign write_cov = cov_valid && (cov_entry == e);
 
-      fi_ram_sp #(
+      fi_tinterp_bank #(
           .WIDTH (ROW_W),
           .DEPTH (`FI_NSC_MAX),
           .ADDR_W(`FI_SC_W)
       ) u_rows (
-          .aclk (aclk),
-          .en   (write_row || bank_read[e]),
-          .we   (write_row),
-          .addr (write_row ? row_sc : ti_rd_sc),
-          .wdata(row_h),
-          .rdata(bank_rdata[ROW_W*e+:ROW_W])
+          .aclk   (aclk),
+          .aresetn(aresetn),
+          .en     (write_row || bank_read[e]),
+          .we     (write_row),
+          .addr   (write_row ? row_sc : ti_rd_sc),
+          .wdata  (row_h),
+          .rdata  (bank_rdata[ROW_W*e+:ROW_W])
       );
 
-      fi_ram_sp #(
+      fi_tinterp_bank #(
           .WIDTH (COV_W),
           .DEPTH (256),
           .ADDR_W(8)
       ) u_cov (
-          .aclk (aclk),
-          .en   (write_cov || cov_read[e]),
-          .we   (write_cov),
-          .addr (write_cov ? cov_bundle : cov_addr),
-          .wdata(cov_rec),
-          .rdata(cov_rdata[COV_W*e+:COV_W])
+          .aclk   (aclk),
+          .aresetn(aresetn),
+          .en     (write_cov || cov_read[e]),
+          .we     (write_cov),
+          .addr   (write_cov ? cov_bundle : cov_addr),
+          .wdata  (cov_rec),
+          .rdata  (cov_rdata[COV_W*e+:COV_W])
       );
     end
   endgenerate
 
-  // covariance words by list position, one cycle after their read
+  // covariance words by list position, two cycles after their read
   reg [NPOS*COV_W-1:0] cov_by_pos;
   reg                  cov_load_next_reg;
+  reg                  cov_load_reg;
 
   always @(*) begin
     for (p_2 = 0; p_2 < NPOS; p_2 = p_2 + 1) begin
@@ -315,10 +319,22 @@ module fi_tinterp (
       bundle_reg        <= 8'd0;
       next_edge_reg     <= {(`FI_SC_W + 1) {1'b0}};
       cov_load_next_reg <= 1'b0;
+      cov_load_reg      <= 1'b0;
     end else begin
+      // current and next covariance run one cycle behind the reads, as the
+      // rows do: the word read in ST_WEIGHT becomes current after ST_ALIGN,
+      // the word read in ST_ROUND or at a bundle edge becomes next two cycles
+      // after its read, and next becomes current one cycle after the edge
       cov_load_next_reg <= advance;
-      if (cov_load_next_reg) begin
+      cov_load_reg      <= cov_load_next_reg || (state_reg == ST_ALIGN);
+      if (cov_load_reg) begin
         next_cov_reg <= cov_by_pos;
+      end
+      if (state_reg == ST_ALIGN) begin
+        cur_cov_reg <= cov_by_pos;
+      end
+      if (cov_load_next_reg) begin
+        cur_cov_reg <= next_cov_reg;
       end
       case (state_reg)
         ST_WEIGHT: begin
@@ -327,7 +343,6 @@ module fi_tinterp (
           state_reg   <= ST_ROUND;
         end
         ST_ROUND: begin
-          cur_cov_reg <= cov_by_pos;
           case (set_mode)
             `FI_TIME_HOLD: weight_reg <= {48'd0, 16'd1024};
             `FI_TIME_LINEAR: begin
@@ -352,7 +367,6 @@ module fi_tinterp (
           state_reg <= ST_ALIGN;
         end
         ST_ALIGN: begin
-          next_cov_reg  <= cov_by_pos;
           shift_reg     <= shift_next;
           out_exp_reg   <= top_next;
           first_reg     <= 1'b1;
@@ -376,7 +390,6 @@ module fi_tinterp (
         first_reg <= 1'b0;
       end
       if (advance) begin
-        cur_cov_reg   <= next_cov_reg;
         bundle_reg    <= bundle_reg + 8'd1;
         next_edge_reg <= next_edge_reg + bundle_sc;
       end
@@ -405,12 +418,14 @@ module fi_tinterp (
     endcase
   end
 
-  // read pipeline: r1 select, r2 weight, r3 align and pair, r4 sum
+  // read pipeline: r0 bank request, rb bank read, r1 select, r2 weight,
+  // r3 align and pair, r4 sum
   reg [NPOS*ROW_W-1:0] r1_data_reg;
   reg                  r1_bstart_reg;
   reg [NPOS*ROW_W-1:0] r1_next;
 
   reg                  r0_bstart_reg;
+  reg                  rb_bstart_reg;
 
   always @(*) begin
     for (p_4 = 0; p_4 < NPOS; p_4 = p_4 + 1) begin
@@ -420,8 +435,9 @@ module fi_tinterp (
 
   always @(posedge aclk) begin
     r0_bstart_reg <= first_reg || advance;
+    rb_bstart_reg <= r0_bstart_reg;
     r1_data_reg   <= r1_next;
-    r1_bstart_reg <= r0_bstart_reg;
+    r1_bstart_reg <= rb_bstart_reg;
   end
 
   reg     [NPOS*`FI_NLINK*2*32-1:0] r2_prod_reg;
@@ -574,7 +590,7 @@ module fi_tinterp (
     c3_cov_reg <= c3_next;
   end
 
-  // valid along r0 .. r4
+  // valid along r0, rb, r1 .. r4
   always @(posedge aclk) begin
     if (!run) begin
       valid_reg <= {LATENCY{1'b0}};

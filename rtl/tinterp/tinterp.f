@@ -1,3 +1,4 @@
 +incdir+rtl/include
 +incdir+rtl/tinterp
 rtl/tinterp/fi_tinterp.v
+rtl/tinterp/fi_tinterp_bank.v

@@ -720,8 +720,8 @@ module tb_chest;
           @(posedge aclk);
           waited++;
           if (ti_rsp_valid) begin
-            if (sent_at.size() == 0 || cycle - sent_at[0] != 5) begin
-              fail("response latency is not five cycles");
+            if (sent_at.size() == 0 || cycle - sent_at[0] != 6) begin
+              fail("response latency is not six cycles");
             end
             if (sent_at.size() != 0) void'(sent_at.pop_front());
             if (ti_rsp_h !== read.h[checked] || ti_rsp_exp !== read.exp[checked] ||

@@ -71,8 +71,8 @@ Each figure names the make target that measured it.
 | --- | --- | --- | --- |
 | implementation loss: slot-average post-equalization SINR of the bit-true model against the double-precision model on the same waveforms and settings, SNR -5 to 30 dB, ranks 1 to 4, 300 ns exponential profile, 10 and 975 Hz, N = 1024 (three seeds) and N = 4096 with 273 PRBs (one seed), 320 points | every point passes, loss -0.01 to 0.05 dB per point, at most 0.07 dB in one slot | within 0.25 dB | `make impl_loss` |
 | the same on the RTL under the scoreboard, five points (ranks 1, 3 and 4, -5 to 30 dB, N = 1024 and 4096) | at most 0.01 dB per slot, every output equal to the bit-true model | within 0.25 dB | `make test_top` (`loss_*`) |
-| last m_eq beat after the slot's last sample, 4096 points, rank 4, 273 PRBs, DMRS in symbol 2 | 38,719 cycles (107.6 us), every m_eq beat equal to the model | 120 us | `make test_top` (`throughput_4096`) |
-| the same with the first DMRS in symbol 3 | 51,433 cycles (142.9 us) | 120 us | `make test_top` (`latency_dmrs3` records it, known issue, design review DR2) |
+| last m_eq beat after the slot's last sample, 4096 points, rank 4, 273 PRBs, DMRS in symbol 2 | 38,720 cycles (107.6 us), every m_eq beat equal to the model | 120 us | `make test_top` (`throughput_4096`) |
+| the same with the first DMRS in symbol 3 | 51,434 cycles (142.9 us) | 120 us | `make test_top` (`latency_dmrs3` records it, known issue, design review DR2) |
 | fi_eq output rate, m_eq always ready | rank 1 0.9997, rank 2 1.0, ranks 3 and 4 per element 1.0, rank 4 per pair 1.0 beats a cycle | one beat a cycle | `make test_eq` |
 | fi_eq loss against a double-precision solver on the same quantized inputs | at most 0.006 dB | | `make test_eq` |
 | fi_ls idle cycles between work items, PDSCH, PDCCH and TRS on one RS symbol at 273 PRBs | at most 53 at a boundary | | `make test_chest` |
@@ -115,12 +115,12 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_pilot | 17,650 | 2,304 | 1,017 | 0 | +1,321.8 |
 | fi_ls | 419,433 | 65,205 | 32,683 | 76 | +767.9 |
 | fi_finterp | 398,090 | 52,955 | 20,220 | 12 | +951.8 |
-| fi_tinterp | 410,374 | 496,585 | 16,311 | 396 | +994.0 |
+| fi_tinterp | 417,943 | 497,558 | 17,248 | 396 | +1,052.5 |
 | fi_eq | 1,500,030 | 223,658 | 135,119 | 217 | +654.8 |
 | fi_ctrl | 125,016 | 16,583 | 12,699 | 12 | +368.4 |
 | fi_irx, linked | 3,737,196 | 1,355,529 | 294,572 | 1,827 | +368.4 (+767.5 between units) |
 
-Every line is from the current RTL, each unit synthesized alone and the design linked from those runs with `make synth UNIT=link`. fi_fft had 408,351 cells with its two-entry event queue, before the placement hold, and fi_loops 37,868 cells before its FFT-size shift register was reset. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded, and fi_search 501,338 cells before its redesign.
+Every line is from the current RTL, each unit synthesized alone and the design linked from those runs with `make synth UNIT=link`, except that the linked line is from before fi_tinterp's store banks got the registers of their macro pins (fi_tinterp had 410,374 cells, 496,585 um2 and 16,311 flops then). fi_fft had 408,351 cells with its two-entry event queue, before the placement hold, and fi_loops 37,868 cells before its FFT-size shift register was reset. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded, and fi_search 501,338 cells before its redesign.
 
 ### Layout
 
@@ -140,11 +140,11 @@ The figures below are from `make pnr`, two blocks at a time, with `NUM_CORES=3` 
 | fi_ssb_sss | fi_ssb | 21,025 | 2,786 | 41.0 | +519.6 / +1,456.7 | +67.6 / +32.9 | 0 | 0 | 48 min | 6.7 GB |
 | fi_ls_cordic | fi_ls | 13,110 | 1,858 | 41.6 | +1,182.7 / +1,875.1 | +63.0 / +31.5 | 0 | 0 | 26 min | 4.5 GB |
 | fi_finterp_plan | fi_finterp | 6,103 | 754 | 41.2 | +1,049.6 / +1,518.3 | +20.4 / +13.2 | 0 | 0 | 36 min | 3.2 GB |
-| fi_tinterp_bank | fi_tinterp | failed in clock-tree synthesis (hold -275.6 ps, see below) | | | | | | | | |
+| fi_tinterp_bank | fi_tinterp | not laid out with its bank registers (the earlier bare RAM failed in clock-tree synthesis, hold -275.6 ps, see below) | | | | | | | | |
 | fi_eq_qnorm | fi_eq | 12,707 | 1,452 | 53.3 | +1,408.8 / +1,885.8 | +41.9 / +7.3 | 0 | 0 | 51 min | 5.4 GB |
 | fi_ctrl_commit | fi_ctrl | 10,372 | 1,022 | 30.0 | +158.6 / +976.5 | +105.3 / +72.0 | 0 | 0 | 24 min | 2.4 GB |
 
-Eleven of the thirteen blocks pass, and every unit but fi_loops and fi_tinterp has a passing block. fi_tinterp_bank fails hold in clock-tree synthesis after two attempts (-370.1 ps, then -275.6 ps with the hold repair allowed as many buffers as instances), because its ports reach the macro pins with no register against the 20 ps minimum input delay. fi_loops was not laid out on this revision. Of its two attempts on earlier revisions, one passed with 20,845 cells (+770.2 ps setup and +24.2 ps hold slack at the worst corner, before the numerology conversion states were added) and the other was stopped in global routing after 3 h 7 min. At 38,255 cells in `make synth` a third run would have taken most of the time that the netlist checks needed, so it was not started. Both misses are in the known issues.
+Eleven of the thirteen blocks pass, and every unit but fi_loops and fi_tinterp has a passing block. fi_tinterp_bank, then a bare RAM, failed hold in clock-tree synthesis after two attempts (-370.1 ps, then -275.6 ps with the hold repair allowed as many buffers as instances), because its ports reached the macro pins with no register against the 20 ps minimum input delay. It is now one store bank of fi_tinterp with the registers that drive its macro pins (rtl/tinterp/fi_tinterp_bank.v) and has not been laid out in that form. fi_loops was not laid out on this revision. Of its two attempts on earlier revisions, one passed with 20,845 cells (+770.2 ps setup and +24.2 ps hold slack at the worst corner, before the numerology conversion states were added) and the other was stopped in global routing after 3 h 7 min. At 38,255 cells in `make synth` a third run would have taken most of the time that the netlist checks needed, so it was not started. Both misses are in the known issues.
 
 ## Release status
 
@@ -152,22 +152,22 @@ Release 1.0 is not declared. The design has every feature of the specification, 
 
 - A placement far ahead that is corrected by a second one holds the block's timeline until the abandoned index arrives (design review CR11, `place_correct` fails), which is a hang of up to 2^31 samples.
 - After a placement into the past, the late CP estimates change the input of the fi_loops estimate queue while it is stalled (`place_past` fails, design review CR10), so the run stops before the later placements are checked.
-- `make pnr` passes on eleven of the thirteen layout blocks. fi_tinterp_bank fails hold and fi_loops has no layout on this revision (see Layout above and Known issues).
+- `make pnr` passes on eleven of the thirteen layout blocks. fi_tinterp_bank has not been laid out since it became a bank with its registers, and fi_loops has no layout on this revision (see Layout above and Known issues).
 
-The netlist checks pass. `make synth` finds no failing path in any unit or in the linked design, `make gate_check` passes on all twelve unit netlists from X in Icarus, and `make gate_top` passes on all twelve in Verilator, fi_eq in four builds of its parts (see Known issues).
+The netlist checks pass. `make synth` finds no failing path in any unit or in the linked design, `make gate_check` passes on all twelve unit netlists from X in Icarus, and `make gate_top` passes on all twelve in Verilator, fi_eq in four builds of its parts (see Known issues), fi_tinterp on its netlist from before its store banks got their registers.
 
 ## Known issues
 
 Features, targets and tests that are not finished, each with its reason.
 
-- fi_tinterp_bank (one fi_tinterp store bank of four fakeram7_256x256 at 512 words) fails hold in clock-tree synthesis in `make pnr` after two attempts, by -370.1 ps with the flow's hold repair and by -275.6 ps with syn/pnr_hold.tcl, because its ports reach the macro pins with no register against the 20 ps minimum input delay of the constraint file. fi_tinterp therefore has no passing layout block.
+- fi_tinterp has no passing layout block. Its block fi_tinterp_bank, as a bare fi_ram_sp of four fakeram7_256x256 at 512 words, failed hold in clock-tree synthesis in `make pnr` after two attempts, by -370.1 ps with the flow's hold repair and by -275.6 ps with syn/pnr_hold.tcl, because its ports reached the macro pins with no register against the 20 ps minimum input delay of the constraint file. The block is now one store bank of fi_tinterp with the registers of its macro pins (fi_tinterp_bank at 512 words of 512 bits), as every store of the unit is built, and has not been laid out yet.
 - fi_loops has no layout on this revision. Its best attempt, on an earlier revision with 20,845 cells, passed with +770.2 ps setup and +24.2 ps hold slack at the worst corner, and the second was stopped in global routing after 3 h 7 min. The unit now has 38,255 cells in `make synth`.
 - A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, a placement within two symbols of a boundary at which the FFT size shrank, or a stop followed by a smaller FFT size and a placement while old windows are still captured (design review CR12). No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
 - `place_past` and `place_correct` in `make test_top` fail. In `place_past` (design review CR10) the ticket room of fi_cpml holds, but the run stops at `a_s_stable` of the fi_loops estimate queue, whose input word changes while it is stalled as the late estimates of the placement into the past arrive, so the fourth placement after it is never reached. In `place_correct` (CR11) the first event of a placement 100,000 samples ahead stays queued after the second placement, fi_loops waits for room, and the symbol at the second placement gets no page, estimate or m_eq output, so its jobs stay queued. The model keeps that event as well, because the retirement of earlier-placement events is not part of the specification.
 - A placement far ahead that is corrected by a second one before its first window keeps that event at the head of the fi_fft queue and in the fi_cpml writer until its window arrives, up to 2^31 samples later, and fi_loops waits for room meanwhile, so the current placement gets page drops and late estimates (design review CR11). A retirement of such events needs the C++ model to follow it first.
 - A stop, a change to a smaller FFT size and a placement while the old windows are still captured make fi_loops wait for room for thousands of cycles (design review CR12). After the wait fi_loops catches up at up to one event a vector, so symbols whose windows start during the catch-up are announced after their windows and get page drops and late estimates, as do those whose windows passed during the wait. The behaviour is specified in the interface and front-end numerics documents and remains a limitation of the design, and no test of the suite covers it.
 - The interface specification (Requests that meet) gives a CP estimate to a region whose first vector comes three or more cycles after the last vector of the last old region. The RTL gives a late estimate at a gap of three cycles and needs four or more for an estimate, because after the last vector of a region the fi_cpml writer spends one cycle each on the hand-over, the next event and its bounds. This was shown with a unit-level bench of fi_cpml outside the suite (dv/tb/FAILURES.md, entry 6), and no test of the suite covers it.
-- With the first DMRS in symbol 3, the last m_eq beat leaves 51,433 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
+- With the first DMRS in symbol 3, the last m_eq beat leaves 51,434 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) uses cell models that Yosys writes from the Liberty functions, not the platform's ASAP7 Verilog models. With the platform's models it failed on the fi_ingress netlist with 120 of 206 checks wrong and on the fi_cpml netlist with 102 wrong. The fi_ingress netlist is proved equal to its RTL on the sample index and its valid (syn/equiv.tcl), and beside its RTL in Verilator it differs in 19,986 of 20,000 cycles with the platform's models and in none with the Liberty ones. The sample data of fi_ingress and the whole of fi_cpml were not proved (the proofs did not finish).
 - `make gate_top` runs fi_eq in four builds, each with the netlist of fi_eq's own logic and some of its ten parts (`GATE_PARTS`) and the other parts as RTL, so no build holds the whole fi_eq netlist of 1,500,030 cells. The Verilator front end needed about 7 GB for each 400,000 flattened cells in these builds, so the whole unit would need an estimated 25 GB, more than the machine's 23 GB. It was not tried. Each part was a netlist in one of the four builds, and all four pass gate_smoke and the further tests (doc/implementation.rst, Gate-level top-level test).
 - `make gate_check` passes on the netlists of all twelve units of the current RTL, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB. Run without reset it fails on every unit and part but fi_eq.u_apply, whose watched outputs come from a valid pipeline that the low input valid fills within the reset cycles, so that one check does not show that reset is needed.
