@@ -827,10 +827,12 @@ write replaces its index, symbol and slot, and a flush or reset clears it. The
 started-symbol record of the job table is cleared by the ``place_valid``
 pulse, not by the write.
 
-In the cycle in which the placement would be pulsed, fi_ctrl compares its
-index with ``sv_index``. When ``sv_index - PLACE_INDEX``, as a signed 32-bit
-value, is at least 16 N, the placement is refused. N is the FFT size of the
-active set in that cycle or, while a set is armed for the next boundary, the
+One cycle before the placement would be pulsed, which is the cycle in which
+the GO write is executed when the placement need not wait, fi_ctrl compares
+its index with the ``sv_index`` of that cycle. When
+``sv_index - PLACE_INDEX``, as a signed 32-bit value, is at least 16 N, the
+placement is refused. N is the FFT size of the active set in that cycle or,
+while a set is armed for the next boundary, the
 smaller of the active and the armed size, because the first event of the
 placement can be computed with the armed set (4,096 samples at N = 256 and
 65,536 at N = 4096). A refused placement sends

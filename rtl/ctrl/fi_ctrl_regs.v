@@ -134,10 +134,12 @@ module fi_ctrl_regs (
   localparam [31:0] ID_VALUE = 32'h46495258;
   localparam [31:0] VERSION_VALUE = 32'h00010000;
   localparam [31:0] CAPS_VALUE = {8'd24, 2'd0, 3'd4, 3'd4, 3'd6, 5'd16, 8'd18};
-  localparam NSTATUS = 11;
+  localparam NEVENT = 11;
+  localparam NERROR = 12;
   localparam NCOUNTER = 5;
   localparam DESC_WORDS = `FI_DESC_WORDS;
   localparam SYM_WIDTH = `FI_SYM_W;
+  localparam IDX_W = `FI_IDX_W;
 
   // word addresses
   localparam [13:0] A_ID = 14'h0000;
@@ -212,12 +214,16 @@ module fi_ctrl_regs (
   localparam ERR_JOB_RETIRED = 8;
   localparam ERR_BUS = 9;
   localparam ERR_CMD = 10;
+  localparam ERR_PLACE_PAST = 11;
 
   localparam [4:0] CAUSE_FULL = 5'd1;
   localparam [4:0] CAUSE_LATE = 5'd11;
 
   localparam [2:0] FLUSH_MIN = 3'd3;
   localparam [15:0] MEAS_LIMIT_RESET = 16'd4096;
+
+  // a placement 16 FFT lengths or more behind sv_index is refused
+  localparam PAST_LOG2_LENGTHS = 4;
 
   localparam NSHADOW = 8;
 
@@ -226,15 +232,16 @@ module fi_ctrl_regs (
 
   wire arm_ok_reg;
   wire armed_reg;
+  wire [`FI_FFT_LOG2_W-1:0] armed_fft_log2;
   wire shadow_applied;
   wire [31:0] shadow_word;
   wire [31:0] active_word;
 
   reg [31:0] desc_reg[0:DESC_WORDS-1];
-  reg [NSTATUS-1:0] evt_status_reg;
-  reg [NSTATUS-1:0] err_status_reg;
-  reg [NSTATUS-1:0] evt_enable_reg;
-  reg [NSTATUS-1:0] err_enable_reg;
+  reg [NEVENT-1:0] evt_status_reg;
+  reg [NERROR-1:0] err_status_reg;
+  reg [NEVENT-1:0] evt_enable_reg;
+  reg [NERROR-1:0] err_enable_reg;
   reg irq_event_reg;
   reg irq_error_reg;
   reg [31:0] counter_reg[0:NCOUNTER-1];
@@ -246,7 +253,7 @@ module fi_ctrl_regs (
   reg [31:0] place_index_reg;
   reg [31:0] place_pos_reg;
   reg place_wait_reg;
-  reg [31:0] request_index_reg;
+  reg [IDX_W-1:0] request_index_reg;
   reg [SYM_WIDTH-1:0] request_sym_reg;
   reg [15:0] request_slot_reg;
   reg [15:0] renum_reg;
@@ -270,6 +277,7 @@ module fi_ctrl_regs (
 
   // command pulses, driven in the cycle after the write
   reg place_pulse_reg;
+  reg place_refused_reg;
   reg renum_pulse_reg;
   reg nco_pulse_reg;
   reg tl_stop_reg;
@@ -314,6 +322,7 @@ module fi_ctrl_regs (
   wire write_disarm = wr_exec && (wr_word == A_SH_ARM) && !wr_data[0] && wr_data[1];
   wire write_hold = wr_exec && (wr_word == A_HOLD_RELEASE);
   wire write_place = wr_exec && (wr_word == A_PLACE_CMD) && wr_data[0];
+  wire place_request = write_place || place_wait_reg;
   wire place_blocked = place_hold || place_pulse_reg || flush_reg;
   wire write_unmapped = wr_valid && !wr_mapped;
   wire write_error = wr_partial || write_unmapped || (write_arm && !arm_ok_reg) ||
@@ -338,6 +347,7 @@ module fi_ctrl_regs (
       .tl_running      (tl_running),
       .arm_ok          (arm_ok_reg),
       .armed           (armed_reg),
+      .armed_fft_log2  (armed_fft_log2),
       .applied         (shadow_applied),
       .read_index      (rd_word[2:0]),
       .shadow_word     (shadow_word),
@@ -357,14 +367,23 @@ module fi_ctrl_regs (
       .cfg_ssb_mix     (cfg_ssb_mix)
   );
 
+  // placement into the past, decided in the cycle before the pulse with the smaller of the active
+  // and an armed FFT size
+  wire [IDX_W-1:0] request_index_next = write_place ? place_index_reg : request_index_reg;
+  wire [IDX_W-1:0] place_lag = sv_index - request_index_next;
+  wire [`FI_FFT_LOG2_W-1:0] past_fft_log2 =
+      (armed_reg && (armed_fft_log2 < cfg_fft_log2)) ? armed_fft_log2 : cfg_fft_log2;
+  wire [IDX_W-1:0] past_mask = {IDX_W{1'b1}} << (past_fft_log2 + PAST_LOG2_LENGTHS);
+  wire place_past = !place_lag[IDX_W-1] && (|(place_lag & past_mask));
+
   // status sets of this cycle
   wire flush_ending = flush_reg && (flush_count_reg >= FLUSH_MIN) && ssb_idle && eq_idle;
   wire commit_refused = commit_pending_reg && commit_done && commit_error;
-  reg [NSTATUS-1:0] evt_set;
-  reg [NSTATUS-1:0] err_set;
+  reg [NEVENT-1:0] evt_set;
+  reg [NERROR-1:0] err_set;
 
   always @(*) begin
-    evt_set = {NSTATUS{1'b0}};
+    evt_set = {NEVENT{1'b0}};
     evt_set[EVT_SRCH_DONE] = srch_done;
     evt_set[EVT_BOUNDARY] = tl_boundary;
     evt_set[EVT_SHADOW_APPLIED] = shadow_applied;
@@ -377,7 +396,7 @@ module fi_ctrl_regs (
     evt_set[EVT_PILOT] = pil_cfo_valid || fpt_valid;
     evt_set[EVT_CPML_ACQ] = cpml_capture;
 
-    err_set = {NSTATUS{1'b0}};
+    err_set = {NERROR{1'b0}};
     err_set[ERR_COMMIT_BAD] = commit_refused && (commit_cause != CAUSE_FULL) &&
         (commit_cause != CAUSE_LATE);
     err_set[ERR_COMMIT_LATE] = commit_refused && (commit_cause == CAUSE_LATE);
@@ -390,6 +409,7 @@ module fi_ctrl_regs (
     err_set[ERR_JOB_RETIRED] = (retire_count != 5'd0);
     err_set[ERR_BUS] = wr_partial || write_unmapped || (rd_valid && !rd_mapped);
     err_set[ERR_CMD] = write_hold && !hold_tag_ok;
+    err_set[ERR_PLACE_PAST] = place_refused_reg;
   end
 
   // counter increments
@@ -423,10 +443,10 @@ module fi_ctrl_regs (
       for (n = 0; n < NCOUNTER; n = n + 1) begin
         counter_reg[n] <= 32'd0;
       end
-      evt_status_reg      <= {NSTATUS{1'b0}};
-      err_status_reg      <= {NSTATUS{1'b0}};
-      evt_enable_reg      <= {NSTATUS{1'b0}};
-      err_enable_reg      <= {NSTATUS{1'b0}};
+      evt_status_reg      <= {NEVENT{1'b0}};
+      err_status_reg      <= {NERROR{1'b0}};
+      evt_enable_reg      <= {NEVENT{1'b0}};
+      err_enable_reg      <= {NERROR{1'b0}};
       irq_event_reg       <= 1'b0;
       irq_error_reg       <= 1'b0;
       flush_reg           <= 1'b0;
@@ -454,6 +474,7 @@ module fi_ctrl_regs (
       commit_pending_reg  <= 1'b0;
       commit_req_reg      <= 1'b0;
       place_pulse_reg     <= 1'b0;
+      place_refused_reg   <= 1'b0;
       renum_pulse_reg     <= 1'b0;
       nco_pulse_reg       <= 1'b0;
       tl_stop_reg         <= 1'b0;
@@ -467,18 +488,18 @@ module fi_ctrl_regs (
 
       // status, a set beats a clear of the same cycle
       evt_status_reg <= (evt_status_reg &
-          ~((wr_exec && (wr_word == A_EVT_STATUS)) ? wr_data[NSTATUS-1:0] : {NSTATUS{1'b0}})) |
+          ~((wr_exec && (wr_word == A_EVT_STATUS)) ? wr_data[NEVENT-1:0] : {NEVENT{1'b0}})) |
           evt_set;
       err_status_reg <= (err_status_reg &
-          ~((wr_exec && (wr_word == A_ERR_STATUS)) ? wr_data[NSTATUS-1:0] : {NSTATUS{1'b0}})) |
+          ~((wr_exec && (wr_word == A_ERR_STATUS)) ? wr_data[NERROR-1:0] : {NERROR{1'b0}})) |
           err_set;
       irq_event_reg <= |(evt_status_reg & evt_enable_reg);
       irq_error_reg <= |(err_status_reg & err_enable_reg);
       if (wr_exec && (wr_word == A_EVT_ENABLE)) begin
-        evt_enable_reg <= wr_data[NSTATUS-1:0];
+        evt_enable_reg <= wr_data[NEVENT-1:0];
       end
       if (wr_exec && (wr_word == A_ERR_ENABLE)) begin
-        err_enable_reg <= wr_data[NSTATUS-1:0];
+        err_enable_reg <= wr_data[NERROR-1:0];
       end
 
       // counters
@@ -568,8 +589,9 @@ module fi_ctrl_regs (
       end
 
       // command pulses, a placement waits while its epoch is still in use
-      place_pulse_reg <= (write_place || place_wait_reg) && !place_blocked;
-      place_wait_reg <= (write_place || place_wait_reg) && place_blocked && !flush_reg;
+      place_pulse_reg <= place_request && !place_blocked && !place_past;
+      place_refused_reg <= place_request && !place_blocked && place_past;
+      place_wait_reg <= place_request && place_blocked && !flush_reg;
       renum_pulse_reg <= wr_exec && (wr_word == A_RENUM);
       nco_pulse_reg <= wr_exec && (wr_word == A_NCO_LOAD);
       tl_stop_reg <= wr_exec && (wr_word == A_CTRL) && wr_data[2];
@@ -632,10 +654,10 @@ module fi_ctrl_regs (
         tl_running,
         flush_reg
       };
-      A_EVT_STATUS: rd_data[NSTATUS-1:0] = evt_status_reg;
-      A_ERR_STATUS: rd_data[NSTATUS-1:0] = err_status_reg;
-      A_EVT_ENABLE: rd_data[NSTATUS-1:0] = evt_enable_reg;
-      A_ERR_ENABLE: rd_data[NSTATUS-1:0] = err_enable_reg;
+      A_EVT_STATUS: rd_data[NEVENT-1:0] = evt_status_reg;
+      A_ERR_STATUS: rd_data[NERROR-1:0] = err_status_reg;
+      A_EVT_ENABLE: rd_data[NEVENT-1:0] = evt_enable_reg;
+      A_ERR_ENABLE: rd_data[NERROR-1:0] = err_enable_reg;
       A_SLIP_COUNT: rd_data = {insert_count, slip_count};
       A_NCO_PHASE: rd_data = nco_phase;
       A_MEAS_LIMIT: rd_data = {16'd0, meas_limit_reg};

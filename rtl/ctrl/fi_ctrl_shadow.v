@@ -14,9 +14,10 @@ module fi_ctrl_shadow (
     input wire tl_boundary,
     input wire tl_running,
 
-    output wire arm_ok,
-    output wire armed,
-    output wire applied,
+    output wire                      arm_ok,
+    output wire                      armed,
+    output wire [`FI_FFT_LOG2_W-1:0] armed_fft_log2,
+    output wire                      applied,
 
     // readback
     input  wire [ 2:0] read_index,
@@ -165,6 +166,7 @@ module fi_ctrl_shadow (
 
   assign arm_ok = arm_ok_reg;
   assign armed = armed_reg;
+  assign armed_fft_log2 = armed_set_reg[SH_NUMER][7:4];
   assign applied = (arm && arm_ok_reg && !tl_running) || boundary_apply;
   assign shadow_word = shadow_reg[read_index];
   assign active_word = active_reg[read_index];
