@@ -1,7 +1,7 @@
 CTRL_BUILD := build/ctrl
 CTRL_SRC := dv/unit/ctrl/ctrl_if.sv dv/unit/ctrl/ctrl_tb_pkg.sv dv/unit/ctrl/tb_ctrl.sv
 CTRL_SVA := dv/sva/fi_ctrl_sva.sv dv/sva/fi_ctrl_pages_sva.sv dv/sva/fi_ctrl_jobs_sva.sv dv/sva/fi_ctrl_dispatch_sva.sv \
-	dv/sva/fi_ctrl_meas_sva.sv dv/sva/fi_ctrl_epoch_sva.sv dv/sva/fi_ctrl_bind.sv \
+	dv/sva/fi_ctrl_meas_sva.sv dv/sva/fi_ctrl_epoch_sva.sv dv/sva/fi_ctrl_place_sva.sv dv/sva/fi_ctrl_bind.sv \
 	dv/sva/fi_ctrl_jobs_formal_sva.sv dv/sva/fi_ctrl_dispatch_formal_sva.sv dv/sva/fi_ctrl_reader_sva.sv
 CTRL_DEPS := $(CTRL_SRC) $(CTRL_SVA) $(wildcard dv/unit/ctrl/*.svh) $(wildcard rtl/ctrl/*.v rtl/ctrl/*.vh) \
 	rtl/include/fi_defs.vh
