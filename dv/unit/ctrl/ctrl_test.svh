@@ -221,6 +221,7 @@ class ctrl_test;
     t_place_loops_held();
     t_place_hold();
     t_event_held();
+    t_place_past();
     t_arm();
     score.current = "flush";
     t_flush();

@@ -1324,3 +1324,133 @@ task automatic t_event_held();
   models.page_epoch = 0;
   vif.tl_running = 0;
 endtask
+
+// a placement is refused from 16 N behind sv_index on, N the smaller of the active and an armed
+// size, and a refusal changes neither the epoch copy nor anything counted
+task automatic t_place_past();
+  bit [31:0] now = 32'h8000_1000;
+  bit [31:0] far = 32'h7fff_ffff;
+  int records_before;
+  reset();
+  place_seen = 0;
+  place_watch = 1;
+  fork
+    place_monitor();
+  join_none
+
+  // 4096 points out of reset, so 16 N is 65,536 samples
+  vif.sv_index = now;
+  place(now - 65535, 2, 0);
+  wait_cycles(20);
+  expect_placed(1, now - 65535, 2, 0, 1, "16 N - 1 behind");
+  expect_read(R_ERR_STATUS, 0, "no error for 16 N - 1 behind");
+
+  records_before = models.records.size();
+  place(now - 65536, 3, 0);
+  wait_cycles(20);
+  score.check(place_seen == 1, "16 N behind refused");
+  expect_read(R_ERR_STATUS, 1 << 11, "PLACE_PAST after the refusal");
+  expect_read(R_TL_POS, 0, "nothing pending after the refusal", 1 << 5);
+  score.check(!vif.irq_error, "no irq_error without its enable");
+  bus.wr(R_ERR_ENABLE, 1 << 11);
+  wait_cycles(2);
+  score.check(vif.irq_error, "irq_error with the PLACE_PAST enable");
+  bus.wr(R_ERR_STATUS, 1 << 11);
+  wait_cycles(2);
+  score.check(!vif.irq_error, "irq_error falls with the status");
+  for (int i = 0; i < 5; i++)
+    expect_read(R_CNT_MEAS_DROP + 4 * i, 0, $sformatf("counter %0d after the refusal", i));
+  score.check(models.records.size() == records_before, "no record for the refusal");
+
+  // the limits of the signed difference
+  place(now - far, 4, 0);
+  wait_cycles(20);
+  score.check(place_seen == 1, "2^31 - 1 behind refused");
+  expect_read(R_ERR_STATUS, 1 << 11, "PLACE_PAST for 2^31 - 1 behind");
+  bus.wr(R_ERR_STATUS, 1 << 11);
+  place(now + far, 5, 0);
+  wait_cycles(20);
+  expect_placed(2, now + far, 5, 0, 2, "2^31 - 1 ahead, epoch copy unchanged by the refusals");
+  place(now + far + 1, 6, 0);
+  wait_cycles(20);
+  expect_placed(3, now + far + 1, 6, 0, 3, "2^31 ahead");
+  vif.sv_index = 32'h0000_8000;
+  place(32'hffff_8000, 7, 0);
+  wait_cycles(20);
+  score.check(place_seen == 3, "16 N behind across the wrap of the index refused");
+  expect_read(R_ERR_STATUS, 1 << 11, "PLACE_PAST across the wrap");
+  bus.wr(R_ERR_STATUS, 1 << 11);
+  vif.sv_index = now;
+
+  // 256 points armed while 4096 are active
+  vif.tl_running = 1;
+  bus.wr(R_SH_NUMER, 1 | (8 << 4) | (17 << 16));
+  bus.wr(R_SH_ARM, 1);
+  expect_read(R_SH_ARM, 1, "256 points armed");
+  place(now - 4096, 8, 0);
+  wait_cycles(20);
+  score.check(place_seen == 3, "16 x 256 behind refused with 256 points armed");
+  expect_read(R_ERR_STATUS, 1 << 11, "PLACE_PAST with 256 points armed");
+  bus.wr(R_ERR_STATUS, 1 << 11);
+  place(now - 4095, 9, 0);
+  wait_cycles(20);
+  expect_placed(4, now - 4095, 9, 0, 0, "16 x 256 - 1 behind with 256 points armed");
+
+  // 4096 points armed while 256 are active
+  bus.wr(R_SH_ARM, 2);
+  vif.tl_running = 0;
+  bus.wr(R_SH_ARM, 1);
+  expect_read(R_ACT_NUMER, 1 | (8 << 4) | (17 << 16), "256 points active");
+  vif.tl_running = 1;
+  bus.wr(R_SH_NUMER, 1 | (12 << 4) | (273 << 16));
+  bus.wr(R_SH_ARM, 1);
+  expect_read(R_SH_ARM, 1, "4096 points armed");
+  place(now - 4096, 10, 0);
+  wait_cycles(20);
+  score.check(place_seen == 4, "16 x 256 behind refused with 4096 points armed");
+  expect_read(R_ERR_STATUS, 1 << 11, "PLACE_PAST with 4096 points armed");
+  bus.wr(R_ERR_STATUS, 1 << 11);
+  place(now - 4095, 11, 0);
+  wait_cycles(20);
+  expect_placed(5, now - 4095, 11, 0, 1, "16 x 256 - 1 behind with 4096 points armed");
+
+  // a request held for the epoch of an event, and 16 N behind when the hold ends
+  reset();
+  place_seen = 0;
+  vif.tl_running = 1;
+  vif.sv_index = now;
+  place(now + 32'h100, 2, 0);
+  wait_cycles(4);
+  expect_placed(1, now + 32'h100, 2, 0, 1, "first placement");
+  models.announce(2, 1);
+  wait_cycles(2);
+  place(now + 32'h200, 3, 0);
+  wait_cycles(20);
+  place(now + 32'h300, 4, 0);
+  wait_cycles(20);
+  place(now + 32'h400, 5, 0);
+  wait_cycles(20);
+  expect_placed(4, now + 32'h400, 5, 0, 0, "fourth placement");
+  place(now - 65535, 6, 0);
+  wait_cycles(100);
+  score.check(place_seen == 4, "request held while its epoch has an event");
+  expect_read(R_TL_POS, 1 << 5, "request pending in the hold", 1 << 5);
+  vif.sv_index = now + 1;
+  estimate(2, 1, 1);
+  page_drop(2, 1, 1);
+  wait_cycles(20);
+  score.check(place_seen == 4, "held request refused at the end of the hold");
+  expect_read(R_ERR_STATUS, 1 << 11, "PLACE_PAST after the hold", 1 << 11);
+  expect_read(R_TL_POS, 0, "nothing pending after the refusal", 1 << 5);
+  place(now + 32'h500, 7, 0);
+  wait_cycles(20);
+  expect_placed(5, now + 32'h500, 7, 0, 1, "next placement takes the epoch of the refused one");
+
+  place_watch = 0;
+  bus.wr(R_CTRL, 1);
+  wait_cycles(30);
+  models.epoch = 0;
+  models.page_epoch = 0;
+  vif.tl_running = 0;
+  vif.sv_index = 0;
+endtask

@@ -12,7 +12,7 @@ function automatic void reg_table(ref reg_entry_t regs[$]);
   regs.delete();
   // read-write registers: reset value and writable bits
   regs.push_back('{R_EVT_ENABLE, 0, 32'h7ff});
-  regs.push_back('{R_ERR_ENABLE, 0, 32'h7ff});
+  regs.push_back('{R_ERR_ENABLE, 0, 32'hfff});
   regs.push_back('{R_SH_NUMER, numer, 32'h01ff00f1});
   regs.push_back('{R_SH_NUMER + 4, 0, 32'hff});
   regs.push_back('{R_SH_NUMER + 8, 0, 32'hffffffff});
