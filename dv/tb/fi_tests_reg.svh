@@ -218,6 +218,22 @@ class fi_test_reg_status extends fi_reg_test;
     wait_irq(0, 0, "irq_event did not fall when its enable was cleared");
     fw.wr(R_EVT_STATUS, 32'd1 << EVT_SHADOW_APPLIED);
     expect_reg(R_EVT_STATUS, 0, 32'd1 << EVT_SHADOW_APPLIED, "EVT_STATUS after clear");
+
+    // without samples sv_index stays 0, so PLACE_INDEX 0xffff0000 is exactly 16 N behind it at
+    // N = 4096 and the placement is refused
+    fw.wr(R_ERR_ENABLE, 32'd1 << ERR_PLACE_PAST);
+    fw.wr(R_PLACE_INDEX, 32'hffff_0000);
+    expect_write(R_PLACE_CMD, 32'd1, RESP_OKAY);
+    wait_irq(1, 1, "irq_error did not rise with a refused placement");
+    expect_reg(R_ERR_STATUS, 32'd1 << ERR_PLACE_PAST, 32'hffffffff, "ERR_STATUS after the refusal");
+    expect_reg(R_TL_POS, 0, 32'hffffffff, "TL_POS after the refusal");
+    recs.delete();
+    records(`FI_REC_ERROR, recs);
+    fi_log::check(recs.size() == 0, $sformatf(
+                  "%0d error records for a refused placement", recs.size()));
+    fw.wr(R_ERR_STATUS, 32'd1 << ERR_PLACE_PAST);
+    wait_irq(1, 0, "irq_error did not fall after the PLACE_PAST clear");
+    fw.wr(R_ERR_ENABLE, 32'd0);
   endtask
 endclass
 
