@@ -1332,7 +1332,7 @@ task automatic t_place_past();
   bit [31:0] far = 32'h7fff_ffff;
   int records_before;
   reset();
-  place_seen = 0;
+  place_seen  = 0;
   place_watch = 1;
   fork
     place_monitor();
@@ -1367,6 +1367,7 @@ task automatic t_place_past();
   wait_cycles(20);
   score.check(place_seen == 1, "2^31 - 1 behind refused");
   expect_read(R_ERR_STATUS, 1 << 11, "PLACE_PAST for 2^31 - 1 behind");
+  score.check(vif.irq_error, "irq_error from a refusal with the enable set");
   bus.wr(R_ERR_STATUS, 1 << 11);
   place(now + far, 5, 0);
   wait_cycles(20);
@@ -1380,9 +1381,9 @@ task automatic t_place_past();
   score.check(place_seen == 3, "16 N behind across the wrap of the index refused");
   expect_read(R_ERR_STATUS, 1 << 11, "PLACE_PAST across the wrap");
   bus.wr(R_ERR_STATUS, 1 << 11);
-  vif.sv_index = now;
 
   // 256 points armed while 4096 are active
+  vif.sv_index   = now;
   vif.tl_running = 1;
   bus.wr(R_SH_NUMER, 1 | (8 << 4) | (17 << 16));
   bus.wr(R_SH_ARM, 1);
