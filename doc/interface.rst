@@ -299,6 +299,6 @@ Requests that meet
    * - Placement taken while events of the old timeline are still queued in fi_fft or fi_cpml
      - No event is dropped. The first event of a placement at index p is announced at its lead point p - (N + cp), one length of the placed symbol before its start, or at once when that point has passed. N and cp are those of the active configuration, cp is that of the placed symbol itself (the longer first cyclic prefix of a half-subframe where it is symbol 0, or symbol 7 at 15 kHz), and the point is compared with the sample index by the sign of the 32-bit difference in every cycle (front-end numerics, Timeline). A placement takes effect at place_valid (epoch, loop state and symbol table as before), and the old timeline announces no further event from then on. A placement still waiting for its lead point has announced nothing, so a later placement, a stop or a flush removes it without trace. Every announced event therefore starts at most N + cp_max samples after the sample index at which it was announced. fi_fft and fi_cpml serve events in the order announced, so what an earlier timeline leaves queued is the events it announced before it was replaced: at most two, the symbol whose start the sample index last reached and the next one once it is announced (or one in capture and the next), or, for a placement replaced before its second event, its first event only. Each of these leaves fi_fft within 2N + 2 cp_max + 4 vectors of the placement, and fi_cpml within 2N + 2 cp_max + cfg_cpml_win + 4 vectors and about 80 cycles (front-end numerics, Lead and queue bounds), so no abandoned event holds the queues for longer than about two symbols. The first symbol of the placement, at index p with cyclic prefix cp, gets a page when its window start p + cp - backoff comes after the last vector of the last old window, its event is announced in an earlier cycle than the vector of that window start, and a page is free. Otherwise it gets a page drop. It gets a CP estimate when the first vector of its region, p - cfg_cpml_win, arrives four or more cycles after the last vector of the last old region (that symbol's start plus its cyclic prefix plus cfg_cpml_win, minus one) and three or more cycles after its event is announced, and, when the event before it in fi_cpml was late, after the reader has taken that late event. Otherwise it gets a late estimate with time, CFO and metric 0. A late event also passes through the reader of fi_cpml, which takes it only after finishing the last region it reads, N vectors after the last vector of that region, and only while its ticket finds room among four. So a symbol queued behind late events is late as well when its region begins before that cycle. The same holds for each later symbol of the placement against the windows and regions before it. Events that wait in fi_loops, and those announced during the catch-up after a wait, can come after their windows. Every symbol whose window has begun by the cycle in which its event is announced therefore gets a page drop and a late estimate, even where its window comes after every earlier window (front-end numerics, Event queues). fi_cpml starts reading a region only while its ticket, the entry that waits for the estimate, finds room among four, so a late estimate can wait behind one on its way. An event that finds no room waits in fi_loops, as given in the front-end numerics (Event queues), which also shows that no event waits when one placement is taken at or before the start of its first symbol and the FFT size did not shrink at the slot boundary before it or during a stop while old windows were still queued or captured.
    * - Placement written while something of the epoch it would reuse is still in the block
-     - A placement written through PLACE_CMD.GO is held pending while anything of the epoch that it would reuse (the epoch of three placements back, the current epoch plus 1 modulo 4) is still in the block. This covers a timeline event that fi_fft or fi_cpml has not finished, an estimate, pilot CFO or first-path timing from its arrival at fi_loops until fi_loops has applied it to its loops or dropped it, however long fi_loops keeps it queued, a page of the ring that started under that epoch and is still being written or still has a reader, and an fi_ls RS item built on such a page whose outputs have not reached fi_loops. While the placement is pending the timeline runs on under the old placement and TL_POS bit 5 (PLACE_PENDING) reads 1. A further GO replaces the pending index, symbol and slot, so the latest write wins and one placement is taken. A flush or a reset clears a pending placement. No estimate, page start, page drop or page of an earlier placement is therefore ever taken as current. When the hold ends, fi_ctrl refuses the placement instead of pulsing it if its index lies 16 N or more samples behind the sample index (sv_index - PLACE_INDEX, as a signed 32-bit value, at least 16 N for the active FFT size N). It then sets ERR_STATUS.PLACE_PAST, clears PLACE_PENDING and leaves the timeline, the epoch and its copy as they were, so the old placement, if any, runs on. A placement that fi_loops has taken and that waits for its lead point is not pending: PLACE_PENDING reads 0, tl_running reads 1, and TL_POS keeps the symbol and slot of the latest announced event until the first event of the placement.
+     - A placement written through PLACE_CMD.GO is held pending while anything of the epoch that it would reuse (the epoch of three placements back, the current epoch plus 1 modulo 4) is still in the block. This covers a timeline event that fi_fft or fi_cpml has not finished, an estimate, pilot CFO or first-path timing from its arrival at fi_loops until fi_loops has applied it to its loops or dropped it, however long fi_loops keeps it queued, a page of the ring that started under that epoch and is still being written or still has a reader, and an fi_ls RS item built on such a page whose outputs have not reached fi_loops. While the placement is pending the timeline runs on under the old placement and TL_POS bit 5 (PLACE_PENDING) reads 1. A further GO replaces the pending index, symbol and slot, so the latest write wins and one placement is taken. A flush or a reset clears a pending placement. No estimate, page start, page drop or page of an earlier placement is therefore ever taken as current. When the hold ends, fi_ctrl refuses the placement instead of pulsing it if its index lies 16 N or more samples behind the sample index (sv_index - PLACE_INDEX, as a signed 32-bit value, at least 16 N, with N the smaller of the active and an armed FFT size, register section, Placement hold). It then sets ERR_STATUS.PLACE_PAST, clears PLACE_PENDING and leaves the timeline, the epoch and its copy as they were, so the old placement, if any, runs on. A placement that fi_loops has taken and that waits for its lead point is not pending: PLACE_PENDING reads 0, tl_running reads 1, and TL_POS keeps the symbol and slot of the latest announced event until the first event of the placement.
 
 .. include:: registers.rst
