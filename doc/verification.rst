@@ -50,7 +50,7 @@ The C++ side is in ``dv/model``.
    * - ``wave_build.cpp``
      - Resource grids of SSB bursts and RS occasions in the descriptor's generic pattern form, OFDM modulation with the normal and long cyclic prefixes, the per-symbol carrier phase of TS 38.211 clause 5.4, a tapped-delay-line channel with an exponential power-delay profile and Jakes Doppler, AWGN, CFO, SCO and fractional delay, clipping bursts and 16-bit quantization
    * - ``model_ingress.cpp``, ``model_front.cpp``, ``model_search.cpp``
-     - fi_ingress, fi_cpml with its drift tracker, fi_loops (timeline, frequency and timing loops, CPE and ramp) and fi_search
+     - fi_ingress, fi_cpml with its drift tracker, fi_loops (timeline, frequency and timing loops, CPE and ramp, the conversion at a numerology change) and fi_search
    * - ``model_fft.cpp``
      - The radix-2^2 pipeline, block exponent, rotation and page mapping of fi_fft
    * - ``model_chest.cpp``
@@ -65,6 +65,8 @@ The C++ side is in ``dv/model``.
 The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Vectors accepted before a flush can leave fi_ingress while it runs, and those are in no clip count, power window or search step. Which ones they were is not visible at the ports, so ``flush_clip`` reads the sample index of every vector on sv while s_rx tready is low and gives the model the first of them and the first index after the flush. Without these indices the model restarts the clip counts, the power window and the search with the first vector after the flush point. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set. Each input is placed after the vectors that had left fi_ingress by the cycle of its pulse (sv_valid), because fi_loops serves an event ahead of an input whose pulse comes in the cycle of the trigger vector or later, and a vector leaves fi_ingress about ten cycles after s_rx took it. The model then computes pages and channel estimates as the samples arrive. A model run in which a loop is enabled and pilot inputs reach it with no recorded order fails, because the model would otherwise leave them out.
 
 A GO of PLACE_CMD is taken at once when the epoch that it would reuse has not been placed since reset or flush, because nothing of that epoch can be in the block. Any other GO is pending in the model until the test gives it the take, which is the TL_POS read that first shows PLACE_PENDING clear after the GO. A later GO replaces the pending one, and a flush drops it. The epoch tests make every placement, take and flush with the samples paused in the middle of a symbol and the block settled for 2,000 cycles, so the model places each of them at an exact vector and lets fi_loops take every estimate made before it. The model fails a run in which a placement is taken while an event of the reused epoch still has vectors to come, or while more than 512 elements of the data symbols on its pages have not left m_eq, because fi_eq holds at most its queue of 256 elements and the work in flight. A take after the first sample of the placed symbol, which places the timeline in the past, and a placement still pending at the end of the run fail as well, because the model does not follow them. fi_ls drops the symbol it keeps for the pilot CFO when a placement starts the epoch of that symbol again, and the model takes an fi_ls item as served when the page that lets it run is written.
+
+A TL_STOP is given to the model at a paused vector as well. It ends the announcements, the events already announced keep their pages and estimates, and TL_POS then reads the latest event with tl_running clear. A spacing or FFT size armed for a slot applies from the event of its symbol 0, where the loop state is converted as the front-end numerics give it (Numerology change) and the new NCO word takes effect at the start of that symbol.
 
 Running
 -------

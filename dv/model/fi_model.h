@@ -271,6 +271,9 @@ class Front {
   bool acquired = false;
   uint32_t issued = 0;
   bool nco_pending = false;
+  uint32_t conv_word = 0;  // NCO word issued at the first event of a new numerology
+  bool conv_pending = false;
+  int prev_log2 = -1, prev_scs = -1;
   std::vector<EventRec> table;
   std::vector<SlotRec> slots;
   int drops[3] = {0, 0, 0};  // estimates, pilot CFO, first-path timing
@@ -303,6 +306,7 @@ class Front {
   int drift(const Estimate& est, int command);
   int32_t rounded_f() const;
   static int64_t shift_term(int64_t e, int sh);
+  static uint32_t rescale(int32_t v, int k);
 };
 
 Estimate cpml_estimate(const std::vector<Vector>& out, const TlEvent& e, int w, uint32_t rho,
@@ -373,11 +377,12 @@ struct PilotInput {
 };
 
 // firmware step at a vector count: a flush, the base word that fi_loops issues when a flush
-// ends, a pause of the samples, a TL_POS read, the take of a pending placement, or a GO of
-// PLACE_CMD
+// ends, a pause of the samples, a TL_POS read, the take of a pending placement, a TL_STOP, or a
+// GO of PLACE_CMD
 struct FwAction {
   int at = 0;
   bool flush = false;
+  bool stop = false;
   bool base_word = false;
   bool pause = false;
   bool read = false;
@@ -449,6 +454,7 @@ class Top {
     uint32_t at = 0;     // vectors out
     int eq_beats = 0;
     bool exact = false;
+    bool shown = false;  // an event has been announced since reset or flush
     uint32_t pos = 0;    // TL_POS as the model has it
   };
   std::vector<Probe> probes;

@@ -240,6 +240,14 @@ void fm_top_place_at(int vectors, int index, int sym, int slot) {
   top.actions.push_back(a);
 }
 
+// a TL_STOP write with the samples paused after this many vectors
+void fm_top_stop_at(int vectors) {
+  fim::FwAction a;
+  a.at = vectors;
+  a.stop = true;
+  top.actions.push_back(a);
+}
+
 // the samples paused after this many vectors and the block settled before the next step
 void fm_top_pause_at(int vectors) {
   fim::FwAction a;
@@ -346,6 +354,17 @@ void fm_top_cfg_at(int slot, int n_prb, int backoff, int carrier_step, int clip_
   c.backoff = backoff;
   c.carrier_step = (uint32_t)carrier_step;
   c.clip_thr = clip_thr;
+  top.cfg_at_slot[slot] = c;
+}
+
+// a new spacing and FFT size from symbol 0 of the slot on, other fields as in force before
+void fm_top_numer_at(int slot, int scs, int log2) {
+  fim::TopConfig c = top.cfg;
+  for (auto& x : top.cfg_at_slot)
+    if (x.first < slot) c = x.second;
+  if (top.cfg_at_slot.count(slot)) c = top.cfg_at_slot[slot];
+  c.scs = scs;
+  c.log2 = log2;
   top.cfg_at_slot[slot] = c;
 }
 

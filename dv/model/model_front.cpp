@@ -133,11 +133,39 @@ TlEvent Front::next_event(bool first_event, uint32_t start, int sym, int slot) {
     fn_next_valid = false;
   }
 
-  // propagation and slips
+  // propagation
   int slip = 0;
   if (!first_event) {
     if (afc) f += i_acc;
     if (tim) t += r_acc;
+  }
+
+  // numerology change: the loop state moves to the units of the new spacing and sample rate
+  if (!first_event && prev_log2 >= 0 && (cfg.log2 != prev_log2 || cfg.scs != prev_scs)) {
+    int du = (cfg.log2 + cfg.scs) - (prev_log2 + prev_scs);
+    int dl = cfg.log2 - prev_log2;
+    if (!cfg.scs && prev_scs) {
+      f <<= 1;
+      i_acc <<= 2;
+    } else if (cfg.scs && !prev_scs) {
+      f = (uint32_t)((int32_t)f >> 1);
+      i_acc = (uint32_t)((int32_t)i_acc >> 2);
+    }
+    t = rescale((int32_t)(t - (uint32_t)s * 65536u), du);
+    r_acc = rescale((int32_t)r_acc, dl);
+    s = 0;
+    table.clear();
+    slots.clear();
+    base = rescale((int32_t)base, -du);
+    int32_t rf = rounded_f();
+    fn = (uint32_t)rf << h;
+    fn_next_valid = false;
+    conv_word = base + (uint32_t)rf;
+    conv_pending = true;
+  }
+
+  // slips
+  if (!first_event) {
     if (tim) {
       int32_t dt = (int32_t)(t - (uint32_t)s * 65536u);
       if (dt >= 65536) {
@@ -174,6 +202,8 @@ TlEvent Front::next_event(bool first_event, uint32_t start, int sym, int slot) {
   e.ramp = (uint32_t)(num >> (h + 4)) & 0xfffff;
   dp = d;
   c_prev = c;
+  prev_log2 = cfg.log2;
+  prev_scs = cfg.scs;
 
   // symbol table of the latest slot and the one before
   if (!slots.empty() && slots.back().slot != slot) {
@@ -301,6 +331,10 @@ void Front::apply_fpt(int32_t timing, int sym, int slot, int in_epoch) {
 }
 
 int64_t Front::shift_term(int64_t e, int sh) { return sh >= 31 ? 0 : e >> sh; }
+
+uint32_t Front::rescale(int32_t v, int k) {
+  return k >= 0 ? (uint32_t)v << k : (uint32_t)(v >> -k);
+}
 
 int32_t Front::rounded_f() const {
   int h = cfg.log2 - 8;

@@ -311,8 +311,10 @@ void Top::run(int vectors) {
     }
   };
 
-  // the placement event is announced before the first sample after it
+  // the placement event is announced before the first sample after it, and events follow until
+  // a TL_STOP or flush
   bool placed = false;
+  bool running = false;
   bool used[4] = {false, false, false, false};  // epochs placed since reset or flush
   auto take = [&](uint32_t index, int sym, int slot) {
     front.place();
@@ -321,6 +323,7 @@ void Top::run(int vectors) {
     events.push_back(front.next_event(true, index, sym, slot));
     used[front.epoch] = true;
     placed = true;
+    running = true;
   };
   auto place = [&]() {
     if (fw_nco) ingress.nco_now(cfg.nco_word);
@@ -361,8 +364,9 @@ void Top::run(int vectors) {
     p.at = ingress.out_index;
     p.eq_beats = a.eq_beats;
     p.exact = a.exact;
-    if (placed && !events.empty())
-      p.pos = (uint32_t)(events.back().sym & 15) | ((uint32_t)events.back().slot << 16) | 16u;
+    p.shown = placed && !events.empty();
+    if (p.shown) p.pos = (uint32_t)(events.back().sym & 15) | ((uint32_t)events.back().slot << 16);
+    if (p.shown && running) p.pos |= 16u;
     if (pending) p.pos |= 32u;
     probes.push_back(p);
   };
@@ -405,12 +409,15 @@ void Top::run(int vectors) {
         front.flush();
         epoch_from.push_back({0, ingress.out_index});
         placed = false;
+        running = false;
         pending = false;
         for (bool& u : used) u = false;
         since_flush = events.size();
         next_est = events.size();
         applied = estimates.size();
         rho = 0x8000;
+      } else if (a.stop) {
+        running = false;
       } else if (a.pause) {
         // with the samples paused and the block settled, fi_loops has every estimate made so far
         while (seen.empty() && applied < estimates.size()) front.apply(estimates[applied++]);
@@ -445,7 +452,7 @@ void Top::run(int vectors) {
     uint32_t last = vec.back().index;
 
     // next event once the start of the last announced symbol is seen
-    while ((int32_t)(last - events.back().start) >= 0) {
+    while (running && (int32_t)(last - events.back().start) >= 0) {
       size_t k = events.size();
       while (seen.empty() && applied < estimates.size() &&
              (size_t)estimates[applied].event + 3 <= k)
@@ -467,6 +474,10 @@ void Top::run(int vectors) {
       }
       TlEvent e = front.next_event(false, start, sym, slot);
       if (e.slip) ingress.slip_at(e.start, e.slip < 0);
+      if (front.conv_pending) {
+        ingress.nco_at(e.start, front.conv_word);
+        front.conv_pending = false;
+      }
       if (front.nco_pending) {
         ingress.nco_at(e.start + (uint32_t)((1 << e.log2) + e.cp), front.issued);
         front.nco_pending = false;
@@ -578,7 +589,7 @@ void Top::run(int vectors) {
       if (must) early_takes++;
       continue;
     }
-    uint32_t mask = p.exact && (p.pos & 16u) ? 0xffff003fu : 0x30u;
+    uint32_t mask = p.exact && p.shown ? 0xffff003fu : 0x30u;
     if (p.reuse >= 0 && !must) mask &= ~32u;
     tl_reads.push_back({p.pos, mask});
   }

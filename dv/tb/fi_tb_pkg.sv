@@ -168,6 +168,7 @@ package fi_tb_pkg;
     int slot
   );
   import "DPI-C" function void fm_top_pause_at(int vectors);
+  import "DPI-C" function void fm_top_stop_at(int vectors);
   import "DPI-C" function void fm_top_take_at(
     int vectors,
     int eq_beats
@@ -219,6 +220,11 @@ package fi_tb_pkg;
     int backoff,
     int carrier_step,
     int clip_thr
+  );
+  import "DPI-C" function void fm_top_numer_at(
+    int slot,
+    int scs,
+    int log2
   );
   import "DPI-C" function int fm_top_nunfit();
   import "DPI-C" function int fm_top_unfit(int k);
