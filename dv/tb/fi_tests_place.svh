@@ -23,12 +23,18 @@ class fi_test_place extends fi_test_pdsch;
   longint commit_cycle[$];
   int cp_hits;
 
+  // slot numbers of placement k start at label_step * (k + 1), and a GO still pending after
+  // pending_cycles with the samples stopped fails
+  int label_step = 20;
+  int pending_cycles = 20000;
+  bit stop_on_stall = 0;
+
   int paused_at;
   bit [31:0] tl_values[$];
   bit [31:0] est_values[$];
   bit [31:0] metric_values[$];
 
-  // model steps in order: 0 GO, 1 pause, 2 TL_POS read, 3 take
+  // model steps in order: 0 GO, 1 pause, 2 TL_POS read, 3 take, 4 TL_STOP
   int step_kind[$];
   int step_at[$];
   int step_arg0[$];
@@ -52,10 +58,20 @@ class fi_test_place extends fi_test_pdsch;
     return window_start(f / 14, f % 14) + (1 << log2) / 2;
   endfunction
 
+  // jobs drawn at random as in place_random, or the fixed PDSCH and PDCCH pair
+  virtual function bit drawn();
+    return name == "place_random";
+  endfunction
+
+  virtual function int wave_slots();
+    return place_flat[place_flat.size()-1] / 14 + 2;
+  endfunction
+
   // the waveform holds a rank 1 or 2 PDSCH in every slot so that every CP estimate is gated.
   // Its DMRS lies at or after the first symbol of the placement in that slot.
   virtual function void configure();
     fi_desc d;
+    int v;
     if (round < 0 || place_flat.size() == 0) return;
     jobs.delete();
     qm.delete();
@@ -67,14 +83,15 @@ class fi_test_place extends fi_test_pdsch;
     backoff = 3;
     // The late estimate of the fourth symbol of a placement into the past depends on the cycle
     // in which the reader of fi_cpml frees, which the model does not follow, so the loops stay
-    // off there.
+    // off there unless +loop_en asks for them.
     loop_en = name == "place_past" ? 0 : 1;
+    if ($value$plusargs("loop_en=%d", v)) loop_en = v;
     check_front = 1;
     snr = 20.0;
     fading = 1;
     cfo_hz = 1500.0;
     place_sym = 0;
-    nslots = place_flat[place_flat.size()-1] / 14 + 2;
+    nslots = wave_slots();
     for (int sl = 0; sl < nslots; sl++) begin
       int k = -1;
       int rs = 2;
@@ -82,15 +99,15 @@ class fi_test_place extends fi_test_pdsch;
       foreach (go_symbol[i]) if (on_grid[i] && place_flat[i] / 14 == sl) k = i;
       if (k >= 0) begin
         rs = place_flat[k] % 14 + dmrs_offset[k];
-        rank = name != "place_random" ? 2 : 1 + int'(rng.range(0, 1));
+        rank = !drawn() ? 2 : 1 + int'(rng.range(0, 1));
       end
-      d = pdsch(1, rank, 0, 14'(1 << rs), 0, k >= 0 && name != "place_random" ? 11 : 17);
+      d = pdsch(1, rank, 0, 14'(1 << rs), 0, k >= 0 && !drawn() ? 11 : 17);
       d.slot = 16'(sl);
       jobs.push_back(d);
       qm.push_back(4);
       late_flag.push_back(sl != 0);
       // the fixed cases add a PDCCH whose DMRS lies in the first symbol of the placement
-      if (k >= 0 && name != "place_random") begin
+      if (k >= 0 && !drawn()) begin
         d = new;
         d.make_pdcch(14'(1 << (place_flat[k] % 14)), 11, 6);
         d.eqmode = `FI_EQ_MMSE;
@@ -115,10 +132,11 @@ class fi_test_place extends fi_test_pdsch;
     on_grid.push_back(1);
   endfunction
 
-  function void add_off_grid(int go, longint index);
+  // off the grid the placed symbol number is kept in place_flat
+  function void add_off_grid(int go, longint index, int sym = 0);
     go_symbol.push_back(0);
     go_offset.push_back(0);
-    place_flat.push_back(0);
+    place_flat.push_back(sym);
     dmrs_offset.push_back(0);
     on_grid.push_back(0);
     go_index.push_back(go);
@@ -211,7 +229,7 @@ class fi_test_place extends fi_test_pdsch;
   task automatic place(int k);
     bit [31:0] v;
     int f = place_flat[k];
-    int slot = 20 * (k + 1) + f / 14;
+    int slot = label_step * (k + 1) + f / 14;
     int tag;
     int reads = 1;
     longint index = on_grid[k] ? flat_start(f) : place_index[k];
@@ -229,17 +247,23 @@ class fi_test_place extends fi_test_pdsch;
     unconfirmed = 1;
     env.cycles(150);
     read_tl(v);
-    for (int waited = 0; v[5] && waited < 20000; waited += 1000) begin
+    for (int waited = 0; v[5] && waited < pending_cycles; waited += 1000) begin
       env.cycles(1000);
       read_tl(v);
       reads++;
     end
     go_reads.push_back(reads);
+    if (v[5] && stop_on_stall)
+      fi_log::fatal($sformatf(
+                    "placement %0d: PLACE_PENDING still set %0d cycles after its GO at index %0d (TL_POS %08h)",
+                    k + 1, 150 + 1000 * (reads - 1), paused_at, v));
     fi_log::check(!v[5], $sformatf(
                   "TL_POS %08h: placement %0d still pending with the block idle", v, k + 1));
     if (!on_grid[k]) begin
       est_values.push_back(0);
       metric_values.push_back(0);
+      job_tag.push_back(-1);
+      commit_cycle.push_back(0);
       return;
     end
 
@@ -271,9 +295,14 @@ class fi_test_place extends fi_test_pdsch;
         0: fm_top_place_at(step_at[i], step_arg0[i], step_arg1[i], step_arg2[i]);
         1: fm_top_pause_at(step_at[i]);
         2: fm_top_read_at(step_at[i], step_arg0[i], step_arg1[i]);
-        default: fm_top_take_at(step_at[i], step_arg0[i]);
+        3: fm_top_take_at(step_at[i], step_arg0[i]);
+        default: fm_top_stop_at(step_at[i]);
       endcase
   endtask
+
+  virtual function bit first_symbol_checked(int k);
+    return on_grid[k];
+  endfunction
 
   // the first symbol of every placement: its CP estimate, and its page as data on m_eq or as
   // the RS record of its DMRS
@@ -284,7 +313,7 @@ class fi_test_place extends fi_test_pdsch;
       int model_est = 0;
       int beats = 0;
       int failed = 0;
-      if (!on_grid[k]) continue;
+      if (!first_symbol_checked(k)) continue;
       for (int e = 0; e < fm_top_nest(); e++)
         if (fm_top_est(e, 0) == s && fm_top_est(e, 1) == slot) model_est++;
       fi_log::check(model_est == 1, $sformatf(
@@ -294,11 +323,11 @@ class fi_test_place extends fi_test_pdsch;
                     "placement %0d: EST_POS %08h after symbol %0d of slot %0d, no CP estimate of it",
                     k + 1, est_values[k], s, slot));
       // a late estimate carries metric 0
-      if (name != "place_random")
+      if (!drawn())
         fi_log::check(metric_values[k][18:0] != 0, $sformatf(
                       "placement %0d: EST_METRIC 0 after symbol %0d of slot %0d, its estimate late",
                       k + 1, s, slot));
-      if (dmrs_offset[k] == 0 || name != "place_random") begin
+      if (dmrs_offset[k] == 0 || !drawn()) begin
         bit found = 0;
         foreach (env.meas.records[r]) begin
           fi_record rec = env.meas.records[r];
@@ -347,6 +376,9 @@ class fi_test_place extends fi_test_pdsch;
       fi_log::check(go_reads.size() == 5 && go_reads[4] == 1, $sformatf(
                     "placement 5 reusing the epoch of the placement into the past was not taken within 150 cycles (%0d reads)",
                     go_reads.size() == 5 ? go_reads[4] : -1));
+
+    // Nothing of the placement far ahead may reach fi_fft, and the corrected one gets every page.
+    if (name == "place_correct") expect_reg(R_CNT_PAGE_DROP, 0, 32'hffffffff, "CNT_PAGE_DROP");
 
     // before the record checks, which take the records they compare
     check_first_symbols();
