@@ -177,6 +177,9 @@ Tests
    * - ``place_correct``
      - N = 256 at 30 kHz and 3 cycles a sample. The samples are stopped at index 2000 and the timeline is placed at index 102000, then stopped at index 2300 and placed at index 2500, symbol 8 of slot 0, with the jobs of ``place_cp_cr9`` on it. The symbol at index 2500 must get its page, RS record, m_eq data and an estimate that is not late (EST_METRIC not 0), CNT_PAGE_DROP must read 0, and m_eq, every record, the front-end registers and the TL_POS reads equal the model
      - CR11
+   * - ``place_seq_1`` .. ``place_seq_3``
+     - Twelve segments on one waveform at N = 256, 30 kHz, with the loops off and a random sample pace of 2.9 to 5 cycles, each segment one waveform slot or more after the last. A near placement puts the symbol two or three after the one its GO falls in (up to twelve one time in four) on the waveform's grid, with a PDSCH job on the placed slot. One or two placements up to 2^20 samples ahead are corrected by a near one within two symbols. A placement goes up to 50,000 samples into the past, TL_STOP stops the timeline for the rest of a slot, and N = 512 or 1024 is armed for the next slot and N = 256 for the slot after it, with a near placement in the last long window or within two symbols after the boundary. m_eq, every record, the front-end registers, the LOOPS records and the TL_POS reads equal the model, and the checks of ``place_random`` apply to the first symbol of every near placement and correction. Every job must end within the progress bound from the cycle in which the lanes delivered its last window, and every GO must be taken within the same bound with the samples stopped
+     - CR10, CR11
    * - ``flush_clip``
      - A clipping burst from slot 0 into slot 1 and a flush under traffic inside it. CLIP0 to CLIP3, PWR0 to PWR3 (a 256-vector window), SV_INDEX and NCO_PHASE are compared with the model before the flush, after it and after a search over the SSB of slot 1, and the peak list, the SEARCH record, m_eq of the slot 0 job and its records as well. At least one vector must leave fi_ingress while the flush is high
      - CR6
@@ -571,6 +574,10 @@ On the last run of every test in ``dv/tb/TESTS`` other than the two epoch tests,
 ``epoch_wrap`` and ``epoch_pending_flush`` are not in that run. Against the RTL before the placement hold both fail as expected. That RTL takes the fourth placement at once, PLACE_PENDING reads 0, and in the TRS round the pilot CFO and first-path timing of the first placement reach fi_loops after the fourth placement and are counted in word 7 of its LOOPS records. m_eq, the RS, EQ and JOB records and the TL_POS reads after each take still agree with the model. Against the RTL with the placement hold both tests pass, and so do ``replace_jobs``, ``loops_replace``, ``flush_front``, ``flush_holdoff``, ``acq_ssb``, ``random_flush`` and ``reset_traffic``.
 
 ``place_past`` and ``place_correct`` fail and are listed in ``dv/tb/KNOWN_FAILING``. ``place_past`` stops at ``a_s_stable`` of the fi_loops estimate queue about 1,000 cycles after the placement into the past, and ``place_correct`` gets no page, estimate or m_eq output after the second placement, with three jobs still queued at the end. ``place_past`` runs with the loops off because the model does not follow the cycle at which the reader of fi_cpml frees, which decides whether the fourth placed symbol gets a late estimate.
+
+``place_seq_1`` to ``place_seq_3`` fail and are listed in ``dv/tb/KNOWN_FAILING``. In ``place_seq_1`` and ``place_seq_2`` the job on the first correction of a placement far ahead does not end within the progress bound. In ``place_seq_2`` the samples are stopped at index 4460 and the timeline is placed at index 54209, then at index 4734 with PLACE_INDEX 5540 (slot 129, symbol 4), and 100,000 cycles after the last window of that slot at index 8277 its PDSCH job has no job record, no m_eq packet and no page drop. ``place_seq_3`` stops at ``a_s_stable`` of the fi_loops estimate queue after a placement 8,028 samples into the past, as ``place_past`` does. With ``+far_ahead=0 +far_past=0`` all three seeds pass (943, 907 and 1,031 checks, 60 to 120 s each), with TL_STOP and FFT-size changes to 512 and 1024 and back, so the test and the model agree on every other segment. The model does not follow a late CP estimate, which a placement into the past or a wait after a smaller FFT size gives, so the loops stay off. With ``+loop_en=1 +fft_change=0`` added, ``place_seq_1`` passes as well. ``+far_ahead``, ``+far_past`` (the largest distance into the past, 0 for none), ``+fft_change``, ``+tl_stop``, ``+segments``, ``+loop_en`` and ``+progress_cycles`` narrow a failing seed down.
+
+The progress bound is ``PLACE_PROGRESS_CYCLES`` in ``dv/tb/fi_tests_place_seq.svh``, 100,000 cycles, or ``+progress_cycles``. It is a provisional and generous value, to be replaced by the bound on a wait after a placement that the front-end numerics (Event queues) give.
 
 ``place_cp_cr9`` and ``place_random`` pass (238 and 2,012 checks), every placed symbol with its page and CP estimate as in the model. Against the RTL with two-entry event queues in fi_fft and fi_cpml both fail, because fi_fft drops the event of the placed symbol when the GO falls in a CP before the FFT window (design review CR9), so its page never starts and the jobs of the placed slot are retired LATE with no output. ``place_random`` takes about 180 s of CPU, 14 of its 24 GOs in a CP. The model gives every symbol of a placement its page and CP estimate and does not follow a placed symbol whose FFT window or CP region overlaps those of the old timeline, so both tests place the symbol two or three after the GO on the waveform's own grid.
 

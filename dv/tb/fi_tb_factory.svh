@@ -95,6 +95,10 @@ class fi_test_factory;
       fi_test_loss t = new(vif, name);
       return t;
     end
+    if (name.len() > 10 && name.substr(0, 9) == "place_seq_") begin
+      fi_test_place_seq t = new(vif, name);
+      return t;
+    end
     if (name.len() > 7 && name.substr(0, 6) == "random_") begin
       fi_test_random t = new(vif, name);
       return t;
