@@ -168,6 +168,7 @@ package fi_tb_pkg;
     int slot
   );
   import "DPI-C" function void fm_top_pause_at(int vectors);
+  import "DPI-C" function void fm_top_stop_at(int vectors);
   import "DPI-C" function void fm_top_take_at(
     int vectors,
     int eq_beats
@@ -219,6 +220,11 @@ package fi_tb_pkg;
     int backoff,
     int carrier_step,
     int clip_thr
+  );
+  import "DPI-C" function void fm_top_numer_at(
+    int slot,
+    int scs,
+    int log2
   );
   import "DPI-C" function int fm_top_nunfit();
   import "DPI-C" function int fm_top_unfit(int k);
@@ -295,5 +301,6 @@ package fi_tb_pkg;
   `include "fi_tests_cover.svh"
   `include "fi_tests_epoch.svh"
   `include "fi_tests_place.svh"
+  `include "fi_tests_place_seq.svh"
   `include "fi_tb_factory.svh"
 endpackage
