@@ -24,9 +24,9 @@ module fi_irx_epoch_sva #(
     input logic             pil_cfo_valid,
     input logic             fpt_valid,
     input logic [      1:0] pil_epoch,
-    input logic             est_ready,
-    input logic             pil_ready,
-    input logic             fpt_ready,
+    input logic             est_enter,
+    input logic             pil_enter,
+    input logic             fpt_enter,
     input logic             pop_est,
     input logic             pop_pil,
     input logic             pop_fpt,
@@ -181,7 +181,7 @@ module fi_irx_epoch_sva #(
           a_est_epoch :
           assert (est_epoch == item[1:0])
           else $error("estimate with the epoch of another placement");
-          if (est_ready) est_queue.push_back(item);
+          if (est_enter) est_queue.push_back(item);
         end
       end
       popped = '0;
@@ -211,8 +211,8 @@ module fi_irx_epoch_sva #(
         assert (fpt_head_epoch == epoch)
         else $error("first-path queue of fi_loops out of step");
       end
-      if (pil_cfo_valid && pil_ready) pil_queue.push_back(pil_epoch);
-      if (fpt_valid && fpt_ready) fpt_queue.push_back(pil_epoch);
+      if (pil_enter) pil_queue.push_back(pil_epoch);
+      if (fpt_enter) fpt_queue.push_back(pil_epoch);
       if (tl_valid) begin
         a_tl_epoch :
         assert (tl_epoch == gen[1:0])
@@ -268,9 +268,9 @@ bind fi_irx fi_irx_epoch_sva u_fi_irx_epoch_sva (
     .pil_cfo_valid(pil_cfo_valid),
     .fpt_valid(fpt_valid),
     .pil_epoch(pil_epoch),
-    .est_ready(u_loops.u_fuse.est_ready),
-    .pil_ready(u_loops.u_fuse.pil_ready),
-    .fpt_ready(u_loops.u_fuse.fpt_ready),
+    .est_enter(u_loops.u_fuse.est_enter),
+    .pil_enter(u_loops.u_fuse.pil_enter),
+    .fpt_enter(u_loops.u_fuse.fpt_enter),
     .pop_est(u_loops.u_fuse.pop_est),
     .pop_pil(u_loops.u_fuse.pop_pil),
     .pop_fpt(u_loops.u_fuse.pop_fpt),

@@ -35,14 +35,21 @@ module fi_loops_fuse_sva (
     input logic        err_valid,
     input logic        err_freq_use,
     input logic        err_time_use,
+    input logic        count_clear,
     input logic        est_valid,
+    input logic [15:0] est_metric,
+    input logic        est_gate,
+    input logic        est_offer,
     input logic        est_ready,
     input logic [ 1:0] est_epoch,
     input logic        pil_cfo_valid,
+    input logic        pil_offer,
     input logic        pil_ready,
     input logic        fpt_valid,
+    input logic        fpt_offer,
     input logic        fpt_ready,
     input logic [ 1:0] pil_epoch,
+    input logic [31:0] drops,
     input logic        pop_est,
     input logic        pop_fpt,
     input logic [ 3:0] held_epochs
@@ -146,6 +153,53 @@ module fi_loops_fuse_sva (
   ))
   else $error("fi_loops: pilot reference %0h, expected %0h", s6_freq, $past(mean_want, 4));
 
+  // A queue is offered an input only with room, and a late estimate (metric and gate 0) never
+  // reaches its queue. Both are decided in the cycle of the pulse.
+  logic est_late;
+
+  assign est_late = est_valid && est_metric == '0 && !est_gate;
+
+  a_est_room :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) est_offer |-> est_ready)
+  else $error("fi_loops: estimate queue offered an input while full");
+
+  a_pil_room :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) pil_offer |-> pil_ready)
+  else $error("fi_loops: pilot queue offered an input while full");
+
+  a_fpt_room :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) fpt_offer |-> fpt_ready)
+  else $error("fi_loops: first-path queue offered an input while full");
+
+  a_late_out :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) est_late |-> !est_offer)
+  else $error("fi_loops: late estimate entered its queue");
+
+  a_est_taken :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush)
+      est_valid && !est_late && est_ready |-> est_offer)
+  else $error("fi_loops: estimate with room not queued");
+
+  a_pil_taken :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) pil_cfo_valid && pil_ready |-> pil_offer)
+  else $error("fi_loops: pilot cfo with room not queued");
+
+  a_fpt_taken :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) fpt_valid && fpt_ready |-> fpt_offer)
+  else $error("fi_loops: first-path timing with room not queued");
+
+  // late estimates are counted in drops[31:24], saturating, and cleared by placement and flush
+  logic [7:0] late_want;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn || flush || count_clear) late_want <= '0;
+    else if (est_late && late_want != 8'hff) late_want <= late_want + 1'b1;
+  end
+
+  a_late_count :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) drops[31:24] == late_want)
+  else $error("fi_loops: %0d late estimates counted, expected %0d", drops[31:24], late_want);
+
   // Epochs of the inputs held, from their own copy of the queues and of the service pipeline.
   // An input counts from the cycle after its arrival through the cycle of its errors.
   localparam int SERVICE = 7;
@@ -189,9 +243,9 @@ module fi_loops_fuse_sva (
       end
       served[0] = pop_any;
       served_epoch[0] = popped;
-      if (est_valid && est_ready) est_held.push_back(est_epoch);
-      if (pil_cfo_valid && pil_ready) pil_held.push_back(pil_epoch);
-      if (fpt_valid && fpt_ready) fpt_held.push_back(pil_epoch);
+      if (est_offer && est_ready) est_held.push_back(est_epoch);
+      if (pil_offer && pil_ready) pil_held.push_back(pil_epoch);
+      if (fpt_offer && fpt_ready) fpt_held.push_back(pil_epoch);
     end
   end
 
@@ -240,14 +294,21 @@ bind fi_loops_fuse fi_loops_fuse_sva u_fi_loops_fuse_sva (
     .err_valid    (err_valid),
     .err_freq_use (err_freq_use),
     .err_time_use (err_time_use),
+    .count_clear  (count_clear),
     .est_valid    (est_valid),
-    .est_ready    (est_ready),
+    .est_metric   (est[59:44]),
+    .est_gate     (est[60]),
+    .est_offer    (u_est_queue.s_valid),
+    .est_ready    (u_est_queue.s_ready),
     .est_epoch    (est_epoch),
     .pil_cfo_valid(pil_cfo_valid),
-    .pil_ready    (pil_ready),
+    .pil_offer    (u_pil_queue.s_valid),
+    .pil_ready    (u_pil_queue.s_ready),
     .fpt_valid    (fpt_valid),
-    .fpt_ready    (fpt_ready),
+    .fpt_offer    (u_fpt_queue.s_valid),
+    .fpt_ready    (u_fpt_queue.s_ready),
     .pil_epoch    (pil_epoch),
+    .drops        (drops),
     .pop_est      (pop_est),
     .pop_fpt      (pop_fpt),
     .held_epochs  (held_epochs)

@@ -263,7 +263,7 @@ module fi_loops (
   wire signed [W-1:0] err_freq;
   wire signed [W-1:0] err_time;
   wire signed [W-1:0] err_acq;
-  wire        [ 23:0] drops;
+  wire        [ 31:0] drops;
   wire                table_clear;
   wire                count_clear;
   wire                rec_valid;
@@ -716,7 +716,6 @@ module fi_loops (
     end
     if (state_reg == S_EMIT && new_sym_reg == LAST_SYM) begin
       loop_rec_reg <= {
-        8'd0,
         drops,
         time_int_reg,
         freq_int_reg,

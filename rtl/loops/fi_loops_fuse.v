@@ -5,7 +5,7 @@ module fi_loops_fuse (
     input  wire                   aresetn,
     input  wire                   flush,
     input  wire                   est_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // metric and drift are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */  // the drift is not needed here
     input  wire [  `FI_EST_W-1:0] est,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                   pil_cfo_valid,
@@ -39,7 +39,7 @@ module fi_loops_fuse (
     output wire [           31:0] err_freq,
     output wire [           31:0] err_time,
     output wire [           31:0] err_acq,
-    output wire [           23:0] drops,
+    output wire [           31:0] drops,
     output wire [ `FI_NEPOCH-1:0] held_epochs
 );
 
@@ -58,6 +58,7 @@ module fi_loops_fuse (
   localparam RECIP_W = 16;
   localparam [SYM_W-1:0] LONG_SYM = 4'd7;
   localparam COUNT_W = 8;
+  localparam METRIC_W = 16;
 
   `include "fi_loops_recip_tbl.vh"
 
@@ -79,10 +80,23 @@ module fi_loops_fuse (
   wire               pop_pil;
   wire               pop_fpt;
 
+  // A late estimate (metric and gate 0) is discarded at the port, and any other input enters only
+  // while its queue has room. s_ready of fi_fifo is a register, so this adds no loop through it.
+  wire               est_late;
+  wire               est_enter;
+  wire               pil_enter;
+  wire               fpt_enter;
+
+  assign est_late = est_valid && (est[`FI_EST_METRIC_LSB+:METRIC_W] == {METRIC_W{1'b0}}) &&
+      !est[`FI_EST_GATE_LSB];
+  assign est_enter = est_valid && !est_late && est_ready;
+  assign pil_enter = pil_cfo_valid && pil_ready;
+  assign fpt_enter = fpt_valid && fpt_ready;
+
   /* verilator lint_off UNUSEDSIGNAL */  // the queue fill is not needed
-  wire [        1:0] est_count;
-  wire [        1:0] pil_count;
-  wire [        1:0] fpt_count;
+  wire [1:0] est_count;
+  wire [1:0] pil_count;
+  wire [1:0] fpt_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   fi_fifo #(
@@ -91,7 +105,7 @@ module fi_loops_fuse (
   ) u_est_queue (
       .aclk(aclk),
       .aresetn(aresetn && !flush),
-      .s_valid(est_valid),
+      .s_valid(est_enter),
       .s_ready(est_ready),
       .s_data({
         est[`FI_EST_GATE_LSB],
@@ -113,7 +127,7 @@ module fi_loops_fuse (
   ) u_pil_queue (
       .aclk   (aclk),
       .aresetn(aresetn && !flush),
-      .s_valid(pil_cfo_valid),
+      .s_valid(pil_enter),
       .s_ready(pil_ready),
       .s_data ({pil_first, pil_cfo, pil_epoch, pil_slot, pil_sym}),
       .m_valid(pil_wait),
@@ -128,7 +142,7 @@ module fi_loops_fuse (
   ) u_fpt_queue (
       .aclk   (aclk),
       .aresetn(aresetn && !flush),
-      .s_valid(fpt_valid),
+      .s_valid(fpt_enter),
       .s_ready(fpt_ready),
       .s_data ({fpt_timing, pil_epoch, pil_slot, pil_sym}),
       .m_valid(fpt_wait),
@@ -534,7 +548,7 @@ module fi_loops_fuse (
   wire [        2:0] miss_drop;
 
   assign full_drop = {
-    fpt_valid && !fpt_ready, pil_cfo_valid && !pil_ready, est_valid && !est_ready
+    fpt_valid && !fpt_ready, pil_cfo_valid && !pil_ready, est_valid && !est_late && !est_ready
   };
   assign miss_drop = {3{s3_valid_reg && !s3_hit_reg}} & {
     s3_kind_reg == KIND_FPT, s3_kind_reg == KIND_PIL, s3_kind_reg == KIND_EST
@@ -558,10 +572,21 @@ module fi_loops_fuse (
     end
   end
 
-  assign drops = {drop_reg[2], drop_reg[1], drop_reg[0]};
+  // late estimates discarded at the port
+  reg [COUNT_W-1:0] late_count_reg;
 
-  // Inputs held per epoch, from the cycle after their arrival through the cycle in which their
-  // errors are applied. The input being served keeps its epoch in s1_epoch_reg, because the
+  always @(posedge aclk) begin
+    if (!aresetn || flush || count_clear) begin
+      late_count_reg <= {COUNT_W{1'b0}};
+    end else if (est_late && late_count_reg != {COUNT_W{1'b1}}) begin
+      late_count_reg <= late_count_reg + 1'b1;
+    end
+  end
+
+  assign drops = {late_count_reg, drop_reg[2], drop_reg[1], drop_reg[0]};
+
+  // Inputs held per epoch, from the cycle after they enter their queue through the cycle in which
+  // their errors are applied. The input being served keeps its epoch in s1_epoch_reg, because the
   // sequencer takes the next one only after the errors of the last.
   localparam NEPOCH = `FI_NEPOCH;
   localparam HELD_W = 3;
@@ -578,9 +603,9 @@ module fi_loops_fuse (
   always @(*) begin
     for (e = 0; e < NEPOCH; e = e + 1) begin
       held_count_next[e] = held_count_reg[e] +
-          {{(HELD_W - 1) {1'b0}}, est_valid && est_ready && (est_epoch == e[EPOCH_W-1:0])} +
-          {{(HELD_W - 1) {1'b0}}, pil_cfo_valid && pil_ready && (pil_epoch == e[EPOCH_W-1:0])} +
-          {{(HELD_W - 1) {1'b0}}, fpt_valid && fpt_ready && (pil_epoch == e[EPOCH_W-1:0])} -
+          {{(HELD_W - 1) {1'b0}}, est_enter && (est_epoch == e[EPOCH_W-1:0])} +
+          {{(HELD_W - 1) {1'b0}}, pil_enter && (pil_epoch == e[EPOCH_W-1:0])} +
+          {{(HELD_W - 1) {1'b0}}, fpt_enter && (pil_epoch == e[EPOCH_W-1:0])} -
           {{(HELD_W - 1) {1'b0}}, out_valid_reg && (s1_epoch_reg == e[EPOCH_W-1:0])};
     end
   end

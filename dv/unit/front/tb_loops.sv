@@ -356,7 +356,10 @@ module tb_loops;
   bit  burst_on = 0;
   always @(posedge aclk) begin
     est_valid <= burst_on;
-    if (burst_on) est <= '0;
+    if (burst_on) begin
+      est <= '0;
+      est[`FI_EST_METRIC_LSB+:16] <= 16'h0100;
+    end
     if (est_on && est_next < ev_starts.size() &&
         (sv_index - (ev_starts[est_next] + ev_lens[est_next] + 12)) < 32'h8000_0000) begin
       real residual;
