@@ -319,6 +319,7 @@ def ofdm_stream(rng, scs, log2n, first_sym, nsym, snr_db, cfo, delay, level_dbfs
 MASK32 = 0xFFFFFFFF
 LAST_SYM = 13
 DROP_MAX = 255
+METRIC_REAL = 0xF000
 EPOCH_MASK = 3
 SUM_BITS = 44
 RECIP_SHIFT = 23
@@ -419,6 +420,7 @@ class Loops:
         self.acq_done = False
         self.clear_table()
         self.drops = [0, 0, 0]
+        self.late = 0
         self.renum_pend = False
         self.renum_slot = 0
         self.place_at = (0, 0, 0)
@@ -519,6 +521,7 @@ class Loops:
         self.clear_table()
         self.epoch = (self.epoch + 1) & EPOCH_MASK
         self.drops = [0, 0, 0]
+        self.late = 0
         self.renum_pend = False
         self.base_fresh = False
         self.conv = False
@@ -680,7 +683,7 @@ class Loops:
                 self.slips | (self.inserts << 16),
                 self.freq_int & MASK32,
                 self.time_int & MASK32,
-                self.drops[0] | (self.drops[1] << 8) | (self.drops[2] << 16),
+                self.drops[0] | (self.drops[1] << 8) | (self.drops[2] << 16) | (self.late << 24),
             ]
             self.fn_switch = True
             if self.base_pend:
@@ -697,8 +700,12 @@ class Loops:
             self.rep.offer(record, loop=True)
         return out
 
-    # loop inputs, each against the state in force for its symbol
-    def estimate(self, sym, slot, time, cfo, gate, epoch):
+    # loop inputs, each against the state in force for its symbol; a late estimate (metric and
+    # gate 0) is counted at the port and never looked up
+    def estimate(self, sym, slot, time, cfo, gate, epoch, metric=METRIC_REAL):
+        if metric == 0 and not gate:
+            self.late = min(DROP_MAX, self.late + 1)
+            return
         afc = self.cfg.loop_en & 1
         tim = (self.cfg.loop_en >> 1) & 1
         found = self.lookup(0, sym, slot, epoch)
@@ -721,6 +728,10 @@ class Loops:
             error = s32((time << 16) - s32(self.time - s32(slip_then << 16)))
             self.time = s32(self.time + loop_term(error, self.cfg.tim_gain & 31))
             self.time_int = s32(self.time_int + loop_term(error, (self.cfg.tim_gain >> 8) & 31))
+
+    # an input that finds two of its kind queued is discarded at the port
+    def full_drop(self, kind):
+        self.drops[kind] = min(DROP_MAX, self.drops[kind] + 1)
 
     def pilot_cfo(self, value, sym, slot, first, epoch):
         found = self.lookup(1, sym, slot, epoch, first)

@@ -10,6 +10,7 @@ import random
 import front_model as model
 
 BASE = 0xFFFFF000
+BUSY_CYCLES = 3
 
 
 class Case:
@@ -30,6 +31,8 @@ class Case:
 
     # commands, applied to the model at once
     def act(self, kind, *args):
+        if kind == "est" and len(args) == 6:
+            args = args + (model.METRIC_REAL,)
         self.script.append((len(self.events), kind, args))
         loops = self.loops
         if kind == "cfg":
@@ -72,6 +75,25 @@ class Case:
         else:
             raise ValueError(kind)
 
+    def burst(self, items):
+        """Estimates one a cycle from a few cycles after the trigger of the next event, while
+        the sequencer computes it. The script keeps them before that event and the model takes
+        them after it. The estimate queue is empty at the start, so the first two estimates
+        that are not late enter it, and any later one finds it full."""
+        anchor = len(self.events)
+        self.script.append((anchor, "busy", (BUSY_CYCLES,)))
+        for args in items:
+            self.script.append((anchor, "estq", args))
+        self.run(1)
+        queued = 0
+        for args in items:
+            late = args[6] == 0 and not args[4]
+            if late or queued < 2:
+                self.loops.estimate(*args)
+                queued += 0 if late else 1
+            else:
+                self.loops.full_drop(0)
+
     def run(self, count):
         for _ in range(count):
             assert self.loops.running
@@ -83,7 +105,7 @@ class Case:
         return self.events[-1][0]["start"]
 
     # synthetic loop inputs from a true frequency and timing
-    def estimate_for(self, k, gate=1, noise=0.0):
+    def estimate_args(self, k, gate=1, noise=0.0):
         out, record = self.events[k]
         slip, fn, _, _ = record
         residual = self.true_cfo - model.wrap(fn & model.MASK32, 32) / 2.0**24 + self.rng.gauss(0, noise)
@@ -91,7 +113,14 @@ class Case:
         cfo = max(-32768, min(32767, int(round(residual * 65536))))
         time = int(round(self.true_time)) - model.wrap(slip, 16)
         time = max(-128, min(127, time))
-        self.act("est", out["sym"], out["slot"], time & 0xFF, cfo & 0xFFFF, gate, out["epoch"])
+        return (out["sym"], out["slot"], time & 0xFF, cfo & 0xFFFF, gate, out["epoch"], model.METRIC_REAL)
+
+    def estimate_for(self, k, gate=1, noise=0.0):
+        self.act("est", *self.estimate_args(k, gate, noise))
+
+    def late_args(self, k):
+        out = self.events[k][0]
+        return (out["sym"], out["slot"], 0, 0, 0, out["epoch"], 0)
 
     def span(self, k, distance):
         """Events of the symbols before event k in its slot and placement, at most
@@ -485,6 +514,50 @@ def replace_late(seed):
     return case
 
 
+def late_queue(seed):
+    """Late estimates and a third real estimate while the estimate queue is full: the first
+    two real estimates enter it while an event is computed, the late ones are discarded
+    whatever the room and counted in word 7 bits 31:24, the third real one is discarded and
+    counted in bits 7:0, and nothing stalls."""
+    case = Case("late_queue", model.LoopsConfig(), seed)
+    case.act("cfg", 1, 8, 20, 4, gains(2, 6), gains(2, 7), 3, 0x0011_2233)
+    case.act("nco", 0x0020_0000)
+    case.true_cfo = -0.08
+    case.true_time = 1.6
+    case.act("place", BASE + 300, 9, 3)
+    case.run(5)
+    for k in range(3):
+        case.estimate_for(k)
+
+    # a late estimate while the queue is empty, two real ones, two late ones, then a real one
+    case.burst([
+        case.late_args(1),
+        case.estimate_args(2, noise=0.002),
+        case.estimate_args(3, noise=0.002),
+        case.late_args(3),
+        case.late_args(2),
+        case.estimate_args(4, noise=0.002),
+    ])
+    assert case.loops.late == 3 and case.loops.drops == [1, 0, 0], (case.loops.late, case.loops.drops)
+    for _ in range(6):
+        case.run(1)
+        case.estimate_for(len(case.events) - 3, noise=0.002)
+    case.act("check")
+    while case.events[-1][0]["sym"] != 13:
+        case.run(1)
+
+    # the counts run on through the placement, so the next record holds both bursts
+    case.run(2)
+    case.burst([case.estimate_args(len(case.events) - 3), case.late_args(len(case.events) - 2)])
+    case.run(3)
+    case.act("check")
+    while case.events[-1][0]["sym"] != 13:
+        case.run(1)
+    case.run(1)
+    case.act("stop")
+    return case
+
+
 CASES = {
     "numerology": numerology,
     "replace": replace,
@@ -494,6 +567,7 @@ CASES = {
     "step_trs_30k": lambda seed: step_trs(seed, 1),
     "step_trs_15k": lambda seed: step_trs(seed, 0),
     "replace_late": replace_late,
+    "late_queue": late_queue,
 }
 
 

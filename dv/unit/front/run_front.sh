@@ -34,8 +34,10 @@ built() {
 rm -f "$build"/build_*.rc
 (build_tb cpml -f rtl/cpml/cpml.f dv/sva/fi_cpml_sva.sv; echo $? >"$build/build_cpml.rc") &
 (build_tb ingress -f rtl/ingress/ingress.f dv/sva/fi_ingress_sva.sv; echo $? >"$build/build_ingress.rc") &
-(build_tb loops -f rtl/loops/loops.f dv/sva/fi_loops_sva.sv dv/sva/fi_loops_fuse_sva.sv; echo $? >"$build/build_loops.rc") &
-(build_tb loops_case -f rtl/loops/loops.f dv/sva/fi_loops_sva.sv dv/sva/fi_loops_fuse_sva.sv; echo $? >"$build/build_loops_case.rc") &
+(build_tb loops -f rtl/loops/loops.f dv/sva/fi_loops_sva.sv dv/sva/fi_loops_fuse_sva.sv dv/sva/fi_fifo_sva.sv
+echo $? >"$build/build_loops.rc") &
+(build_tb loops_case -f rtl/loops/loops.f dv/sva/fi_loops_sva.sv dv/sva/fi_loops_fuse_sva.sv dv/sva/fi_fifo_sva.sv
+echo $? >"$build/build_loops_case.rc") &
 wait
 (build_tb front_flush -f rtl/ingress/ingress.f -f rtl/cpml/cpml.f -f rtl/loops/loops.f \
   dv/sva/fi_ingress_sva.sv dv/sva/fi_cpml_sva.sv dv/sva/fi_loops_sva.sv dv/sva/fi_loops_fuse_sva.sv

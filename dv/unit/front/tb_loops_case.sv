@@ -377,6 +377,11 @@ module tb_loops_case;
     end
   end
 
+  // a burst sends its estimates one a cycle from a few cycles after the trigger of an event
+  function automatic bit burst(command c);
+    return c.kind == "busy" || c.kind == "estq";
+  endfunction
+
   task automatic wait_trigger();
     do @(posedge aclk); while (!(sv_valid && (sv_index - ann_start) < 32'h8000_0000));
   endtask
@@ -419,16 +424,20 @@ module tb_loops_case;
         renum_valid <= 1'b1;
         renum_slot  <= c.arg[0][15:0];
       end
-      "est": begin
+      "est", "estq": begin
         est_valid <= 1'b1;
         est <= '0;
         est[`FI_EST_SYM_LSB+:4] <= c.arg[0][3:0];
         est[`FI_EST_SLOT_LSB+:16] <= c.arg[1][15:0];
         est[`FI_EST_TIME_LSB+:8] <= c.arg[2][7:0];
         est[`FI_EST_CFO_LSB+:16] <= c.arg[3][15:0];
-        est[`FI_EST_METRIC_LSB+:16] <= 16'hf000;
+        est[`FI_EST_METRIC_LSB+:16] <= c.arg[6][15:0];
         est[`FI_EST_GATE_LSB] <= c.arg[4][0];
         est[`FI_EST_EPOCH_LSB+:2] <= c.arg[5][1:0];
+      end
+      "busy": begin
+        wait_trigger();
+        repeat (c.arg[0]) @(posedge aclk);
       end
       "pil": begin
         pil_cfo_valid <= 1'b1;
@@ -462,12 +471,12 @@ module tb_loops_case;
     place_valid <= 1'b0;
     tl_stop <= 1'b0;
     renum_valid <= 1'b0;
-    est_valid <= 1'b0;
+    if (!burst(c)) est_valid <= 1'b0;
     pil_cfo_valid <= 1'b0;
     fpt_valid <= 1'b0;
     acq_valid <= 1'b0;
     flush <= 1'b0;
-    repeat (ACTION_GAP) @(posedge aclk);
+    if (!burst(c)) repeat (ACTION_GAP) @(posedge aclk);
   endtask
 
   initial begin
@@ -478,11 +487,15 @@ module tb_loops_case;
     sv_index = base;
     @(posedge aclk);
     stream_on = 1;
+    // The estimates of a burst leave one a cycle, and the pulse ends with the first command
+    // after them. A clear and a set of est_valid in one time step would race.
     foreach (script[k]) begin
+      if (script[k].kind != "estq") est_valid <= 1'b0;
       while (board.events < script[k].anchor) @(posedge aclk);
-      repeat (SETTLE) @(posedge aclk);
+      if (script[k].kind != "estq") repeat (SETTLE) @(posedge aclk);
       execute(script[k]);
     end
+    est_valid <= 1'b0;
     for (int k = 0; k < 4000 && board.records.size() != 0; k++) @(posedge aclk);
     repeat (2000) @(posedge aclk);
     if (board.outputs.size() != 0) begin
