@@ -5,6 +5,10 @@ module fi_loops_sva (
     input logic         sv_valid,
     input logic [ 31:0] sv_index,
     input logic         place_valid,
+    input logic [ 31:0] place_index,
+    input logic [  3:0] place_sym,
+    input logic         cfg_scs,
+    input logic [  3:0] cfg_fft_log2,
     input logic         tl_stop,
     input logic         events_room,
     input logic         armed,
@@ -81,19 +85,63 @@ module fi_loops_sva (
   assert property (@(posedge aclk) disable iff (!aresetn) tl_valid |=> !tl_valid)
   else $error("fi_loops: events in consecutive cycles");
 
-  // an event leaves within 64 cycles of its placement or of its trigger vector, not counting
-  // the cycles in which fi_fft or fi_cpml has no room for it
+  // The first event of a placement is due from the cycle in which sv_index reaches its lead point
+  // p - (N + cp), with N and cp of the configuration active in that cycle, the comparison made in
+  // the cycle of the take as well. Until then no event leaves.
+  logic [31:0] lead_index;
+  logic [ 3:0] lead_sym;
+  logic        lead_open;
+  logic        lead_wait;
+  logic [ 3:0] lead_class;
+  logic [31:0] lead_point;
+  logic        lead_hit;
+
+  assign lead_class = cfg_scs ? ((lead_sym == 4'd0) ? 4'd11 : 4'd9) :
+      ((lead_sym == 4'd0 || lead_sym == 4'd7) ? 4'd10 : 4'd9);
+  assign lead_point = lead_index - ((32'd128 + 32'(lead_class)) << (cfg_fft_log2 - 4'd7));
+  assign lead_hit = !(sv_index - lead_point >= 32'h8000_0000);
+
+  always_ff @(posedge aclk) begin
+    if (place_valid) begin
+      lead_index <= place_index;
+      lead_sym   <= place_sym;
+    end
+    if (!aresetn || flush) begin
+      lead_open <= 1'b0;
+      lead_wait <= 1'b0;
+    end else begin
+      if (placed) begin
+        lead_open <= 1'b0;
+        lead_wait <= !lead_hit;
+      end else if (lead_wait && !lead_open && lead_hit) begin
+        lead_wait <= 1'b0;
+      end
+      if (place_valid) lead_open <= 1'b1;
+      if (tl_stop) lead_wait <= 1'b0;
+    end
+  end
+
+  a_lead_wait :
+  assert property (@(posedge aclk) disable iff (!aresetn || flush) lead_wait |-> !tl_valid)
+  else $error("fi_loops: event before the lead point of its placement");
+
+  // an event leaves within 64 cycles of the cycle in which it becomes due, not counting the
+  // cycles in which fi_fft or fi_cpml has no room for it
   logic       event_owed;
   logic [7:0] event_age;
   logic       trigger;
+  logic       lead_due;
 
-  assign trigger = armed && sv_valid && !(sv_index - ann_start >= 32'h8000_0000);
+  assign trigger  = armed && sv_valid && !(sv_index - ann_start >= 32'h8000_0000);
+  assign lead_due = placed ? lead_hit : lead_wait && !lead_open && lead_hit;
 
   always_ff @(posedge aclk) begin
     if (!aresetn || flush) begin
       event_owed <= 1'b0;
       event_age  <= '0;
-    end else if (place_valid || (trigger && !tl_stop)) begin
+    end else if (place_valid) begin
+      event_owed <= 1'b0;
+    end else if ((lead_due || trigger) && !tl_stop) begin
       event_owed <= 1'b1;
       event_age  <= '0;
     end else if (tl_stop || tl_valid) begin
@@ -105,7 +153,32 @@ module fi_loops_sva (
 
   a_event_latency :
   assert property (@(posedge aclk) disable iff (!aresetn || flush) event_owed |-> event_age < LATENCY)
-  else $error("fi_loops: event later than %0d cycles after its trigger", LATENCY);
+  else $error("fi_loops: event later than %0d cycles after it became due", LATENCY);
+
+  // Every event starts at most one longest symbol, Lx = N + cpx, after sv_index in the cycle it
+  // leaves. After a change of FFT size the symbol before it can be the longer one.
+  logic        [31:0] symbol_max;
+  logic        [31:0] symbol_max_last;
+  logic               symbol_known;
+  logic signed [31:0] ahead;
+  logic signed [31:0] ahead_bound;
+
+  assign symbol_max = (32'd128 + (tl_event[46] ? 32'd11 : 32'd10)) << (tl_event[45:42] - 4'd7);
+  assign ahead = tl_event[31:0] - sv_index;
+  assign ahead_bound = (symbol_known && symbol_max_last > symbol_max) ? symbol_max_last : symbol_max;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      symbol_known <= 1'b0;
+    end else if (tl_valid) begin
+      symbol_known    <= 1'b1;
+      symbol_max_last <= symbol_max;
+    end
+  end
+
+  a_event_ahead :
+  assert property (@(posedge aclk) disable iff (!aresetn) tl_valid |-> ahead <= ahead_bound)
+  else $error("fi_loops: event at %0d more than Lx after sv_index %0d", tl_event[31:0], sv_index);
 
   // the multiplier is read only in a wait entered from the cycle that started it, so its
   // state before the first start after reset never reaches the loops
@@ -148,6 +221,10 @@ bind fi_loops fi_loops_sva u_fi_loops_sva (
     .sv_valid     (sv_valid),
     .sv_index     (sv_index),
     .place_valid  (place_valid),
+    .place_index  (place_index),
+    .place_sym    (place_sym),
+    .cfg_scs      (cfg_scs),
+    .cfg_fft_log2 (cfg_fft_log2),
     .tl_stop      (tl_stop),
     .events_room  (events_room),
     .armed        (armed_reg),

@@ -92,6 +92,7 @@ module fi_loops (
   reg                         first_reg;
   reg                         armed_reg;
   reg                         due_reg;
+  reg                         lead_reg;
   reg         [    IDX_W-1:0] ann_start_reg;
   reg         [    IDX_W-1:0] ann_len_reg;
   reg         [    SYM_W-1:0] ann_sym_reg;
@@ -244,6 +245,16 @@ module fi_loops (
   assign freq_en = cfg_loop_en[0];
   assign time_en = cfg_loop_en[1];
 
+  // lead point of the first event, p - (N + cp) with cp of the placed symbol
+  wire [      3:0] first_class;
+  wire [IDX_W-1:0] lead_len;
+  wire [IDX_W-1:0] lead_diff;
+  wire             lead_reached;
+
+  assign first_class = cp_class(cfg_scs, place_sym_reg);
+  assign lead_len = {{(IDX_W - 8) {1'b0}}, 4'b1000, first_class} << (cfg_fft_log2 - 4'd7);
+  assign lead_diff = sv_index + lead_len - place_index_reg;
+  assign lead_reached = !lead_diff[IDX_W-1];
 
   // the log2 N - 8 conversion shift
   /* verilator lint_off UNUSEDSIGNAL */  // log2 N is 8 to 12
@@ -396,6 +407,7 @@ module fi_loops (
       first_reg          <= 1'b0;
       armed_reg          <= 1'b0;
       due_reg            <= 1'b0;
+      lead_reg           <= 1'b0;
       renum_pend_reg     <= 1'b0;
       place_pend_reg     <= 1'b0;
       freq_reg           <= {W{1'b0}};
@@ -439,6 +451,10 @@ module fi_loops (
         due_reg   <= 1'b1;
         armed_reg <= 1'b0;
       end
+      if (lead_reg && lead_reached) begin
+        due_reg  <= 1'b1;
+        lead_reg <= 1'b0;
+      end
 
       reissue_reg <= 1'b0;
 
@@ -466,7 +482,8 @@ module fi_loops (
             running_reg    <= 1'b1;
             epoch_reg      <= epoch_reg + 1'b1;
             first_reg      <= 1'b1;
-            due_reg        <= 1'b1;
+            due_reg        <= lead_reached;
+            lead_reg       <= !lead_reached;
             armed_reg      <= 1'b0;
             time_reg       <= {W{1'b0}};
             time_int_reg   <= {W{1'b0}};
@@ -690,6 +707,7 @@ module fi_loops (
         running_reg <= 1'b0;
         due_reg     <= 1'b0;
         armed_reg   <= 1'b0;
+        lead_reg    <= 1'b0;
       end
     end
   end

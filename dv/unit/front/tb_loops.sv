@@ -647,7 +647,7 @@ module tb_loops;
     events_room <= 1'b0;
     @(posedge aclk);
     seen = ev_syms.size();
-    place(sv_index + 500, 6, 9);
+    place(sv_index + 200, 6, 9);
     repeat (300) @(posedge aclk);
     if (ev_syms.size() != seen) fail("event of the new placement without room");
     events_room <= 1'b1;
