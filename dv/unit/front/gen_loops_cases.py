@@ -72,7 +72,7 @@ class Case:
             self.checks.append((loops.afc_word(), loops.tim_err()))
         elif kind == "flush":
             self.outputs.append(("N", loops.flush()))
-        else:
+        elif kind not in ("idle", "running"):
             raise ValueError(kind)
 
     def burst(self, items):
@@ -514,6 +514,59 @@ def replace_late(seed):
     return case
 
 
+def lead(seed):
+    """Placements that wait for their lead points, p - (N + cp): one far ahead replaced by
+    a nearer one, which is replaced in turn while it waits, with inputs of the old placement
+    served during the wait; then a stop while a placement waits, a firmware word taken at
+    once because the timeline stopped, and a placement of symbol 0 at 15 kHz."""
+    case = Case("lead", model.LoopsConfig(), seed)
+    case.act("cfg", 1, 8, 20, 4, gains(2, 6), gains(2, 7), 3, 0x0135_7924)
+    case.act("nco", 0x0040_0000)
+    case.true_cfo = 0.12
+    case.true_time = 0.8
+    case.act("place", BASE + 300, 0, 1)
+    case.run(6)
+    for k in range(3):
+        case.estimate_for(k)
+
+    # half the index range ahead, then 4,000 samples, then 900 samples after the last start
+    start = case.last_start()
+    case.act("place", (start + 0x7000_0000) & model.MASK32, 4, 9)
+    case.act("running", 1)
+    case.act("idle", 300)
+    case.act("place", (start + 4000) & model.MASK32, 4, 9)
+    case.act("idle", 300)
+    case.act("place", (start + 900) & model.MASK32, 2, 10)
+    case.estimate_for(4)
+    case.act("est", *case.late_args(5))
+    case.run(2)
+    for n in range(24):
+        case.run(1)
+        case.estimate_for(len(case.events) - 3, noise=0.002)
+        if n % 5 == 1:
+            case.first_path(noise=0.01, lag=2)
+            case.act("check")
+    assert case.loops.late == 1 and case.loops.drops[0] == 1, (case.loops.late, case.loops.drops)
+    while case.events[-1][0]["sym"] != 13:
+        case.run(1)
+
+    # stopped while it waits: the timeline stops and nothing of it is announced after its lead point
+    case.act("place", (case.last_start() + 2000) & model.MASK32, 7, 40)
+    case.act("running", 1)
+    case.act("idle", 200)
+    case.act("stop")
+    case.act("running", 0)
+    case.act("idle", 4000)
+    case.act("nco", 0x0041_0000)
+
+    # 15 kHz, N = 512, symbol 0 with its longer cyclic prefix
+    case.act("cfg", 0, 9, 40, 6, gains(2, 6), gains(2, 7), 3, 0x0246_8ACE)
+    case.act("place", (case.last_start() + 6000) & model.MASK32, 0, 60)
+    case.run(16)
+    case.act("stop")
+    return case
+
+
 def late_queue(seed):
     """Late estimates and a third real estimate while the estimate queue is full: the first
     two real estimates enter it while an event is computed, the late ones are discarded
@@ -567,6 +620,7 @@ CASES = {
     "step_trs_30k": lambda seed: step_trs(seed, 1),
     "step_trs_15k": lambda seed: step_trs(seed, 0),
     "replace_late": replace_late,
+    "lead": lead,
     "late_queue": late_queue,
 }
 

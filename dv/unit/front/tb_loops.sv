@@ -300,13 +300,18 @@ module tb_loops;
     if (aresetn && tl_boundary) boundaries <= boundaries + 1;
   end
 
-  // sample index stream, one vector every two or three cycles
+  // sample index stream, one vector every two or three cycles, or single vectors
   bit stream_on = 0;
+  int step_vectors = 0;
   always @(posedge aclk) begin
     sv_valid <= 1'b0;
     if (stream_on && !sv_valid && ($urandom % 3 != 0)) begin
       sv_valid <= 1'b1;
       sv_index <= sv_index + 1;
+    end else if (step_vectors > 0 && !sv_valid) begin
+      sv_valid <= 1'b1;
+      sv_index <= sv_index + 1;
+      step_vectors <= step_vectors - 1;
     end
   end
 
@@ -660,6 +665,90 @@ module tb_loops;
     tl_stop <= 1'b0;
   endtask
 
+  // The first event of a placement is due once sv_index reaches p - (N + cp), cp that of the
+  // placed symbol, compared in every cycle and not only with a vector. The stream is stopped at
+  // one sample short of the lead point, then a single vector reaches it.
+  localparam LEAD_CYCLES = 64 + 2;
+
+  task automatic lead_test(bit scs, int unsigned log2n, int unsigned symbol, int unsigned index);
+    int unsigned length;
+    int seen;
+    int waited;
+    reset_all();
+    cfg_scs = scs;
+    cfg_fft_log2 = log2n[3:0];
+    model.scs = scs;
+    model.log2n = log2n;
+    length = (1 << log2n) + model.cp_of(symbol);
+    sv_index = index;
+    stream_on = 1;
+    repeat (20) @(posedge aclk);
+    stream_on = 0;
+    repeat (2) @(posedge aclk);
+
+    seen = events_seen;
+    place(sv_index + length + 1, symbol, 5);
+    repeat (300) @(posedge aclk);
+    if (events_seen != seen) fail("first event one sample before its lead point");
+    if (!tl_running) fail("timeline not running while its first event waits");
+    step_vectors = 1;
+    waited = 0;
+    while (events_seen == seen && waited < 200) begin
+      @(posedge aclk);
+      waited++;
+    end
+    if (events_seen == seen || waited > LEAD_CYCLES) begin
+      $display("ERROR: first event %0d cycles after the vector of its lead point", waited);
+      errors++;
+    end else if (ev_starts[$] != sv_index + length || ev_syms[$] != symbol || ev_slots[$] != 5 ||
+                 ev_epochs[$] != 1) begin
+      fail("first event at its lead point is not that of the placement");
+    end
+
+    // a lead point reached by the index already held is due without a vector
+    tl_stop <= 1'b1;
+    @(posedge aclk);
+    tl_stop <= 1'b0;
+    seen = events_seen;
+    place(sv_index + length, symbol, 6);
+    waited = 0;
+    while (events_seen == seen && waited < 200) begin
+      @(posedge aclk);
+      waited++;
+    end
+    if (events_seen == seen || waited > LEAD_CYCLES) begin
+      $display("ERROR: first event %0d cycles after a placement at its lead point", waited);
+      errors++;
+    end else if (ev_starts[$] != sv_index + length || ev_slots[$] != 6) begin
+      fail("first event of a reached lead point is not that of the placement");
+    end
+
+    // stopped while it waits, then replaced while it waits: neither is ever announced
+    place(sv_index + 3 * length, symbol, 7);
+    repeat (20) @(posedge aclk);
+    tl_stop <= 1'b1;
+    @(posedge aclk);
+    tl_stop <= 1'b0;
+    @(posedge aclk);
+    if (tl_running) fail("timeline running after a stop during the wait for the lead point");
+    seen = ev_slots.size();
+    step_vectors = 3 * length;
+    wait (step_vectors == 0);
+    repeat (100) @(posedge aclk);
+    if (ev_slots.size() != seen) fail("event of a placement stopped before its lead point");
+    place(sv_index + 32'h4000_0000, symbol, 8);
+    repeat (100) @(posedge aclk);
+    place(sv_index + 2 * length, symbol, 9);
+    step_vectors = 2 * length;
+    wait (step_vectors == 0);
+    repeat (100) @(posedge aclk);
+    if (ev_slots.size() != seen + 2 || ev_slots[seen] != 9 || ev_epochs[seen] != 1)
+      fail("a placement replaced during its wait was announced, or the next one was not");
+    tl_stop <= 1'b1;
+    @(posedge aclk);
+    tl_stop <= 1'b0;
+  endtask
+
   // A first-path timing of epoch 2 waits behind a stream of estimates for far longer than
   // 256 cycles. Its epoch must be reported from the cycle after its arrival until it is served.
   task automatic held_input_test();
@@ -714,6 +803,9 @@ module tb_loops;
     pilot_timing_test(2.6);
     pilot_timing_test(-1.4);
     room_test();
+    lead_test(1, 8, 0, 32'hffff_ff00);
+    lead_test(0, 9, 7, 32'h7fff_fe00);
+    lead_test(1, 12, 5, 32'h0001_0000);
     held_input_test();
 
     // flush and reset in mid-slot

@@ -439,6 +439,12 @@ module tb_loops_case;
         wait_trigger();
         repeat (c.arg[0]) @(posedge aclk);
       end
+      "idle":  repeat (c.arg[0]) @(posedge aclk);
+      "running": begin
+        if (tl_running != c.arg[0][0]) begin
+          board.fail($sformatf("tl_running %0d, want %0d", tl_running, c.arg[0][0]));
+        end
+      end
       "pil": begin
         pil_cfo_valid <= 1'b1;
         pil_cfo <= c.arg[0][15:0];
