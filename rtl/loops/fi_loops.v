@@ -245,7 +245,7 @@ module fi_loops (
   assign freq_en = cfg_loop_en[0];
   assign time_en = cfg_loop_en[1];
 
-  // lead point of the first event, p - (N + cp) with cp of the placed symbol
+  // lead point of the first event, p - (128 + c) N / 128 with c of the placed symbol
   wire [      3:0] first_class;
   wire [IDX_W-1:0] lead_len;
   wire [IDX_W-1:0] lead_diff;
