@@ -105,7 +105,7 @@ Layout
 
 A line of the list gives the block name, the unit whose file list is read, the top module and any top-level parameters (``NAME=VALUE``), defines (``-DNAME``) or flow settings of that block alone (``@NAME=VALUE``). The parameters reach the flow through VERILOG_TOP_PARAMS. The block name becomes DESIGN_NICKNAME, so every block has its own work folder build/pnr/<block>/. A whole unit is listed with its own name as block and top module and runs with exactly the settings below.
 
-Three blocks carry flow settings of their own, and none of them touches the constraint file. fi_fft_bank is placed at 15% utilization, because its eight macros with their halos do not tile in the floorplan of 40%. fi_ctrl_commit is placed at 25%, because its 2,400 port pins need a die perimeter of 230 um. fi_fft_bank, fi_tinterp_bank and fi_eq_qnorm source syn/pnr_hold.tcl before clock-tree synthesis and global routing. Their ports reach macro pins (fi_fft_bank) or flops (fi_tinterp_bank and fi_eq_qnorm) with no logic between, so every input bit needs its own hold padding once the clock tree adds its insertion delay, and the flow's repair stops at a buffer count of 20% of the instances, far short of that in a block made mostly of macros or of one register row. The script lets the repair add up to as many buffers as there are instances.
+Five blocks carry flow settings of their own, and none of them touches the constraint file. fi_fft_bank is placed at 15% utilization, because its eight macros with their halos do not tile in the floorplan of 40%. fi_ctrl_commit is placed at 25%, because its 2,400 port pins need a die perimeter of 230 um. fi_loops is placed at 30%, because global routing congested at 40%. fi_fft_bank, fi_tinterp_bank and fi_eq_qnorm source syn/pnr_hold.tcl before clock-tree synthesis and global routing. Their ports reach macro pins (fi_fft_bank) or flops (fi_tinterp_bank and fi_eq_qnorm) with no logic between, so every input bit needs its own hold padding once the clock tree adds its insertion delay, and the flow's repair stops at a buffer count of 20% of the instances, far short of that in a block made mostly of macros or of one register row. The script lets the repair add up to as many buffers as there are instances. fi_tinterp_bank also places its pins with syn/pnr_bank_io.tcl (``@IO_CONSTRAINTS``), the inputs on the bottom edge and the read data on the left, as they would face the logic of fi_tinterp. Spread around the die, the pins pull the input flops apart and the clock tree that reaches them spans the die (see Results, Layout).
 
 .. list-table::
    :header-rows: 1
@@ -344,17 +344,17 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 29
      - +837.3
    * - fi_cpml
-     - 91,628
-     - 17,454
-     - 8,313
+     - 90,778
+     - 17,384
+     - 8,315
      - 40
-     - +1,181.4
+     - +1,263.3
    * - fi_loops
-     - 38,255
-     - 5,207
-     - 5,488
+     - 38,804
+     - 5,273
+     - 5,521
      - 0
-     - +1,111.3
+     - +1,116.8
    * - fi_fft
      - 401,285
      - 421,267
@@ -392,11 +392,11 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 396
      - +1,052.5
    * - fi_ctrl
-     - 125,016
-     - 16,583
-     - 12,699
+     - 123,889
+     - 16,475
+     - 12,702
      - 12
-     - +368.4
+     - +349.1
    * - fi_eq
      - 1,500,030
      - 223,658
@@ -404,7 +404,50 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - 217
      - +654.8
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (368.4 ps, from the input page_start_slot to the commit amount register of u_jobs, within the input delay of the constraint file). Every line but that of fi_cpml is from the current RTL, each unit synthesized alone with ``make synth UNIT=<unit>`` (fi_eq with ``SYNTH_JOBS=2``, the others with ``SYNTH_JOBS=1``) on a machine shared with two layout runs. The runs took 16 min (fi_fft), 19 min (fi_tinterp), 2 min (fi_loops), 5 min (fi_cpml), 1 min (fi_pilot), 3 min (fi_ingress), 11 min (fi_ctrl), 5 min (fi_ssb), 6 min (fi_search), 20 min (fi_finterp), 24 min (fi_ls) and 44 min (fi_eq with its ten parts). fi_cpml was synthesized before its event queue became an fi_fifo and its ticket room moved into fi_cpml_final, with the same behaviour, and not again since. fi_tinterp was synthesized again after its store banks got the registers of their macro pins, in 13 min with ``SYNTH_JOBS=1`` beside one layout run and top-level tests. It had 410,374 cells, 496,585 um2, 16,311 flops and +994.0 ps before. Its worst path is now c2_recip_reg to ti_rsp_cov in the covariance mean. The write-data registers of the six row banks take the same row every cycle and are merged by Yosys into one, as are those of the six covariance banks, so the unit gains 937 flops and not the 4,884 of twelve separate banks. fi_fft had 408,351 cells, 421,717 um2 and 31,845 flops with its two-entry event queue, before the placement hold. fi_loops had 37,868 cells, 5,175 um2 and 5,485 flops before its FFT-size shift register was reset. fi_search had 501,338 cells before its redesign, and fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (349.1 ps, from the input page_drop_slot[2] to the commit amount register of u_jobs, within the input delay of the constraint file). Every line is from the current RTL, each unit synthesized alone with ``make synth UNIT=<unit>``. fi_ingress, fi_search, fi_fft, fi_ssb, fi_pilot, fi_ls, fi_finterp and fi_eq were synthesized on a machine shared with two layout runs (fi_eq with ``SYNTH_JOBS=2``, the others with ``SYNTH_JOBS=1``), and their files have not changed since. Those runs took 3 min (fi_ingress), 6 min (fi_search), 16 min (fi_fft), 5 min (fi_ssb), 1 min (fi_pilot), 24 min (fi_ls), 20 min (fi_finterp) and 44 min (fi_eq with its ten parts).
+
+fi_cpml, fi_ctrl, fi_loops and fi_tinterp were synthesized again with ``SYNTH_JOBS=1`` after the changes below. Their earlier runs, from which the whole design was linked, gave these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 12 12 10 14
+
+   * - Unit
+     - Change since the earlier run
+     - Cells
+     - Area (um2)
+     - Flops
+     - Slack (ps)
+   * - fi_cpml
+     - event queue in an fi_fifo, ticket room from the FIFO depth of fi_cpml_final
+     - 91,628
+     - 17,454
+     - 8,313
+     - +1,181.4
+   * - fi_ctrl
+     - refusal of placements 16 N or more in the past (fi_ctrl_regs, fi_ctrl_shadow)
+     - 125,016
+     - 16,583
+     - 12,699
+     - +368.4
+   * - fi_loops
+     - lead rule for the first event of a placement, late estimates discarded at the input and counted
+     - 38,255
+     - 5,207
+     - 5,488
+     - +1,111.3
+   * - fi_tinterp
+     - every store bank behind fi_tinterp_bank, which registers the macro pins
+     - 410,374
+     - 496,585
+     - 16,311
+     - +994.0
+
+The fi_fifo of fi_cpml adds two flops, and the worst path of the unit is now the input path from sv_index[2] to w_late_reg. The worst path of fi_ctrl still starts at page_drop_slot and ends at the commit amount register of u_jobs. The refusal (ERR_STATUS bit 11) compares sv_index with the placement index, and in OpenSTA on the timed netlist of the same run the path from sv_index to the place_valid flop has +1,002 ps and that to the refusal flop +1,054 ps. fi_loops gains 33 flops: the lead flag, the 8-bit late count, and bits 31:24 of the record in its three 256-bit registers. Its worst path runs from cfg_carrier_step[4] to carrier_reg[30].
+
+fi_tinterp took 13 min, beside one layout run and top-level tests. Its netlist was synthesized from the RTL before a comment-only edit of fi_tinterp_bank.v. Its worst path is now c2_recip_reg to ti_rsp_cov in the covariance mean. The write-data registers of the six row banks take the same row every cycle and are merged by Yosys into one, as are those of the six covariance banks, so the unit gains 937 flops and not the 4,884 of twelve separate banks.
+
+fi_fft had 408,351 cells, 421,717 um2 and 31,845 flops with its two-entry event queue, before the placement hold. fi_loops had 37,868 cells, 5,175 um2 and 5,485 flops before its FFT-size shift register was reset. fi_search had 501,338 cells before its redesign, and fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
 
 fi_eq
 ~~~~~
@@ -489,7 +532,7 @@ The worst slack of fi_eq (+654.8 ps) is the input path of u_load from in_q[143] 
 Whole design
 ~~~~~~~~~~~~
 
-Measured with ``make synth UNIT=link`` from the unit runs above, before fi_tinterp's store banks got the registers of their macro pins. The fi_tinterp line above has 7,569 cells, 973 um2 and 937 flops more than the fi_tinterp of this link.
+Measured with ``make synth UNIT=link`` from the earlier runs of fi_cpml, fi_ctrl, fi_loops and fi_tinterp (Units, second table) and the runs of the other eight units in the Units table. The link was not repeated after the four changes, so these figures, and the paths between units below, are those of the RTL before them. They are not the sum of the current unit lines. The least slack inside a unit is now +349.1 ps, that of the current fi_ctrl run.
 
 .. list-table::
    :header-rows: 1
@@ -512,7 +555,7 @@ Measured with ``make synth UNIT=link`` from the unit runs above, before fi_tinte
    * - Violating endpoints
      - 0
 
-The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41 fakeram7_256x34, 13 fakeram7_64x25, 5 fakeram7_128x64, 4 fakeram7_64x256, 342 fakeregfile_32x46, 34 fakeregfile_128x64 and 6 fakeregfile_64x64. The worst path inside a unit is that of fi_ctrl, from page_start_slot[14] to u_jobs.commit_amount_reg[24]. The paths between units with the least slack run from the page_start_slot outputs of fi_fft into fi_ctrl. The link was run with ``make synth UNIT=link`` on the unit results of the table above.
+The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41 fakeram7_256x34, 13 fakeram7_64x25, 5 fakeram7_128x64, 4 fakeram7_64x256, 342 fakeregfile_32x46, 34 fakeregfile_128x64 and 6 fakeregfile_64x64. In this link the worst path inside a unit is that of the earlier fi_ctrl, from page_start_slot[14] to u_jobs.commit_amount_reg[24]. The paths between units with the least slack run from the page_start_slot outputs of fi_fft into fi_ctrl.
 
 .. list-table::
    :header-rows: 1
@@ -755,7 +798,7 @@ The table below names for each block the paths that leave it. The input or outpu
    * - fi_ctrl_commit
      - Every path, from input to output. The constraint file leaves 1,666.8 ps for its logic, while the path of the unit, from the input page_drop_slot to commit_amount_reg, has 2,222.4 ps less the setup time of the flop.
 
-Results of ``make pnr`` follow, two blocks at a time. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. Eleven blocks pass. fi_tinterp_bank has not been laid out since it became the bank with its registers. Its earlier form, a bare fi_ram_sp, failed hold in clock-tree synthesis after two attempts. fi_loops was not laid out on this revision.
+Results of ``make pnr`` follow, two blocks at a time. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. Eleven blocks pass on the current RTL. fi_loops passed on the RTL before its lead rule and the discard of late estimates, and fi_tinterp_bank fails hold in clock-tree synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -787,19 +830,19 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - 0
      - 1 h 16 min
      - 11.1 GB
-   * - fi_loops
+   * - fi_loops, previous RTL (c6607f1)
      - fi_loops
-     - not run on this revision (two earlier attempts, see below)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 44,477
+     - 5,911.0
+     - 34.0
+     - +425.4
+     - +44.6
+     - +1,327.4
+     - +18.8
+     - 0
+     - 0
+     - 1 h 10 min 39 s
+     - 13.8 GB
    * - fi_ingress_meas
      - fi_ingress
      - 23,180
@@ -828,17 +871,17 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - 2.1 GB
    * - fi_cpml_final
      - fi_cpml
-     - 6,999
-     - 896
-     - 45.7
-     - +1,546.2
-     - +35.3
-     - +1,939.5
-     - +15.7
+     - 7,157
+     - 916.5
+     - 45.9
+     - +1,540.9
+     - +30.1
+     - +1,616.1
+     - +13.6
      - 0
      - 0
-     - 17 min
-     - 2.8 GB
+     - 16 min 49 s
+     - 2.6 GB
    * - fi_fft_twmul
      - fi_fft
      - 8,373
@@ -906,7 +949,7 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - 3.2 GB
    * - fi_tinterp_bank
      - fi_tinterp
-     - not laid out as fi_tinterp_bank with its registers. The earlier bare fi_ram_sp failed in clock-tree synthesis (hold -275.6 ps, see below)
+     - fails in clock-tree synthesis, hold -197.6 ps at 538 endpoints after repair (see below)
      -
      -
      -
@@ -944,35 +987,66 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - 24 min
      - 2.4 GB
 
-Each block was run from the syn/ files of main at the time it started. fi_ingress_meas, fi_cpml_final, fi_fft_twmul, fi_ssb_sss, fi_ls_cordic, fi_eq_qnorm and fi_ctrl_commit were laid out on revision 2bc6ff9 with ``NUM_CORES=3``. fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan passed on earlier revisions with ``NUM_CORES=2`` (00a0838 for fi_pilot and fi_search_peak, fc42bc0 for fi_fft_bank, 751138a for fi_finterp_plan), and the files of their top modules and sub-modules have not changed since, so those results stand. No file of a laid-out block has changed after 2bc6ff9 but fi_cpml_final.v, into which the ticket-room comparison later moved from fi_cpml (a ticket_room output in place of ticket_count), and that block was not laid out again. fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
+Each block was run from the syn/ files of main at the time it started, with ``make pnr PNR_BLOCKS=<block>`` and at most two blocks at a time. fi_ingress_meas, fi_fft_twmul, fi_ssb_sss, fi_ls_cordic, fi_eq_qnorm and fi_ctrl_commit were laid out on revision 2bc6ff9 with ``NUM_CORES=3``. fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan passed on earlier revisions with ``NUM_CORES=2`` (00a0838 for fi_pilot and fi_search_peak, fc42bc0 for fi_fft_bank, 751138a for fi_finterp_plan). fi_cpml_final was laid out again on revision 99ff752 with ``NUM_CORES=2``, because its file changed when the ticket-room comparison moved into it from fi_cpml (a ticket_room output from the depth of its ticket FIFO in place of ticket_count). It has 7,319 nets. On 2bc6ff9 it had passed with 6,999 cells, +1,546.2 ps setup and +35.3 ps hold slack at WC, in 17 min and 2.8 GB. Since 2bc6ff9 the RTL has changed only in fi_cpml.v, fi_cpml_final.v, fi_ctrl_regs.v, fi_ctrl_shadow.v, fi_loops.v, fi_loops_fuse.v, fi_tinterp.v and fi_tinterp_bank.v, and the files of the blocks laid out on earlier revisions have not changed since their runs apart from one added define, so the results of every block but fi_loops stand for the current RTL. fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
 
 The RAM bank blocks were first laid out at the size of the design. The fi_fft page-ring bank at 3,276 words (52 fakeram7_256x32) failed in clock-tree synthesis. Its input ports reach the macro pins with no register, and after the clock tree the hold repair stopped at the flow's buffer limit with -506.8 ps at a macro write-data pin (2,084 endpoints, 1,531 buffers, an average clock sink wire of 334 um). Both banks were then reduced to 512 words. At 40% utilization the eight macros of fi_fft_bank did not tile (MPL-0003), so it is placed at 15%. With the flow's buffer limit it failed hold by -152.5 ps, and with syn/pnr_hold.tcl it passes with 2,002 hold buffers. fi_tinterp_bank, then a bare fi_ram_sp with 4 fakeram7_256x256, failed hold by -370.1 ps at a macro write-enable pin with the flow's limit and by -275.6 ps with syn/pnr_hold.tcl (5,275 buffers), both in clock-tree synthesis. In the unit, both banks are fed from flops on the same clock tree, so these hold paths are those of the block's ports against the 20 ps minimum input delay of the constraint file.
 
-fi_tinterp's stores were then split into banks that register their own macro inputs, and the block became one of them. In the fi_tinterp of that time every store was a fi_ram_sp whose enable, write enable, address and write data were multiplexers of fi_tinterp state and ports, so the block could only be the bare RAM, with its ports on the macro pins. Every row store (g_entry[e].u_rows) and covariance store (g_entry[e].u_cov) is now a fi_tinterp_bank: one fi_ram_sp behind one register for each of en, we, addr and wdata, shared by reads and writes, with only the enable reset. Read data leave the macros through the column multiplexer without a register, as in the fi_ram_sp before, and in the unit they go through the entry select to r1_data_reg as before. A request is done one cycle after fi_tinterp makes it, so its read data arrive two cycles after it, and fi_tinterp takes one more pipeline stage for the rows (response six cycles after the read instead of five) and keeps its current and next bundle covariance one cycle behind the reads. Every output of fi_tinterp keeps its value and order. The block is a part of the unit as it is. Every macro pin is driven from a flop of the block, and its ports reach flops with no logic between (the enable through its reset gate), as those of fi_eq_qnorm do, so it keeps syn/pnr_hold.tcl. The registers are 526 flops in a row bank and 288 in a covariance bank, and the longer pipeline adds two more. fi_tinterp_bank at 512 words has 1,677 cells in the flow's synthesis against 1,150 for the bare RAM. In the flattened unit the write-data registers of the six row banks, which all take the same row every cycle, are merged into one by Yosys, as are those of the six covariance banks, so ``make synth UNIT=fi_tinterp`` gains 937 flops (Synthesis). The block has not been laid out in this form.
+fi_tinterp's stores were then split into banks that register their own macro inputs, and the block became one of them. In the fi_tinterp of that time every store was a fi_ram_sp whose enable, write enable, address and write data were multiplexers of fi_tinterp state and ports, so the block could only be the bare RAM, with its ports on the macro pins. Every row store (g_entry[e].u_rows) and covariance store (g_entry[e].u_cov) is now a fi_tinterp_bank: one fi_ram_sp behind one register for each of en, we, addr and wdata, shared by reads and writes, with only the enable reset. Read data leave the macros through the column multiplexer without a register, as in the fi_ram_sp before, and in the unit they go through the entry select to r1_data_reg as before. A request is done one cycle after fi_tinterp makes it, so its read data arrive two cycles after it, and fi_tinterp takes one more pipeline stage for the rows (response six cycles after the read instead of five) and keeps its current and next bundle covariance one cycle behind the reads. Every output of fi_tinterp keeps its value and order. The block is a part of the unit as it is. Every macro pin is driven from a flop of the block, and its ports reach flops with no logic between (the enable through its reset gate), as those of fi_eq_qnorm do, so it keeps syn/pnr_hold.tcl. The registers are 526 flops in a row bank and 288 in a covariance bank, and the longer pipeline adds two more. fi_tinterp_bank at 512 words has 1,677 cells in the flow's synthesis against 1,150 for the bare RAM. In the flattened unit the write-data registers of the six row banks, which all take the same row every cycle, are merged into one by Yosys, as are those of the six covariance banks, so ``make synth UNIT=fi_tinterp`` gains 937 flops (Synthesis).
+
+In this form the block fails hold in clock-tree synthesis in two attempts, both with ``NUM_CORES=3``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 14 14 14 14
+
+   * - Revision
+     - Pins
+     - Worst hold before repair (ps)
+     - Worst hold after repair (ps)
+     - Hold buffers
+     - Violating endpoints
+   * - 9430fd8
+     - placed by the flow around the die
+     - -387.8 (WC)
+     - -371.1 (WC)
+     - 5,645
+     - 1,164
+   * - dad4e9c
+     - inputs on the bottom edge, read data on the left (syn/pnr_bank_io.tcl)
+     - -405.6
+     - -197.6
+     - 5,442
+     - 538
+
+In both runs the hold repair stopped at its maximum buffer count. The cause was measured after the first attempt with OpenSTA, on a clock tree built on the placed design. The clock reaches the input flops 579 ps (WC) and 441 ps (BC) after the clock port, of which a leaf buffer alone takes 280 ps, while the minimum input delay of the constraint file is 20 ps. The 1,039 pins of the block besides the clock are spread around a die of 171 um, the flops follow them, and the register clock tree spans the die. A trial at 55% utilization stopped in macro placement because the four macros did not fit. The second attempt puts the pins on two sides, which more than halves the violating endpoints and leaves -197.6 ps, the best figure of the block. On the chip the inputs come from flops of fi_tinterp on the same clock tree, so the miss is one of the block edge. The pass rule is unchanged, so the block fails and fi_tinterp has no passing layout block.
 
 fi_eq_qnorm failed hold in clock-tree synthesis by -84.4 ps with the flow's buffer limit, because its 576 data inputs reach flops directly, and it is run with syn/pnr_hold.tcl. Its first run with that script met setup and hold after global routing and was stopped in detailed routing with 3,499 violations, and its second run passes. fi_ctrl_commit failed pin placement at 40% (2,400 pins on a 193 um perimeter) and is placed at 25%. Its first run at 25% was stopped in detailed routing with 4,063 violations, and its second run passes with the least setup margin of all blocks (+158.6 ps at WC).
 
-fi_loops was not laid out on this revision. Its two layouts ran on earlier revisions. One passed with 20,845 cells, +770.2 ps setup and +24.2 ps hold slack at the worst corner, in 2 h 8 min on 3 threads and 6.4 GB, before the numerology conversion states were added. The other was stopped in global routing after 3 h 7 min, with +429.7 ps setup slack at WC and +0.07 ps hold slack at BC after clock-tree synthesis. The unit now has 38,255 cells in ``make synth``, and a third run was not started because it would have held a layout slot through the netlist checks, which cannot run beside a layout.
+fi_loops was laid out whole on revision c6607f1, before the lead rule for the first event of a placement and the discard of late estimates, at 30% utilization (``@CORE_UTILIZATION=30`` in its line of syn/pnr_blocks.txt) with ``NUM_CORES=4``. It passes with 44,633 nets, none unrouted. The utilization was lowered because global routing congested at 40% in an earlier attempt. This result does not stand for the current fi_loops RTL.
+
+**fi_loops on the current RTL.** A run on revision dad4e9c is under way, and its result is added separately.
+
+Two earlier layouts of fi_loops ran on older revisions. One passed with 20,845 cells, +770.2 ps setup and +24.2 ps hold slack at the worst corner, in 2 h 8 min on 3 threads and 6.4 GB, before the numerology conversion states were added. The other was stopped in global routing after 3 h 7 min, with +429.7 ps setup slack at WC and +0.07 ps hold slack at BC after clock-tree synthesis.
 
 Which parts of each unit are not laid out:
 
 - fi_ingress: the four NCO lanes (u_nco), the slip and insert logic (u_align) and the logic of fi_ingress itself. The measurement u_meas passes.
 - fi_search: u_mix, the half-band filters (u_hb), u_sat, u_corr, u_norm and the logic of fi_search itself. The peak list u_peak passes.
 - fi_cpml: u_corr, u_search and the logic of fi_cpml itself. The final stage u_final passes.
-- fi_loops: the whole unit on this revision.
+- fi_loops: the whole unit on the current RTL until the run on dad4e9c is added. On c6607f1 the whole unit passes.
 - fi_fft: u_capture, u_inbuf, u_output, u_hdr, the SDF stages apart from one twiddle multiplier of the second stage, and the page ring apart from one bank, which passes at 512 of its 3,276 words.
 - fi_ssb: u_rd, u_ls, u_cmac, u_eq, u_out, u_gold and the logic of fi_ssb itself. The SSS detector u_sss passes.
 - fi_pilot: nothing, the whole unit passes.
 - fi_ls: everything but one CORDIC of u_tail.u_meas, which passes.
 - fi_finterp: u_filter and the logic of fi_finterp itself. The phase plan u_plan passes.
-- fi_tinterp: the whole unit, because its bank block has not passed (the bank with its registers has not been laid out).
+- fi_tinterp: the whole unit, because its bank block fails hold in clock-tree synthesis.
 - fi_eq: everything but the normalizer u_load.u_qnorm, which passes at half of its 32 entries.
 - fi_ctrl: everything but the commit decision u_jobs.u_commit, which passes.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current RTL, all units in one run of ``make gate_check GATE_NETLISTS=<folder>`` and the runs without reset in a second one with ``GATE_NO_RESET=1`` beside it. Every unit and every part of fi_eq passes. When the idle set-up shared by the testbenches moved into dv/gate/fi_gate_idle.vh, every unit was run with the testbenches from before and after that change, one unit at a time, with and without reset, on the netlists of a second make synth run of the same RTL (same cell counts). The results are those of the table and the paragraph below it in both, and the logs are identical apart from times and memory. fi_tinterp was checked again alone, with and without reset, on the netlist of its run after the store banks got their registers. It had 410,374 cells and 46 in the cone before (102 s, 0 s, 4,000 MB). A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps.
+Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current RTL. fi_cpml, fi_ctrl, fi_loops and fi_tinterp were checked on the netlists of their runs in the Units table, in one run of ``make gate_check`` with ``GATE_UNITS`` set to them and a second with ``GATE_NO_RESET=1``. The other units were checked in one earlier run of ``make gate_check GATE_NETLISTS=<folder>``, the runs without reset in a second one with ``GATE_NO_RESET=1`` beside it, and their netlists have not changed since. When the idle set-up shared by the testbenches moved into dv/gate/fi_gate_idle.vh, every unit was run with the testbenches from before and after that change, one unit at a time, with and without reset, on the netlists of a second make synth run of the same RTL (same cell counts). The results are those of the table and the paragraph below it in both, and the logs are identical apart from times and memory. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps. The log of the fi_tinterp run keeps the time of the cut (92 s in Yosys) and the peak memory of each step, but not the Icarus build and run times, and the cone of the fi_loops run was not recorded. The cut of fi_ctrl keeps 40 watched ports. The Icarus builds of fi_cpml, fi_ctrl and fi_tinterp peaked at 849 MB, 889 MB and 452 MB. The earlier netlists of these four units passed as well, fi_cpml with 80,547 of 91,628 cells in the cone, fi_loops with 29,947 of 38,255, fi_ctrl with 91,226 of 125,016 and fi_tinterp with 46 of 410,374.
 
 .. list-table::
    :header-rows: 1
@@ -997,17 +1071,17 @@ Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current 
      - failed
      - 89 s, 18 s, 1,583 MB
    * - fi_cpml
-     - 91,628
-     - 80,547
+     - 90,778
+     - 79,779
      - passed
      - failed
-     - 37 s, 7 s, 906 MB
+     - 27 s, 7 s, 889 MB
    * - fi_loops
-     - 38,255
-     - 29,947
+     - 38,804
+     - not recorded
      - passed
      - failed
-     - 13 s, 3 s, 401 MB
+     - 9 s, 2 s, 406 MB (cut)
    * - fi_fft
      - 401,285
      - 4,353
@@ -1043,13 +1117,13 @@ Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current 
      - 47
      - passed
      - failed
-     - 66 s, 0 s, 4,089 MB
+     - cut 92 s, 4,088 MB
    * - fi_ctrl
-     - 125,016
-     - 91,226
+     - 123,889
+     - 90,183
      - passed
      - failed
-     - 52 s, 9 s, 1,269 MB
+     - 38 s, 6 s, 1,251 MB
    * - fi_eq, own logic
      - 58
      - 58
@@ -1122,7 +1196,7 @@ Without reset (``GATE_NO_RESET=1``), the testbench of every unit reports an unkn
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the netlists of all twelve units, every output of gate_smoke equal to the model (209 checks). fi_eq ran in four builds chosen with ``GATE_PARTS``, each with the netlist of fi_eq's own logic and some of its ten parts, and with the other parts as RTL, so that every part was a netlist in one build. The netlists are those of the synthesis table, from one make synth run of the current RTL, except that of fi_tinterp, which is from before its store banks got the registers of their macro pins (410,374 cells). The new fi_tinterp netlist has not been run in make gate_top. Up to three builds ran at a time, beside make gate_check and the further tests below, so the wall times depend on that load.
+``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the netlists of eleven units of the current RTL, every output of gate_smoke equal to the model (209 checks). It has not run on the fi_loops netlist of the current RTL. fi_eq ran in four builds chosen with ``GATE_PARTS``, each with the netlist of fi_eq's own logic and some of its ten parts, and with the other parts as RTL, so that every part was a netlist in one build. The netlists are those of the synthesis table. fi_cpml, fi_ctrl and fi_tinterp ran on their netlists of the current RTL, with the other units as the RTL of revision 9430fd8, before the lead rule of fi_loops. The other units ran earlier, with the RTL of that time around them, before the changes to fi_cpml, fi_ctrl, fi_loops and fi_tinterp. Their netlists have not changed since. Up to three builds ran at a time, beside make gate_check and the further tests below, so the wall times depend on that load.
 
 .. list-table::
    :header-rows: 1
@@ -1153,21 +1227,21 @@ Gate-level top-level test
      - 67 s
      - passes, 209 checks
    * - fi_cpml
-     - 91,628
-     - 43 s
-     - 1.66 GB
-     - 626 s
-     - 1.79 GB
-     - 60 s
+     - 90,778
+     - 36 s
+     - 1.64 GB
+     - 452 s
+     - 1.78 GB
+     - 33 s
      - passes, 209 checks
    * - fi_loops
-     - 38,255
-     - 15 s
-     - 0.63 GB
-     - 322 s
-     - 1.23 GB
-     - 42 s
-     - passes, 209 checks
+     - 38,804
+     - not run on the netlist of the current RTL
+     -
+     -
+     -
+     -
+     -
    * - fi_fft
      - 401,285
      - 214 s
@@ -1209,12 +1283,12 @@ Gate-level top-level test
      - 151 s
      - passes, 209 checks
    * - fi_tinterp
-     - 410,374
-     - 209 s
-     - 7.37 GB
-     - 2,197 s
-     - 7.22 GB
-     - 309 s
+     - 417,943
+     - 207 s
+     - 7.53 GB
+     - 1,555 s
+     - 7.43 GB
+     - 85 s
      - passes, 209 checks
    * - fi_eq, u_gram
      - 425,481
@@ -1249,17 +1323,19 @@ Gate-level top-level test
      - 107 s
      - passes, 209 checks
    * - fi_ctrl
-     - 125,016
-     - 55 s
-     - 2.00 GB
-     - 450 s
+     - 123,889
+     - 47 s
+     - 1.98 GB
+     - 332 s
      - 1.70 GB
-     - 51 s
+     - 31 s
      - passes, 209 checks
+
+On their earlier netlists fi_cpml (91,628 cells), fi_loops (38,255), fi_tinterp (410,374) and fi_ctrl (125,016) passed gate_smoke as well.
 
 The whole of fi_eq (1,500,030 cells) was not built in one piece. The Verilator front end needed about 7 GB for each 400,000 flattened cells (the build peaks above), so the whole unit would need an estimated 25 GB, more than the machine's 23 GB, and it was not tried.
 
-gate_smoke runs one rank-1 MMSE job. Twenty more tests of dv/tb/TESTS then ran on every build above with ``GATE_REUSE=1`` and ``GATE_TIMEOUT=2400``: port_idle, reg_first_access, reset_traffic, reset_jobs, reset_queued, flush_front, flush_page, slip_dmrs, clip_burst, numerology_change, pdsch_r1, pdsch_r2_irc, pdsch_r3_zf, pdsch_r4_pair, pdsch_15k, pdcch, ssb_lmax8_hf1, loops_cfo, acq_ssb, random_1. They cover reset under traffic and with queued jobs, the first register access after reset, flushes, a sample slip in a DMRS symbol, clipping, a numerology change, ranks 1 to 4 with IRC, ZF and per-pair weights, PDCCH, 15 kHz, SSB detection and acquisition, the frequency loop and one random plan. The four fi_eq builds also ran pdsch_r4_perre, rank_deficient_mmse and rank_deficient_zf. All 312 runs pass, every output equal to the model, the longest in 480 s. The builds and these runs were made with the script as it was before the reuse check compared the checksums of the netlists, the flags and a stamp of the build, and no netlist or source changed between a build and its runs. With the final script, the fi_pilot build and a reuse run of reg_first_access passed again, and the reuse was refused after an RTL file, a model source, the script or the netlist had changed.
+gate_smoke runs one rank-1 MMSE job. Twenty more tests of dv/tb/TESTS then ran on every build above with ``GATE_REUSE=1`` and ``GATE_TIMEOUT=2400``: port_idle, reg_first_access, reset_traffic, reset_jobs, reset_queued, flush_front, flush_page, slip_dmrs, clip_burst, numerology_change, pdsch_r1, pdsch_r2_irc, pdsch_r3_zf, pdsch_r4_pair, pdsch_15k, pdcch, ssb_lmax8_hf1, loops_cfo, acq_ssb, random_1. They cover reset under traffic and with queued jobs, the first register access after reset, flushes, a sample slip in a DMRS symbol, clipping, a numerology change, ranks 1 to 4 with IRC, ZF and per-pair weights, PDCCH, 15 kHz, SSB detection and acquisition, the frequency loop and one random plan. The four fi_eq builds also ran pdsch_r4_perre, rank_deficient_mmse and rank_deficient_zf. All 312 runs pass, every output equal to the model, the longest in 480 s. For fi_cpml, fi_ctrl, fi_loops and fi_tinterp these runs used their earlier netlists, and the further tests have not run on their netlists of the current RTL. The builds and these runs were made with the script as it was before the reuse check compared the checksums of the netlists, the flags and a stamp of the build, and no netlist or source changed between a build and its runs. With the final script, the fi_pilot build and a reuse run of reg_first_access passed again, and the reuse was refused after an RTL file, a model source, the script or the netlist had changed.
 
 Before the netlists were flattened by Yosys, Verilator inlined the cell instances itself. fi_search then took 1,207 s to build, the builds of fi_fft, fi_ls, fi_finterp and fi_tinterp had not left the front end after 31 to 54 minutes at about 4.2 GB, and the whole of fi_eq reached 14.6 GB within 5 minutes.
 
@@ -1312,4 +1388,4 @@ The fi_ingress netlist was then simulated beside its RTL in Verilator, unit alon
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. Eleven of the thirteen layout blocks pass make pnr (see Layout), and the layout covers only fi_pilot and the sub-modules of the other units named there, so the routed timing and the hold slack of most of the design are not known. fi_loops has no layout on this revision, and fi_tinterp_bank has not been laid out since it became the bank with its registers (its earlier bare-RAM form failed hold). No unit was synthesized with ``EFFORT=full``. The gate-level check from X passes on all twelve unit netlists of the current RTL. The top-level test on unit netlists passes on all twelve units with the cell models written from the Liberty functions, fi_eq in four builds of its parts and fi_tinterp on its netlist from before its store banks got their registers, and no build holds the whole fi_eq netlist (Gate-level top-level test).
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. The link (``make synth UNIT=link``) was not repeated after the changes to fi_cpml, fi_ctrl, fi_loops and fi_tinterp, so the paths between these units and the others are not timed on the current RTL. Eleven of the thirteen layout blocks pass make pnr on the current RTL (see Layout), and the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named there, so the routed timing and the hold slack of most of the design are not known. fi_loops passed on the RTL before its lead rule and the discard of late estimates, and its run on the current RTL is added separately. fi_tinterp_bank fails hold in clock-tree synthesis, so fi_tinterp has no passing layout block. No unit was synthesized with ``EFFORT=full``. The gate-level check from X passes on all twelve unit netlists of the current RTL. The top-level test on unit netlists passes on eleven units of the current RTL with the cell models written from the Liberty functions, fi_eq in four builds of its parts, and has not run on the fi_loops netlist of the current RTL. No build holds the whole fi_eq netlist, and the further tests ran on the earlier netlists of fi_cpml, fi_ctrl, fi_loops and fi_tinterp (Gate-level top-level test).

@@ -108,8 +108,8 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | --- | --- | --- | --- | --- | --- |
 | fi_ingress | 62,094 | 8,245 | 4,919 | 0 | +1,292.2 |
 | fi_search | 154,943 | 29,903 | 14,496 | 29 | +837.3 |
-| fi_cpml | 91,628 | 17,454 | 8,313 | 40 | +1,181.4 |
-| fi_loops | 38,255 | 5,207 | 5,488 | 0 | +1,111.3 |
+| fi_cpml | 90,778 | 17,384 | 8,315 | 40 | +1,263.3 |
+| fi_loops | 38,804 | 5,273 | 5,521 | 0 | +1,116.8 |
 | fi_fft | 401,285 | 421,267 | 32,058 | 1,045 | +1,109.5 |
 | fi_ssb | 118,397 | 16,160 | 11,249 | 0 | +1,255.2 |
 | fi_pilot | 17,650 | 2,304 | 1,017 | 0 | +1,321.8 |
@@ -117,34 +117,38 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_finterp | 398,090 | 52,955 | 20,220 | 12 | +951.8 |
 | fi_tinterp | 417,943 | 497,558 | 17,248 | 396 | +1,052.5 |
 | fi_eq | 1,500,030 | 223,658 | 135,119 | 217 | +654.8 |
-| fi_ctrl | 125,016 | 16,583 | 12,699 | 12 | +368.4 |
-| fi_irx, linked | 3,737,196 | 1,355,529 | 294,572 | 1,827 | +368.4 (+767.5 between units) |
+| fi_ctrl | 123,889 | 16,475 | 12,702 | 12 | +349.1 |
+| fi_irx, linked from the earlier fi_cpml, fi_ctrl, fi_loops and fi_tinterp | 3,737,196 | 1,355,529 | 294,572 | 1,827 | +368.4 (+767.5 between units) |
 
-Every line but fi_cpml is from the current RTL, each unit synthesized alone and the design linked from those runs with `make synth UNIT=link`, except that the linked line is from before fi_tinterp's store banks got the registers of their macro pins (fi_tinterp had 410,374 cells, 496,585 um2 and 16,311 flops then). fi_cpml was synthesized before its event queue became an fi_fifo and its ticket room moved into fi_cpml_final, with the same behaviour (the FIFO adds two flops). fi_fft had 408,351 cells with its two-entry event queue, before the placement hold, and fi_loops 37,868 cells before its FFT-size shift register was reset. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded, and fi_search 501,338 cells before its redesign.
+Every unit line is from the current RTL, each unit synthesized alone with `make synth UNIT=<unit>`. fi_cpml (event queue in an fi_fifo, ticket room from fi_cpml_final), fi_ctrl (refusal of placements 16 N in the past), fi_loops (lead rule for the first event of a placement, late estimates discarded at the input) and fi_tinterp (store banks that register their macro pins) were synthesized again after these changes with `SYNTH_JOBS=1`, and the files of the other units have not changed since their runs. The linked line was not repeated. It is the `make synth UNIT=link` run on the earlier netlists of these four units, in which fi_cpml had 91,628 cells (+1,181.4 ps), fi_ctrl 125,016 (+368.4 ps), fi_loops 38,255 (+1,111.3 ps) and fi_tinterp 410,374 (+994.0 ps), so its totals and its paths between units are those of the RTL before the four changes. The least margin of any unit is now that of fi_ctrl alone (+349.1 ps, from the input page_drop_slot[2] to the commit amount register of u_jobs, within the input delay of the constraint file). fi_fft had 408,351 cells with its two-entry event queue, before the placement hold. fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded, and fi_search 501,338 cells before its redesign.
 
 ### Layout
 
 `make pnr` lays out the blocks of `syn/pnr_blocks.txt` one or two at a time (`PNR_PARALLEL`), every block from `syn/config.mk` and `syn/constraint.sdc`. It runs unit by unit at reduced sizes because the whole block has about 3.7 million cells in `make synth`, far above the 40,000 cells that the flow lays out in hours on these machines. The list holds fi_pilot and fi_loops whole, one sub-module of every other unit (the one with its worst setup paths in `make synth` where that report existed, at a reduced size where its parameters allow) and two RAM banks with their macros at 512 words. doc/implementation.rst gives the list, the paths that leave each block, the attempts behind each result and the parts of each unit that are not laid out. A block passes with every net routed, no detailed-router violation and no negative setup or hold slack at WC and BC from extracted parasitics.
 
-The figures below are from `make pnr`, two blocks at a time, with `NUM_CORES=3` for the blocks laid out on revision 2bc6ff9 and `NUM_CORES=2` for fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan, whose results stand from earlier revisions because the files of those blocks have not changed since. Slack is given at WC and BC.
+The figures below are from `make pnr` (`PNR_BLOCKS=<block>`), two blocks at a time at most, with `NUM_CORES=3` for the blocks laid out on revision 2bc6ff9, `NUM_CORES=2` for fi_cpml_final (revision 99ff752) and for fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan, and `NUM_CORES=4` for fi_loops (revision c6607f1). Every block but fi_loops stands for the current RTL, because its files have not changed since its run. Slack is given at WC and BC.
 
 | block | unit | cells | area (um2) | util. (%) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | router violations | run time | peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | fi_pilot | fi_pilot | 17,730 | 2,352 | 41.0 | +1,156.6 / +1,468.6 | +67.9 / +27.7 | 0 | 0 | 1 h 16 min | 11.1 GB |
-| fi_loops | fi_loops | not run on this revision (two earlier attempts, see below) | | | | | | | | |
+| fi_loops, previous RTL (c6607f1) | fi_loops | 44,477 | 5,911.0 | 34.0 | +425.4 / +1,327.4 | +44.6 / +18.8 | 0 | 0 | 1 h 10 min 39 s | 13.8 GB |
 | fi_ingress_meas | fi_ingress | 23,180 | 2,943 | 41.7 | +636.9 / +1,511.2 | +56.7 / +20.3 | 0 | 0 | 48 min | 6.8 GB |
 | fi_search_peak | fi_search | 4,664 | 702 | 43.1 | +1,519.6 / +1,894.0 | +10.3 / +11.3 | 0 | 0 | 33 min | 2.1 GB |
-| fi_cpml_final | fi_cpml | 6,999 | 896 | 45.7 | +1,546.2 / +1,939.5 | +35.3 / +15.7 | 0 | 0 | 17 min | 2.8 GB |
+| fi_cpml_final | fi_cpml | 7,157 | 916.5 | 45.9 | +1,540.9 / +1,616.1 | +30.1 / +13.6 | 0 | 0 | 16 min 49 s | 2.6 GB |
 | fi_fft_twmul | fi_fft | 8,373 | 1,096 | 41.1 | +703.7 / +1,533.9 | +41.2 / +16.5 | 0 | 0 | 17 min | 3.2 GB |
 | fi_fft_bank | fi_fft | 2,651 | 3,068 | 16.2 | +1,525.3 / +1,778.1 | +67.5 / +25.5 | 0 | 0 | 27 min | 3.1 GB |
 | fi_ssb_sss | fi_ssb | 21,025 | 2,786 | 41.0 | +519.6 / +1,456.7 | +67.6 / +32.9 | 0 | 0 | 48 min | 6.7 GB |
 | fi_ls_cordic | fi_ls | 13,110 | 1,858 | 41.6 | +1,182.7 / +1,875.1 | +63.0 / +31.5 | 0 | 0 | 26 min | 4.5 GB |
 | fi_finterp_plan | fi_finterp | 6,103 | 754 | 41.2 | +1,049.6 / +1,518.3 | +20.4 / +13.2 | 0 | 0 | 36 min | 3.2 GB |
-| fi_tinterp_bank | fi_tinterp | not laid out with its bank registers (the earlier bare RAM failed in clock-tree synthesis, hold -275.6 ps, see below) | | | | | | | | |
+| fi_tinterp_bank | fi_tinterp | fails in clock-tree synthesis, hold -197.6 ps at 538 endpoints after repair (see below) | | | | | | | | |
 | fi_eq_qnorm | fi_eq | 12,707 | 1,452 | 53.3 | +1,408.8 / +1,885.8 | +41.9 / +7.3 | 0 | 0 | 51 min | 5.4 GB |
 | fi_ctrl_commit | fi_ctrl | 10,372 | 1,022 | 30.0 | +158.6 / +976.5 | +105.3 / +72.0 | 0 | 0 | 24 min | 2.4 GB |
 
-Eleven of the thirteen blocks pass, and every unit but fi_loops and fi_tinterp has a passing block. fi_tinterp_bank, then a bare RAM, failed hold in clock-tree synthesis after two attempts (-370.1 ps, then -275.6 ps with the hold repair allowed as many buffers as instances), because its ports reached the macro pins with no register against the 20 ps minimum input delay. It is now one store bank of fi_tinterp with the registers that drive its macro pins (rtl/tinterp/fi_tinterp_bank.v) and has not been laid out in that form. fi_loops was not laid out on this revision. Of its two attempts on earlier revisions, one passed with 20,845 cells (+770.2 ps setup and +24.2 ps hold slack at the worst corner, before the numerology conversion states were added) and the other was stopped in global routing after 3 h 7 min. At 38,255 cells in `make synth` a third run would have taken most of the time that the netlist checks needed, so it was not started. Both misses are in the known issues.
+Eleven of the thirteen blocks pass on the current RTL. fi_cpml_final was laid out again on revision 99ff752, after the ticket room moved into it. fi_loops passed on revision c6607f1, before its lead rule and the discard of late estimates, at 30% utilization because global routing had congested at 40%. That result does not stand for the current fi_loops RTL.
+
+**fi_loops on the current RTL:** a run on revision dad4e9c is under way, and its result will be added here.
+
+fi_tinterp_bank is one store bank of fi_tinterp (rtl/tinterp/fi_tinterp_bank.v), an fi_ram_sp of 512 words of 512 bits in four fakeram7_256x256 behind the flops of en, we, addr and wdata. It fails hold in clock-tree synthesis. The clock reaches its input flops 579 ps (WC) after the clock port, against the 20 ps minimum input delay of the constraint file, because the flops follow the port pins around the die and the clock tree spans it. With the pins on two sides (syn/pnr_bank_io.tcl) the hold repair still stopped at its buffer limit with -197.6 ps at 538 endpoints. On the chip the inputs come from flops of fi_tinterp on the same clock tree, so the miss is one of the block edge, but the pass rule is unchanged, the block fails and fi_tinterp has no passing layout block. Both items are in the known issues.
 
 ## Release status
 
@@ -160,8 +164,9 @@ The netlist checks pass. `make synth` finds no failing path in any unit or in th
 
 Features, targets and tests that are not finished, each with its reason.
 
-- fi_tinterp has no passing layout block. Its block fi_tinterp_bank, as a bare fi_ram_sp of four fakeram7_256x256 at 512 words, failed hold in clock-tree synthesis in `make pnr` after two attempts, by -370.1 ps with the flow's hold repair and by -275.6 ps with syn/pnr_hold.tcl, because its ports reached the macro pins with no register against the 20 ps minimum input delay of the constraint file. The block is now one store bank of fi_tinterp with the registers of its macro pins (fi_tinterp_bank at 512 words of 512 bits), as every store of the unit is built, and has not been laid out yet.
-- fi_loops has no layout on this revision. Its best attempt, on an earlier revision with 20,845 cells, passed with +770.2 ps setup and +24.2 ps hold slack at the worst corner, and the second was stopped in global routing after 3 h 7 min. The unit now has 38,255 cells in `make synth`.
+- fi_tinterp has no passing layout block. Its block fi_tinterp_bank (one store bank, four fakeram7_256x256 at 512 words behind the flops of their pins) fails hold in clock-tree synthesis in `make pnr`. On revision 9430fd8 the hold repair stopped at its buffer limit after 5,645 buffers with -371.1 ps at WC and 1,164 violating endpoints, because the clock reached the input flops 579 ps after the clock port against the 20 ps minimum input delay of the constraint file. With the pins on two sides (syn/pnr_bank_io.tcl, revision dad4e9c) it stopped at the limit after 5,442 buffers with -197.6 ps at 538 endpoints. In the unit these inputs come from flops on the same clock tree, so the miss is at the block edge only, but the block fails under the pass rule. The earlier bare fi_ram_sp of the same size failed by -275.6 ps.
+- fi_loops has no layout of the current RTL yet. On revision c6607f1, before the lead rule and the discard of late estimates, `make pnr` passed with 44,477 cells at 30% utilization, +425.4 ps setup and +44.6 ps hold slack at WC. The outcome of the run on the current RTL (revision dad4e9c) will be added.
+- The linked line of `make synth UNIT=link` is from before the last changes of fi_cpml, fi_ctrl, fi_loops and fi_tinterp and was not repeated, so the paths between these units and the others are not timed on the current RTL. Each of the four passes alone in `make synth UNIT=<unit>`, fi_ctrl with the least margin (+349.1 ps).
 - A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, a placement within two symbols of a boundary at which the FFT size shrank, or a stop followed by a smaller FFT size and a placement while old windows are still captured (design review CR12). No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
 - `place_past` and `place_correct` in `make test_top` fail. In `place_past` (design review CR10) the ticket room of fi_cpml holds, but the run stops at `a_s_stable` of the fi_loops estimate queue, whose input word changes while it is stalled as the late estimates of the placement into the past arrive, so the fourth placement after it is never reached. In `place_correct` (CR11) the first event of a placement 100,000 samples ahead stays queued after the second placement, fi_loops waits for room, and the symbol at the second placement gets no page, estimate or m_eq output, so its jobs stay queued. The model keeps that event as well, because the retirement of earlier-placement events is not part of the specification.
 - `place_seq_1` to `place_seq_3` in `make test_top` fail. The first two stop at the progress bound, because the job on a placement that corrects one far ahead is not retired (CR11), and the third stops at `a_s_stable` after a placement into the past (CR10). With `+far_ahead=0 +far_past=0` all three pass. Their progress bound of 100,000 cycles is provisional until the front-end numerics give the bound on a wait after a placement.
@@ -172,6 +177,7 @@ Features, targets and tests that are not finished, each with its reason.
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) uses cell models that Yosys writes from the Liberty functions, not the platform's ASAP7 Verilog models. With the platform's models it failed on the fi_ingress netlist with 120 of 206 checks wrong and on the fi_cpml netlist with 102 wrong. The fi_ingress netlist is proved equal to its RTL on the sample index and its valid (syn/equiv.tcl), and beside its RTL in Verilator it differs in 19,986 of 20,000 cycles with the platform's models and in none with the Liberty ones. The sample data of fi_ingress and the whole of fi_cpml were not proved (the proofs did not finish).
 - `make gate_top` runs fi_eq in four builds, each with the netlist of fi_eq's own logic and some of its ten parts (`GATE_PARTS`) and the other parts as RTL, so no build holds the whole fi_eq netlist of 1,500,030 cells. The Verilator front end needed about 7 GB for each 400,000 flattened cells in these builds, so the whole unit would need an estimated 25 GB, more than the machine's 23 GB. It was not tried. Each part was a netlist in one of the four builds, and all four pass gate_smoke and the further tests (doc/implementation.rst, Gate-level top-level test).
 - `make gate_check` passes on the netlists of all twelve units of the current RTL, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB. Run without reset it fails on every unit and part but fi_eq.u_apply, whose watched outputs come from a valid pipeline that the low input valid fills within the reset cycles, so that one check does not show that reset is needed.
+- `make gate_top` has not run on the fi_loops netlist of the current RTL (38,804 cells). The netlists of fi_cpml, fi_ctrl and fi_tinterp of the current RTL pass `gate_smoke`, with the other units as the RTL of revision 9430fd8, before the lead rule of fi_loops. The further tests run with `GATE_REUSE=1` used the earlier netlists of these four units.
 - The placement hold is checked in simulation only, by the epoch checkers of fi_ctrl, fi_loops_fuse and fi_irx. The fi_ctrl_jobs harness proves the stale-page rule with a free epoch and a free fi_loops report of the loop inputs. A placement on a timeline far in the past waits until fi_loops has served the inputs that it holds of the reused epoch.
 - The specification does not say when an estimate entry that no data symbol lists is freed ("when the last data symbol that lists it is done, and when its job ends"). The RTL frees it once the estimate is complete and the model at the end of its job, so the fi_ls order differs when a waiting job could take the entry (dv/tb/FAILURES.md, entry 5). No test of the suite depends on it.
 - fi_eq is still the largest unit (1,500,030 cells). Its covariance path in fi_eq_fac (normalization, 16 shifters, trace) takes a covariance at most every other cycle and could be folded like the A loading. It is synthesized in parts, so constants are not propagated across part boundaries.
