@@ -329,7 +329,9 @@ TL_POS (0x0194, RO) holds the symbol of the latest ``tl_event`` in [3:0],
 the placement is refused, and so it is 0 while fi_loops waits for the lead
 point of the first symbol. In that wait ``tl_running`` (bit 4) reads 1 and
 the symbol and slot fields keep the latest announced event, which belongs
-to the earlier timeline (or read 0 after reset or flush). SV_INDEX
+to the earlier timeline (0 after reset). A flush keeps them, like every
+register, so after a flush they show the last event announced before it
+until the placed timeline announces its first event. SV_INDEX
 (0x0198, RO) is ``sv_index``, the index of the latest vector that fi_ingress
 has produced (the vector output with the highest index so far).
 
