@@ -331,6 +331,7 @@ Every test checks these properties with the model or with assertions:
 - Every RS estimate leaves one RS record that equals the model's, except the entry number, which is the block's choice.
 - AXI4-Stream outputs hold TVALID and their payload until the handshake, the AXI4-Lite responses likewise, and no port accepts a transfer in reset.
 - No event, page or fi_ls output is in flight with the epoch that a placement reuses when fi_loops takes it, every estimate, pilot CFO and first-path timing that fi_loops holds, queued or served, has the bit of its epoch set in the fi_loops report, neither fi_ctrl nor fi_loops takes a placement whose epoch that report or the fi_loops ports carry, no page start, page drop or estimate reaches its consumer four or more placements after its event, and the epoch copy of fi_ctrl equals that of fi_loops whenever fi_loops holds no placement (bound checker of fi_irx).
+- An event at the head of the fi_fft event queue leaves with a page start or a page drop within Hv = 2 N + 2 cpx + 4 vectors of the cycle in which it was pushed, with N and cpx as given in the front-end numerics (Lead and queue bounds) and raised to the Hv of any event ahead of it or in capture at its push. This holds for every event announced under the lead rule, and an event announced further ahead is reported in the log and not checked, nor are the events queued behind it (bound checker of fi_fft_capture).
 - fi_ctrl never pulses a placement whose index lies 16 N or more behind the sv_index of the cycle in which it decides, and refuses no other. A refused placement is no longer pending, sets ERR_STATUS.PLACE_PAST and leaves the epoch copy and the started-symbol record unchanged (placement checker of fi_ctrl).
 
 Cover points

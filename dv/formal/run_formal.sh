@@ -20,6 +20,8 @@ proofs=(
   "fi_fft_ring:cover:cover 12"
   "fi_fft_capture:prove:prove"
   "fi_fft_capture:cover:cover 16"
+  "fi_fft_capture:head:prove"
+  "fi_fft_capture:head_cover:cover 26"
   "fi_cpml:prove:prove"
   "fi_cpml:cover:cover 24"
   "fi_ctrl_jobs:invariants:prove"
@@ -48,7 +50,7 @@ if [ -n "${FORMAL_ONLY:-}" ]; then
   proofs=("${keep[@]}")
 fi
 
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 verilator; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla verilator; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "formal: missing tool $tool"
     echo "formal: 0 passed, 1 failed"
@@ -101,7 +103,7 @@ sva=(
   "fi_fifo:-f rtl/lib/lib.f -f rtl/lib/macros/macros.f"
   "fi_reg_slice:-f rtl/lib/lib.f -f rtl/lib/macros/macros.f"
   "fi_fft_ring:+incdir+rtl/include -f rtl/lib/lib.f -f rtl/lib/macros/macros.f rtl/fft/fi_fft_ring.v"
-  "fi_fft_capture:+incdir+rtl/include +incdir+rtl/fft -f rtl/lib/lib.f -f rtl/lib/macros/macros.f rtl/fft/fi_fft_capture.v"
+  "fi_fft_capture:+incdir+rtl/include +incdir+rtl/fft -f rtl/lib/lib.f -f rtl/lib/macros/macros.f rtl/fft/fi_fft_capture.v dv/sva/fi_fft_capture_sva.sv"
   "fi_cpml:+incdir+rtl/include -f rtl/lib/lib.f -f rtl/lib/macros/macros.f -f rtl/cpml/cpml.f"
   "fi_ctrl_jobs:+incdir+rtl/include -f rtl/ctrl/ctrl.f"
   "fi_ctrl_dispatch:+incdir+rtl/include -f rtl/ctrl/ctrl.f"
