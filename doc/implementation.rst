@@ -830,19 +830,19 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - 0
      - 1 h 16 min
      - 11.1 GB
-   * - fi_loops, previous RTL (c6607f1)
+   * - fi_loops
      - fi_loops
-     - 44,477
-     - 5,911.0
+     - 44,244
+     - 5,901.0
      - 34.0
-     - +425.4
-     - +44.6
-     - +1,327.4
-     - +18.8
+     - +258.7
+     - +54.7
+     - +1,317.2
+     - +21.3
      - 0
      - 0
-     - 1 h 10 min 39 s
-     - 13.8 GB
+     - 46 min
+     - 14.0 GB
    * - fi_ingress_meas
      - fi_ingress
      - 23,180
@@ -1022,9 +1022,7 @@ In both runs the hold repair stopped at its maximum buffer count. The cause was 
 
 fi_eq_qnorm failed hold in clock-tree synthesis by -84.4 ps with the flow's buffer limit, because its 576 data inputs reach flops directly, and it is run with syn/pnr_hold.tcl. Its first run with that script met setup and hold after global routing and was stopped in detailed routing with 3,499 violations, and its second run passes. fi_ctrl_commit failed pin placement at 40% (2,400 pins on a 193 um perimeter) and is placed at 25%. Its first run at 25% was stopped in detailed routing with 4,063 violations, and its second run passes with the least setup margin of all blocks (+158.6 ps at WC).
 
-fi_loops was laid out whole on revision c6607f1, before the lead rule for the first event of a placement and the discard of late estimates, at 30% utilization (``@CORE_UTILIZATION=30`` in its line of syn/pnr_blocks.txt) with ``NUM_CORES=4``. It passes with 44,633 nets, none unrouted. The utilization was lowered because global routing congested at 40% in an earlier attempt. This result does not stand for the current fi_loops RTL.
-
-**fi_loops on the current RTL.** A run on revision dad4e9c is under way, and its result is added separately.
+fi_loops is laid out whole at 30% utilization (``@CORE_UTILIZATION=30`` in its line of syn/pnr_blocks.txt), because global routing congested at 40% in an earlier attempt. The line above is from revision dad4e9c, whose fi_loops files are those of the current RTL, with ``NUM_CORES=4`` and no other layout beside it. It has 44,422 nets, none unrouted. On revision c6607f1, before the lead rule for the first event of a placement and the discard of late estimates, the same setting had passed with 44,477 cells, +425.4 ps setup and +44.6 ps hold slack at WC, in 1 h 11 min and 13.8 GB beside one other layout.
 
 Two earlier layouts of fi_loops ran on older revisions. One passed with 20,845 cells, +770.2 ps setup and +24.2 ps hold slack at the worst corner, in 2 h 8 min on 3 threads and 6.4 GB, before the numerology conversion states were added. The other was stopped in global routing after 3 h 7 min, with +429.7 ps setup slack at WC and +0.07 ps hold slack at BC after clock-tree synthesis.
 
@@ -1033,7 +1031,7 @@ Which parts of each unit are not laid out:
 - fi_ingress: the four NCO lanes (u_nco), the slip and insert logic (u_align) and the logic of fi_ingress itself. The measurement u_meas passes.
 - fi_search: u_mix, the half-band filters (u_hb), u_sat, u_corr, u_norm and the logic of fi_search itself. The peak list u_peak passes.
 - fi_cpml: u_corr, u_search and the logic of fi_cpml itself. The final stage u_final passes.
-- fi_loops: the whole unit on the current RTL until the run on dad4e9c is added. On c6607f1 the whole unit passes.
+- fi_loops: nothing, the whole unit passes.
 - fi_fft: u_capture, u_inbuf, u_output, u_hdr, the SDF stages apart from one twiddle multiplier of the second stage, and the page ring apart from one bank, which passes at 512 of its 3,276 words.
 - fi_ssb: u_rd, u_ls, u_cmac, u_eq, u_out, u_gold and the logic of fi_ssb itself. The SSS detector u_sss passes.
 - fi_pilot: nothing, the whole unit passes.

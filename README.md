@@ -131,7 +131,7 @@ The figures below are from `make pnr` (`PNR_BLOCKS=<block>`), two blocks at a ti
 | block | unit | cells | area (um2) | util. (%) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | router violations | run time | peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | fi_pilot | fi_pilot | 17,730 | 2,352 | 41.0 | +1,156.6 / +1,468.6 | +67.9 / +27.7 | 0 | 0 | 1 h 16 min | 11.1 GB |
-| fi_loops, previous RTL (c6607f1) | fi_loops | 44,477 | 5,911.0 | 34.0 | +425.4 / +1,327.4 | +44.6 / +18.8 | 0 | 0 | 1 h 10 min 39 s | 13.8 GB |
+| fi_loops | fi_loops | 44,244 | 5,901.0 | 34.0 | +258.7 / +1,317.2 | +54.7 / +21.3 | 0 | 0 | 46 min | 14.0 GB |
 | fi_ingress_meas | fi_ingress | 23,180 | 2,943 | 41.7 | +636.9 / +1,511.2 | +56.7 / +20.3 | 0 | 0 | 48 min | 6.8 GB |
 | fi_search_peak | fi_search | 4,664 | 702 | 43.1 | +1,519.6 / +1,894.0 | +10.3 / +11.3 | 0 | 0 | 33 min | 2.1 GB |
 | fi_cpml_final | fi_cpml | 7,157 | 916.5 | 45.9 | +1,540.9 / +1,616.1 | +30.1 / +13.6 | 0 | 0 | 16 min 49 s | 2.6 GB |
@@ -144,9 +144,8 @@ The figures below are from `make pnr` (`PNR_BLOCKS=<block>`), two blocks at a ti
 | fi_eq_qnorm | fi_eq | 12,707 | 1,452 | 53.3 | +1,408.8 / +1,885.8 | +41.9 / +7.3 | 0 | 0 | 51 min | 5.4 GB |
 | fi_ctrl_commit | fi_ctrl | 10,372 | 1,022 | 30.0 | +158.6 / +976.5 | +105.3 / +72.0 | 0 | 0 | 24 min | 2.4 GB |
 
-Eleven of the thirteen blocks pass on the current RTL. fi_cpml_final was laid out again on revision 99ff752, after the ticket room moved into it. fi_loops passed on revision c6607f1, before its lead rule and the discard of late estimates, at 30% utilization because global routing had congested at 40%. That result does not stand for the current fi_loops RTL.
+Twelve of the thirteen blocks pass on the current RTL, and every unit but fi_tinterp has a passing block. fi_cpml_final was laid out again on revision 99ff752, after the ticket room moved into it. fi_loops was laid out on revision dad4e9c, whose fi_loops files are those of the current RTL, at 30% utilization because global routing had congested at 40% in an earlier attempt, with `NUM_CORES=4` and no other layout beside it.
 
-**fi_loops on the current RTL:** a run on revision dad4e9c is under way, and its result will be added here.
 
 fi_tinterp_bank is one store bank of fi_tinterp (rtl/tinterp/fi_tinterp_bank.v), an fi_ram_sp of 512 words of 512 bits in four fakeram7_256x256 behind the flops of en, we, addr and wdata. It fails hold in clock-tree synthesis. The clock reaches its input flops 579 ps (WC) after the clock port, against the 20 ps minimum input delay of the constraint file, because the flops follow the port pins around the die and the clock tree spans it. With the pins on two sides (syn/pnr_bank_io.tcl) the hold repair still stopped at its buffer limit with -197.6 ps at 538 endpoints. On the chip the inputs come from flops of fi_tinterp on the same clock tree, so the miss is one of the block edge, but the pass rule is unchanged, the block fails and fi_tinterp has no passing layout block. Both items are in the known issues.
 
@@ -165,7 +164,6 @@ The netlist checks pass. `make synth` finds no failing path in any unit or in th
 Features, targets and tests that are not finished, each with its reason.
 
 - fi_tinterp has no passing layout block. Its block fi_tinterp_bank (one store bank, four fakeram7_256x256 at 512 words behind the flops of their pins) fails hold in clock-tree synthesis in `make pnr`. On revision 9430fd8 the hold repair stopped at its buffer limit after 5,645 buffers with -371.1 ps at WC and 1,164 violating endpoints, because the clock reached the input flops 579 ps after the clock port against the 20 ps minimum input delay of the constraint file. With the pins on two sides (syn/pnr_bank_io.tcl, revision dad4e9c) it stopped at the limit after 5,442 buffers with -197.6 ps at 538 endpoints. In the unit these inputs come from flops on the same clock tree, so the miss is at the block edge only, but the block fails under the pass rule. The earlier bare fi_ram_sp of the same size failed by -275.6 ps.
-- fi_loops has no layout of the current RTL yet. On revision c6607f1, before the lead rule and the discard of late estimates, `make pnr` passed with 44,477 cells at 30% utilization, +425.4 ps setup and +44.6 ps hold slack at WC. The outcome of the run on the current RTL (revision dad4e9c) will be added.
 - The linked line of `make synth UNIT=link` is from before the last changes of fi_cpml, fi_ctrl, fi_loops and fi_tinterp and was not repeated, so the paths between these units and the others are not timed on the current RTL. Each of the four passes alone in `make synth UNIT=<unit>`, fi_ctrl with the least margin (+349.1 ps).
 - A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, a placement within two symbols of a boundary at which the FFT size shrank, or a stop followed by a smaller FFT size and a placement while old windows are still captured (design review CR12). No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
 - `place_past` and `place_correct` in `make test_top` fail. In `place_past` (design review CR10) the ticket room of fi_cpml holds, but the run stops at `a_s_stable` of the fi_loops estimate queue, whose input word changes while it is stalled as the late estimates of the placement into the past arrive, so the fourth placement after it is never reached. In `place_correct` (CR11) the first event of a placement 100,000 samples ahead stays queued after the second placement, fi_loops waits for room, and the symbol at the second placement gets no page, estimate or m_eq output, so its jobs stay queued. The model keeps that event as well, because the retirement of earlier-placement events is not part of the specification.
