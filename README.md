@@ -126,7 +126,7 @@ Every unit line is from the current RTL, each unit synthesized alone with `make 
 
 `make pnr` lays out the blocks of `syn/pnr_blocks.txt` one or two at a time (`PNR_PARALLEL`), every block from `syn/config.mk` and `syn/constraint.sdc`. It runs unit by unit at reduced sizes because the whole block has about 3.7 million cells in `make synth`, far above the 40,000 cells that the flow lays out in hours on these machines. The list holds fi_pilot and fi_loops whole, one sub-module of every other unit (the one with its worst setup paths in `make synth` where that report existed, at a reduced size where its parameters allow) and two RAM banks with their macros at 512 words. doc/implementation.rst gives the list, the paths that leave each block, the attempts behind each result and the parts of each unit that are not laid out. A block passes with every net routed, no detailed-router violation and no negative setup or hold slack at WC and BC from extracted parasitics.
 
-The figures below are from `make pnr` (`PNR_BLOCKS=<block>`), two blocks at a time at most, with `NUM_CORES=3` for the blocks laid out on revision 2bc6ff9, `NUM_CORES=2` for fi_cpml_final (revision 99ff752) and for fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan, and `NUM_CORES=4` for fi_loops (revision c6607f1). Every block but fi_loops stands for the current RTL, because its files have not changed since its run. Slack is given at WC and BC.
+The figures below are from `make pnr` (`PNR_BLOCKS=<block>`), two blocks at a time at most, with `NUM_CORES=3` for the blocks laid out on revision 2bc6ff9, `NUM_CORES=2` for fi_cpml_final (revision 99ff752) and for fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan, and `NUM_CORES=4` for fi_loops (revision dad4e9c). Every block stands for the current RTL, because its files have not changed since its run. Slack is given at WC and BC.
 
 | block | unit | cells | area (um2) | util. (%) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | router violations | run time | peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
