@@ -66,6 +66,8 @@ The model runs the same samples as the RTL. It follows the sample stream vector 
 
 A GO of PLACE_CMD is taken at once when the epoch that it would reuse has not been placed since reset or flush, because nothing of that epoch can be in the block. Any other GO is pending in the model until the test gives it the take, which is the TL_POS read that first shows PLACE_PENDING clear after the GO. A later GO replaces the pending one, and a flush drops it. The epoch tests make every placement, take and flush with the samples paused in the middle of a symbol and the block settled for 2,000 cycles, so the model places each of them at an exact vector and lets fi_loops take every estimate made before it. The model fails a run in which a placement is taken while an event of the reused epoch still has vectors to come, or while more than 512 elements of the data symbols on its pages have not left m_eq, because fi_eq holds at most its queue of 256 elements and the work in flight. A take after the first sample of the placed symbol, which places the timeline in the past, and a placement still pending at the end of the run fail as well, because the model does not follow them. fi_ls drops the symbol it keeps for the pilot CFO when a placement starts the epoch of that symbol again, and the model takes an fi_ls item as served when the page that lets it run is written.
 
+A placement announces its first event at its lead point, or at once when that point has passed, and a GO whose index lies 16 N or more samples behind sv_index when it would be pulsed is refused and counted for ``ERR_STATUS.PLACE_PAST``. Which estimates are late follows from the interface specification (Requests that meet). The model bounds in vectors when fi_loops announces each event and when fi_fft and fi_cpml take it, once with no cycles for an event and once with 64 cycles (32 vectors at one vector every two cycles) and 50 vectors for an estimate on its way. Both bounds count the queues of four, the capture of fi_fft, the reader of fi_cpml and its ticket FIFO, and the samples paused at a firmware step let every step settle at that vector. An estimate is late when its region begins before the writer of fi_cpml can sample it under both bounds. It then has time, CFO, metric and gate 0, leaves rho and the SCO unchanged, and is counted in word 7 of the LOOPS record instead of reaching the loops. A run fails when the two bounds disagree, or when no order of inputs is recorded and a late estimate may reach fi_loops on either side of a placement or of a LOOPS record, because the outcome then depends on cycles that the model does not follow.
+
 Running
 -------
 
@@ -73,7 +75,7 @@ Running
 
 Tests of kind ``loss`` in ``dv/tb/TESTS`` name a sweep point (``point=sinr:...``). The runner writes its case folder into ``build/top/cases/NAME`` with the double model's export before the simulation and passes it as ``+case``. After the simulation it runs ``compare-eq`` on the m_eq beats that the test dumped (``+beats``), and the test fails when either the simulation or the comparison fails. The log closes with the comparison, and the result line gives the loss of every counted slot.
 
-Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS, the QAM mapper and the OFDM modulator with the carrier phase against py3gpp. ``model_self`` runs the model on synthesized waveforms and requires the EVM floor without noise, the detection of the cell and SSB index with error-free PBCH decisions, correct search peaks at 0 and plus or minus 30 kHz, and the loops settling on a frequency offset.
+Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS, the QAM mapper and the OFDM modulator with the carrier phase against py3gpp. ``model_self`` runs the model on synthesized waveforms and requires the EVM floor without noise, the detection of the cell and SSB index with error-free PBCH decisions, correct search peaks at 0 and plus or minus 30 kHz, and the loops settling on a frequency offset. It also checks the lead point at N = 256 and 4096, a placement replaced or stopped while it waits for its lead point, a GO 16 N - 1 samples in the past taken and one 16 N samples in the past refused, and the four late estimates of the placement into the past of design review CR10 with their count in word 7 of the LOOPS record.
 
 Random stimulus
 ---------------

@@ -243,6 +243,7 @@ struct Estimate {
   int64_t gamma_im = 0;
   int event = 0;
   int epoch = 0;
+  bool late = false;  // its region began before fi_cpml could sample it
 };
 
 // fi_cpml drift tracker and the fi_loops state
@@ -274,6 +275,7 @@ class Front {
   std::vector<EventRec> table;
   std::vector<SlotRec> slots;
   int drops[3] = {0, 0, 0};  // estimates, pilot CFO, first-path timing
+  int late = 0;              // late estimates discarded at the input
   std::vector<std::vector<uint32_t>> loops_records;  // FI_REC_LOOPS words 1 to 7, then the slot
   int pos = 0;
   int32_t sco = 0;
@@ -373,8 +375,8 @@ struct PilotInput {
 };
 
 // firmware step at a vector count: a flush, the base word that fi_loops issues when a flush
-// ends, a pause of the samples, a TL_POS read, the take of a pending placement, or a GO of
-// PLACE_CMD
+// ends, a pause of the samples, a TL_POS read, the take of a pending placement, a timeline stop,
+// or a GO of PLACE_CMD
 struct FwAction {
   int at = 0;
   bool flush = false;
@@ -382,6 +384,7 @@ struct FwAction {
   bool pause = false;
   bool read = false;
   bool take = false;
+  bool stop = false;
   bool exact = false;  // read with the samples paused, so symbol and slot are known
   int eq_beats = 0;    // m_eq beats that had left the block by then
   uint32_t index = 0;
@@ -415,6 +418,7 @@ class Top {
   Ingress ingress;
   Chest chest;
   std::vector<TlEvent> events;
+  std::vector<uint32_t> announced;  // sv_index when each event became due
   std::vector<Page> pages;
   std::vector<std::vector<Entry>> entries;
   std::vector<Packet> packets;
@@ -456,6 +460,9 @@ class Top {
   int early_takes = 0;  // taken while work of the reused epoch was still in the block
   int late_takes = 0;   // taken after the first sample of the placed symbol had passed
   int untaken = 0;      // still pending when the run ended
+  int refused = 0;      // placements refused 16 N or more in the past (ERR_STATUS.PLACE_PAST)
+  int late_estimates = 0;
+  int late_unsure = 0;  // estimates whose lateness or arrival depends on cycles the model lacks
 
   void reset();
   void add_job(const uint32_t w[24], int tag);

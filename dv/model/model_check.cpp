@@ -251,6 +251,166 @@ void search_case(int log2, int n_id2, double cfo_hz, double snr, int delay) {
   int err = (int)(int32_t)(p.index - want);
   check(std::abs(err) <= (1 << (log2 - 8)) && p.nid2 == n_id2 && p.hyp == hyp, what);
 }
+// noise and one PDSCH a slot at 30 kHz, with lead samples before slot 0
+void timeline_wave(int log2, int n_prb, int slots, int lead) {
+  fiw::Wave& w = fi_wave_get();
+  w = fiw::Wave();
+  w.num.fft_log2 = log2;
+  w.num.scs = 1;
+  w.num.n_prb = n_prb;
+  w.nslots = slots;
+  w.chan.rx = 4;
+  w.chan.tx = 1;
+  w.chan.snr_db = 20;
+  w.chan.lead = lead;
+  w.chan.seed = 7;
+  for (int sl = 0; sl < slots; sl++) {
+    fiw::Occasion o;
+    o.slot = sl;
+    o.rs_mask = 1 << 2;
+    o.data_mask = 0x3fff & ~(1 << 2);
+    o.prb_count = n_prb;
+    o.qm = 4;
+    o.seed = 30 + sl;
+    w.occ.push_back(o);
+  }
+  w.build();
+}
+
+void timeline_top(fim::Top& top, int log2, int n_prb, uint32_t place_index, int place_sym) {
+  top = fim::Top();
+  top.cfg.scs = 1;
+  top.cfg.log2 = log2;
+  top.cfg.n_prb = n_prb;
+  top.place_index = place_index;
+  top.place_sym = place_sym;
+}
+
+void place_at(fim::Top& top, int vectors, uint32_t index, int sym, int slot) {
+  fim::FwAction a;
+  a.at = vectors;
+  a.index = index;
+  a.sym = sym;
+  a.slot = slot;
+  top.actions.push_back(a);
+}
+
+const fim::Estimate* estimate_of(const fim::Top& top, int slot, int sym) {
+  for (const fim::Estimate& e : top.estimates)
+    if (e.slot == slot && e.sym == sym) return &e;
+  return nullptr;
+}
+
+// the first event of a placement at its lead point p - (N + cp), or at once when that has passed
+void lead_case(int log2, int n_prb, int lead, uint32_t place_index, int place_sym) {
+  static fim::Top top;
+  timeline_wave(log2, n_prb, 1, lead);
+  timeline_top(top, log2, n_prb, place_index, place_sym);
+  top.run(fi_wave_get().length());
+  int n = 1 << log2;
+  int cp = fim::cp_of(1, place_sym) * n / 128;
+  int64_t lead_point = (int64_t)place_index - (n + cp);
+  uint32_t want = lead_point > 0 ? (uint32_t)lead_point : 0;
+  char what[160];
+  std::snprintf(what, sizeof what, "N=%d symbol %d at %u: first event due at %u, want %u", n,
+                place_sym, place_index, top.announced.empty() ? 0 : top.announced[0], want);
+  std::printf("%s\n", what);
+  check(!top.events.empty() && top.events[0].start == place_index && top.announced[0] == want &&
+            top.late_estimates == 0,
+        what);
+}
+
+// a placement far ahead replaced before its lead point leaves no event, and a stop drops one
+void replace_case() {
+  static fim::Top top;
+  timeline_wave(8, 17, 1, 304);
+  timeline_top(top, 8, 17, 304, 0);
+  place_at(top, 2001, 102000, 0, 5);
+  place_at(top, 2301, 2500, 8, 0);
+  top.run(fi_wave_get().length());
+  int first = -1, abandoned = 0, last_old = -1;
+  for (size_t k = 0; k < top.events.size(); k++) {
+    const fim::TlEvent& e = top.events[k];
+    if (e.epoch == 2) abandoned++;
+    if (e.epoch == 1) last_old = e.sym;
+    if (e.epoch == 3 && first < 0) first = (int)k;
+  }
+  bool ok = top.front.epoch == 3 && abandoned == 0 && last_old == 7 && first >= 0 &&
+            top.events[first].start == 2500 && top.events[first].sym == 8 &&
+            top.announced[first] == 2300;
+  const fim::Estimate* est = estimate_of(top, 0, 8);
+  ok = ok && est && est->epoch == 3 && !est->late && top.late_unsure == 0;
+  std::printf("replaced placement: epoch %d, %d events of the replaced one, first placed event "
+              "due at %u\n", top.front.epoch, abandoned, first >= 0 ? top.announced[first] : 0);
+  check(ok, "a placement replaced while it waits for its lead point");
+
+  timeline_top(top, 8, 17, 304, 0);
+  place_at(top, 2001, 102000, 0, 5);
+  fim::FwAction stop;
+  stop.at = 2101;
+  stop.stop = true;
+  top.actions.push_back(stop);
+  top.run(fi_wave_get().length());
+  abandoned = 0;
+  for (const fim::TlEvent& e : top.events) abandoned += e.epoch == 2;
+  check(top.front.epoch == 2 && abandoned == 0 && top.events.back().sym == 7,
+        "a stop drops a placement that waits for its lead point");
+}
+
+// a GO 16 N - 1 samples in the past is taken and one 16 N in the past refused
+void refusal_case(int log2, int n_prb, int slots, int lead, int go) {
+  static fim::Top top;
+  timeline_wave(log2, n_prb, slots, lead);
+  int n = 1 << log2;
+  for (int behind = 16 * n - 1; behind <= 16 * n; behind++) {
+    timeline_top(top, log2, n_prb, (uint32_t)lead, 0);
+    place_at(top, go, (uint32_t)(go - 1 - behind), 0, 9);
+    top.run(go + 4 * n);
+    bool taken = behind < 16 * n;
+    bool placed = false;
+    for (const fim::TlEvent& e : top.events) placed = placed || e.slot == 9;
+    char what[160];
+    std::snprintf(what, sizeof what, "N=%d GO %d samples behind: refused %d, epoch %d", n, behind,
+                  top.refused, top.front.epoch);
+    std::printf("%s\n", what);
+    check(top.refused == (taken ? 0 : 1) && top.front.epoch == (taken ? 2 : 1) && placed == taken,
+          what);
+  }
+}
+
+// CR10 of the design review: four late estimates after a placement 600 samples in the past,
+// discarded at the fi_loops input and counted in word 7 of the next LOOPS record, beside the
+// estimates of old symbols 6 and 7, which reach fi_loops after the GO at paused samples
+void late_count_case() {
+  static fim::Top top;
+  timeline_wave(8, 17, 2, 100);
+  timeline_top(top, 8, 17, 100, 0);
+  fim::FwAction pause;
+  pause.at = 2022;
+  pause.pause = true;
+  top.actions.push_back(pause);
+  place_at(top, 2022, 1422, 0, 20);
+  top.run(fi_wave_get().length());
+  int late = 0;
+  for (int sym = 0; sym < 4; sym++) {
+    const fim::Estimate* e = estimate_of(top, 20, sym);
+    late += e && e->late && e->metric == 0 && !e->gate;
+  }
+  const fim::Estimate* next = estimate_of(top, 20, 4);
+  uint32_t word7 = 0;
+  bool record = false;
+  for (const auto& r : top.front.loops_records)
+    if (r[7] == 20) {
+      word7 = r[6];
+      record = true;
+    }
+  std::printf("placement into the past: %d late estimates, %d in all, %d unsure, word 7 %08x\n",
+              late, top.late_estimates, top.late_unsure, word7);
+  check(late == 4 && top.late_estimates == 4 && next && !next->late && top.late_unsure == 0,
+        "late estimates after a placement into the past");
+  check(record && (word7 >> 24) == 4 && (word7 & 0xff) == 2,
+        "late and dropped estimates in word 7 of the LOOPS record");
+}
 }  // namespace
 
 // the EVM floor of the specification on the bit-true model alone: 256QAM, no noise or fading,
@@ -281,6 +441,14 @@ int evm_floor() {
 
 int main(int argc, char** argv) {
   if (argc > 1 && std::strcmp(argv[1], "floor") == 0) return evm_floor();
+  lead_case(8, 17, 2000, 2000, 0);
+  lead_case(8, 17, 200, 200, 0);
+  lead_case(12, 24, 6000, 6000, 0);
+  lead_case(12, 24, 6000, 6000 + 4448, 1);
+  replace_case();
+  refusal_case(8, 17, 2, 100, 5000);
+  refusal_case(12, 24, 2, 100, 70000);
+  late_count_case();
   search_case(8, 1, 0, 10, 0);
   search_case(9, 2, 19000, 5, 7);
   search_case(10, 0, -31000, 10, 3);

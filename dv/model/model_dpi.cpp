@@ -267,6 +267,14 @@ void fm_top_read_at(int vectors, int eq_beats, int exact) {
   top.actions.push_back(a);
 }
 
+// TL_STOP after this many vectors
+void fm_top_stop_at(int vectors) {
+  fim::FwAction a;
+  a.at = vectors;
+  a.stop = true;
+  top.actions.push_back(a);
+}
+
 int fm_top_nreads() { return (int)top.tl_reads.size(); }
 
 // TL_POS expected at read k: 0 the value, 1 the bits the model knows
@@ -280,6 +288,13 @@ int fm_top_early_takes() { return top.early_takes; }
 int fm_top_late_takes() { return top.late_takes; }
 
 int fm_top_untaken() { return top.untaken; }
+
+// placements refused for an index 16 N or more in the past
+int fm_top_refused() { return top.refused; }
+
+// 0 late estimates, 1 estimates whose lateness, or whose arrival against a placement or a
+// LOOPS record, the model cannot tell
+int fm_top_late(int what) { return what ? top.late_unsure : top.late_estimates; }
 
 // an estimate (kind 0) or a pilot input (kind 1) that the block took when this many vectors had
 // left fi_ingress

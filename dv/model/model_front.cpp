@@ -110,6 +110,7 @@ void Front::place() {
   table.clear();
   slots.clear();
   for (int& d : drops) d = 0;
+  late = 0;
   acquired = false;
 }
 
@@ -199,7 +200,8 @@ TlEvent Front::next_event(bool first_event, uint32_t start, int sym, int slot) {
     fn_next = (uint32_t)rf << h;
     fn_next_valid = true;
     nco_pending = true;
-    uint32_t counts = (uint32_t)drops[0] | ((uint32_t)drops[1] << 8) | ((uint32_t)drops[2] << 16);
+    uint32_t counts = (uint32_t)drops[0] | ((uint32_t)drops[1] << 8) | ((uint32_t)drops[2] << 16) |
+                      ((uint32_t)late << 24);
     loops_records.push_back({issued, f, t - (uint32_t)s * 65536u, (uint32_t)(uint16_t)slips_total |
                              ((uint32_t)(uint16_t)inserts_total << 16), i_acc, r_acc, counts,
                              (uint32_t)slot});
@@ -224,6 +226,12 @@ void Front::dropped(int kind) { drops[kind] = std::min(255, drops[kind] + 1); }
 void Front::apply(const Estimate& est) {
   bool afc = cfg.loop_en & 1;
   bool tim = (cfg.loop_en >> 1) & 1;
+
+  // metric and gate 0 is a late estimate, or one that looks the same: never looked up
+  if (est.metric == 0 && !est.gate) {
+    late = std::min(255, late + 1);
+    return;
+  }
   const EventRec* rec = find(est.sym, est.slot);
   if (rec && est.epoch != epoch) {
     stale++;

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <climits>
 #include <map>
 
 #include "fi_model.h"
@@ -53,6 +54,94 @@ std::vector<TlEvent> timeline_open_loop(const TopConfig& cfg, uint32_t place_ind
   return ev;
 }
 
+namespace {
+
+// Earliest or latest vector at which fi_loops announces an event and fi_fft and fi_cpml take
+// it. The earliest bound gives an event no cycles. The latest gives it 64 cycles, 32 vectors at
+// one vector every two cycles, and 50 vectors to an estimate on its way, except that the
+// samples paused at a firmware step let the block settle at that vector.
+struct Chain {
+  static constexpr int64_t never = INT64_MIN / 4;
+  bool slow = false;
+  std::vector<int64_t> pauses;  // input vectors before each pause, less one
+  int64_t offset = 0;           // output index less input count, for the pauses
+  std::vector<int64_t> ann, fft, taken, pass, arrive;
+  std::vector<bool> missed, late;
+  int64_t capture_end = never;
+  int64_t writer_free = never;
+  int64_t reader_done = never;
+  int behind = 0;  // late tickets behind the estimate of the last region read
+
+  void clear() {
+    ann.clear();
+    fft.clear();
+    taken.clear();
+    pass.clear();
+    arrive.clear();
+    missed.clear();
+    late.clear();
+    capture_end = writer_free = reader_done = never;
+    behind = 0;
+  }
+
+  int64_t after(int64_t t, int64_t span) const {
+    if (!slow) return t;
+    for (int64_t p : pauses)
+      if (p + offset >= t && p + offset < t + span) return p + offset;
+    return t + span;
+  }
+
+  // event due at vector due, window start, FFT size and the first and last vector of its region
+  void add(int64_t due, bool follows, int64_t window, int n, int64_t first, int64_t last) {
+    size_t k = ann.size();
+    int step = slow ? 1 : 0;
+
+    // room in both queues of four, one vector after the event before it in a catch-up
+    int64_t t = due;
+    if (follows && k > 0) t = std::max(t, ann[k - 1] + 1);
+    if (k >= 4) t = std::max({t, fft[k - 4] + step, taken[k - 4] + step});
+    int64_t a = after(t, 33);
+    ann.push_back(a);
+
+    // fi_fft takes its head at the window start, or once the capture ends as a missed window
+    int64_t ready = std::max(a, capture_end + 1);
+    if (k > 0) ready = std::max(ready, fft[k - 1] + (missed[k - 1] ? 1 : 0));
+    bool miss = ready > window;
+    fft.push_back(miss ? ready : window);
+    missed.push_back(miss);
+    if (!miss) capture_end = window + n - 1;
+
+    // the writer of fi_cpml samples a region only from three cycles after it took the event
+    int64_t take = std::max(a, writer_free);
+    taken.push_back(take);
+    bool is_late = first <= take + step;
+    late.push_back(is_late);
+    if (!is_late) {
+      writer_free = last;
+      reader_done = last + n;
+      behind = 0;
+      pass.push_back(never);
+      arrive.push_back(never);
+      return;
+    }
+
+    // a late event goes to the reader once it has read its last region and a ticket has room
+    int64_t estimate_out = after(reader_done, 50);
+    int64_t p = std::max(take, reader_done);
+    if (slow) {
+      if (p >= estimate_out) behind = 0;
+      if (behind >= 3) p = std::max(p, estimate_out);
+      p++;
+    }
+    behind++;
+    writer_free = p;
+    pass.push_back(p);
+    arrive.push_back(slow ? std::max(p, estimate_out) + 1 : p);
+  }
+};
+
+}  // namespace
+
 void Top::reset() { *this = Top(); }
 
 void Top::add_job(const uint32_t w[24], int tag) {
@@ -90,6 +179,10 @@ void Top::run(int vectors) {
   early_takes = 0;
   late_takes = 0;
   untaken = 0;
+  refused = 0;
+  late_estimates = 0;
+  late_unsure = 0;
+  announced.clear();
   search.reset(cfg.log2, cfg.scs, ssb_mix);
   for (const FwAction& a : actions)
     if (a.flush && a.quiet) ingress.quiet.push_back({a.quiet_first, a.restart});
@@ -311,28 +404,123 @@ void Top::run(int vectors) {
     }
   };
 
-  // the placement event is announced before the first sample after it
+  // timeline state: running from a placement until a stop or flush, the first event of a
+  // placement held until its lead point
   bool placed = false;
+  bool leading = false;
+  uint32_t lead_index = 0;
+  int lead_sym = 0, lead_slot = 0;
   bool used[4] = {false, false, false, false};  // epochs placed since reset or flush
+  size_t since_flush = 0;
+  int64_t last_take = 0;
+  size_t applied = 0;
+  size_t next_est = 0;
+  uint32_t rho = 0x8000;
+  int w = cfg.cpml_win;
+  int inputs = 0;
+
+  // fi_fft and fi_cpml bounds, restarted by a flush
+  Chain early, latest;
+  latest.slow = true;
+  for (const FwAction& a : actions)
+    if (a.pause) latest.pauses.push_back(a.at - 1);
+
+  auto sv = [&]() -> uint32_t { return vec.empty() ? 0u : vec.back().index; };
+  auto rel = [&](uint32_t index) -> int64_t { return (int64_t)sv() + (int32_t)(index - sv()); };
+
+  // fi_ctrl applies an armed set in the cycle after the boundary of symbol 13, while this model
+  // switches front.cfg at the event of symbol 0
+  auto active = [&]() -> TopConfig {
+    if (events.size() > since_flush && events.back().sym == 13) {
+      auto it = cfg_at_slot.find((events.back().slot + 1) & 0xffff);
+      if (it != cfg_at_slot.end()) return it->second;
+    }
+    return front.cfg;
+  };
+
+  auto too_old = [&](uint32_t index) { return (int32_t)(sv() - index) >= (16 << active().log2); };
+
+  // arrival of a late estimate at fi_loops, earliest and latest
+  auto arrival = [&](size_t q, bool upper) {
+    if (upper) return latest.late[q] ? latest.arrive[q] : early.arrive[q];
+    return early.late[q] ? early.arrive[q] : latest.arrive[q];
+  };
+  auto may_be_late = [&](size_t q) { return early.late[q] || latest.late[q]; };
+
+  auto announce = [&](const TlEvent& e, uint32_t due, bool follows) {
+    if (e.slip) ingress.slip_at(e.start, e.slip < 0);
+    if (front.nco_pending) {
+      ingress.nco_at(e.start + (uint32_t)((1 << e.log2) + e.cp), front.issued);
+      front.nco_pending = false;
+    }
+    events.push_back(e);
+    announced.push_back(due);
+    int n = 1 << e.log2;
+    int64_t start = rel(e.start);
+    int64_t offset = (int64_t)ingress.out_index - inputs;
+    for (Chain* c : {&early, &latest}) {
+      c->offset = offset;
+      c->add(rel(due), follows, start + e.cp - e.backoff, n, start - w, start + e.cp + w - 1);
+    }
+  };
+
+  // the first event of a placement is due once sv_index reaches p - (N + cp)
+  auto lead_check = [&]() {
+    TopConfig c = active();
+    int length = (1 << c.log2) + (cp_of(c.scs, lead_sym) << (c.log2 - 7));
+    uint32_t lead = lead_index - (uint32_t)length;
+    uint32_t now = sv();
+    if ((int32_t)(now - lead) < 0) return;
+    leading = false;
+    front.cfg = c;
+    w = c.cpml_win;
+    announce(front.next_event(true, lead_index, lead_sym, lead_slot), now, false);
+  };
+
+  // Without the block's order of inputs, a late estimate is counted before a placement or a
+  // record when it surely reached fi_loops before, and one that may have come on either side
+  // cannot be told.
+  auto count_late_before = [&](int64_t from) {
+    size_t through = applied;
+    for (size_t j = applied; j < estimates.size(); j++) {
+      size_t q = (size_t)estimates[j].event - since_flush;
+      if (estimates[j].late && arrival(q, true) < from) through = j + 1;
+    }
+    while (applied < through) front.apply(estimates[applied++]);
+  };
+  auto late_near = [&](int64_t from, int64_t to) {
+    for (size_t q = 0; q < early.late.size(); q++)
+      if (may_be_late(q) && arrival(q, false) <= to && arrival(q, true) >= from &&
+          arrival(q, true) > last_take)
+        late_unsure++;
+  };
+
   auto take = [&](uint32_t index, int sym, int slot) {
+    if (seen.empty()) {
+      count_late_before(rel(sv()) + 1);
+      late_near(rel(sv()) + 1, rel(sv()));
+    }
     front.place();
     epoch_from.push_back({front.epoch, ingress.out_index});
     placed_at.push_back({front.epoch, ingress.out_index});
-    events.push_back(front.next_event(true, index, sym, slot));
     used[front.epoch] = true;
     placed = true;
+    leading = true;
+    lead_index = index;
+    lead_sym = sym;
+    lead_slot = slot;
+    last_take = rel(sv());
+    lead_check();
   };
   auto place = [&]() {
     if (fw_nco) ingress.nco_now(cfg.nco_word);
-    if (place_valid) take(place_index, place_sym, place_slot);
+    if (!place_valid) return;
+    if (too_old(place_index)) refused++;
+    else take(place_index, place_sym, place_slot);
   };
 
   if (fw_at == 0) place();
-  size_t applied = 0;
-  size_t next_est = 0;
   size_t next_seen = 0, next_pilot = 0;
-  uint32_t rho = 0x8000;
-  int w = cfg.cpml_win;
   size_t next_action = 0;
 
   // A GO waits while anything of the epoch that it would reuse may still be in the block, and a
@@ -340,7 +528,6 @@ void Top::run(int vectors) {
   // GO is taken at once. Otherwise the test gives the take as the block made it.
   bool pending = false;
   FwAction held;
-  size_t since_flush = 0;
   auto known_work = [&](int epoch) {
     uint32_t now = ingress.out_index;
     for (size_t k = since_flush; k < events.size(); k++) {
@@ -353,6 +540,8 @@ void Top::run(int vectors) {
     }
     return false;
   };
+
+  // TL_POS keeps the latest event after a stop and while a placement waits for its lead point
   auto probe = [&](const FwAction& a) {
     Probe p;
     p.take = a.take;
@@ -361,8 +550,9 @@ void Top::run(int vectors) {
     p.at = ingress.out_index;
     p.eq_beats = a.eq_beats;
     p.exact = a.exact;
-    if (placed && !events.empty())
-      p.pos = (uint32_t)(events.back().sym & 15) | ((uint32_t)events.back().slot << 16) | 16u;
+    if (events.size() > since_flush)
+      p.pos = (uint32_t)(events.back().sym & 15) | ((uint32_t)events.back().slot << 16);
+    if (placed) p.pos |= 16u;
     if (pending) p.pos |= 32u;
     probes.push_back(p);
   };
@@ -405,26 +595,38 @@ void Top::run(int vectors) {
         front.flush();
         epoch_from.push_back({0, ingress.out_index});
         placed = false;
+        leading = false;
         pending = false;
         for (bool& u : used) u = false;
         since_flush = events.size();
         next_est = events.size();
         applied = estimates.size();
+        early.clear();
+        latest.clear();
         rho = 0x8000;
       } else if (a.pause) {
         // with the samples paused and the block settled, fi_loops has every estimate made so far
         while (seen.empty() && applied < estimates.size()) front.apply(estimates[applied++]);
       } else if (a.read) {
         probe(a);
+      } else if (a.stop) {
+        placed = false;
+        leading = false;
       } else if (a.take) {
         if (!pending) continue;
         probe(a);
-        if ((int32_t)(ingress.out_index - held.index) > 0) late_takes++;
         pending = false;
+        if (too_old(held.index)) {
+          refused++;
+          continue;
+        }
+        if ((int32_t)(ingress.out_index - held.index) > 0) late_takes++;
         take(held.index, held.sym, held.slot);
       } else if (pending || used[(front.epoch + 1) & 3]) {
         pending = true;
         held = a;
+      } else if (too_old(a.index)) {
+        refused++;
       } else {
         take(a.index, a.sym, a.slot);
       }
@@ -434,6 +636,7 @@ void Top::run(int vectors) {
     for (int a = 0; a < 4; a++) raw[a] = wave.sample(a, n);
     in_index.push_back(ingress.out_index);
     ingress.input(raw);
+    inputs++;
     // fi_search is held in reset while flush is high
     while (searched < vec.size()) {
       const Vector& v = vec[searched++];
@@ -441,15 +644,18 @@ void Top::run(int vectors) {
       if (!v.quiet) search.input(v);
       if (search_at > 0 && (int)searched == search_at) search.start(search_window);
     }
-    if (vec.empty() || !placed) continue;
+    if (vec.empty()) continue;
     uint32_t last = vec.back().index;
+    if (placed && leading) lead_check();
 
     // next event once the start of the last announced symbol is seen
-    while ((int32_t)(last - events.back().start) >= 0) {
+    while (placed && !leading && (int32_t)(last - events.back().start) >= 0) {
       size_t k = events.size();
-      while (seen.empty() && applied < estimates.size() &&
-             (size_t)estimates[applied].event + 3 <= k)
-        front.apply(estimates[applied++]);
+      if (seen.empty()) {
+        count_late_before(rel(last));
+        while (applied < estimates.size() && (size_t)estimates[applied].event + 3 <= k)
+          front.apply(estimates[applied++]);
+      }
       const TlEvent& p = events.back();
       int sym = p.sym + 1, slot = p.slot;
       if (sym == 14) {
@@ -465,24 +671,33 @@ void Top::run(int vectors) {
           w = c.cpml_win;
         }
       }
-      TlEvent e = front.next_event(false, start, sym, slot);
-      if (e.slip) ingress.slip_at(e.start, e.slip < 0);
-      if (front.nco_pending) {
-        ingress.nco_at(e.start + (uint32_t)((1 << e.log2) + e.cp), front.issued);
-        front.nco_pending = false;
-      }
-      events.push_back(e);
+      announce(front.next_event(false, start, sym, slot), last, true);
+
+      // the late count of a LOOPS record
+      if (seen.empty() && sym == 13) late_near(rel(last), latest.ann.back());
     }
 
-    // estimates whose window is complete
+    // estimates whose window is complete, late ones once fi_cpml has passed them on
     while (next_est < events.size()) {
       const TlEvent& e = events[next_est];
+      size_t q = next_est - since_flush;
+      bool late = early.late[q];
       uint32_t end = e.start + (uint32_t)(e.cp + w - 1 + (1 << e.log2));
-      if ((int32_t)(last - end) < 0) break;
-      Estimate est = cpml_estimate(vec, e, w, rho, cfg.gate);
+      int64_t ready = late ? early.pass[q] : rel(end);
+      if ((int64_t)last < ready) break;
+      Estimate est;
+      if (late) {
+        est.sym = e.sym;
+        est.slot = e.slot;
+        est.late = true;
+        late_estimates++;
+      } else {
+        est = cpml_estimate(vec, e, w, rho, cfg.gate);
+        rho = est.metric;
+      }
+      if (early.late[q] != latest.late[q]) late_unsure++;
       est.event = (int)next_est;
       est.epoch = e.epoch;
-      rho = est.metric;
       est.drift = front.drift(est, e.slip);
       estimates.push_back(est);
       next_est++;

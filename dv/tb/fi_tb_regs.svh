@@ -82,6 +82,7 @@ localparam int ERR_JOB_FAILED = 7;
 localparam int ERR_JOB_RETIRED = 8;
 localparam int ERR_BUS = 9;
 localparam int ERR_CMD = 10;
+localparam int ERR_PLACE_PAST = 11;
 
 // commit refusal causes
 localparam int CAUSE_NONE = 0;
@@ -167,7 +168,7 @@ class fi_reg_map;
     add("EVT_STATUS", R_EVT_STATUS, 0, 0);
     add("ERR_STATUS", R_ERR_STATUS, 0, 0);
     add("EVT_ENABLE", R_EVT_ENABLE, 0, 32'h000007ff);
-    add("ERR_ENABLE", R_ERR_ENABLE, 0, 32'h000007ff);
+    add("ERR_ENABLE", R_ERR_ENABLE, 0, 32'h00000fff);
     add("CNT_MEAS_DROP", R_CNT_MEAS_DROP, 0, 0);
     add("CNT_PAGE_DROP", R_CNT_PAGE_DROP, 0, 0);
     add("CNT_REFUSED", R_CNT_REFUSED, 0, 0);

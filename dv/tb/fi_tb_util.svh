@@ -80,4 +80,7 @@ function automatic void fi_model_run(int vectors);
                 "%0d placements taken after their first sample, which the model does not follow",
                 fm_top_late_takes()));
   fi_log::check(fm_top_untaken() == 0, "a placement was still pending when the samples ended");
+  fi_log::check(fm_top_late(1) == 0, $sformatf(
+                "%0d CP estimates late or not, or before or after a placement or a LOOPS record, by cycles that the model does not follow",
+                fm_top_late(1)));
 endfunction

@@ -799,6 +799,8 @@ class fi_test_pdsch extends fi_reg_test;
     fi_log::check(v == 32'(fm_top_reg(8) - 1), $sformatf(
                   "SV_INDEX %0d after %0d vectors in the model", v, fm_top_reg(8)));
     for (int k = 0; k < 8; k++) expect_reg(addr[k], 32'(fm_top_reg(k)), mask[k], label[k]);
+    expect_reg(R_ERR_STATUS, fm_top_refused() > 0 ? 32'd1 << ERR_PLACE_PAST : 32'd0,
+               32'd1 << ERR_PLACE_PAST, "ERR_STATUS.PLACE_PAST");
     // loops records of the seven-word layout, slot by slot
     fi_rec_check::take(env.meas, `FI_REC_LOOPS, recs);
     fi_log::check(recs.size() == fm_top_nloops(), $sformatf(
