@@ -460,6 +460,7 @@ class Top {
   int early_takes = 0;  // taken while work of the reused epoch was still in the block
   int late_takes = 0;   // taken after the first sample of the placed symbol had passed
   int untaken = 0;      // still pending when the run ended
+  int pace = 20;        // fastest mean pace of the samples, tenths of a cycle a vector
   int refused = 0;      // placements refused 16 N or more in the past (ERR_STATUS.PLACE_PAST)
   int late_estimates = 0;
   int late_unsure = 0;  // estimates whose lateness or arrival depends on cycles the model lacks

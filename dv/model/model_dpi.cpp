@@ -267,6 +267,9 @@ void fm_top_read_at(int vectors, int eq_beats, int exact) {
   top.actions.push_back(a);
 }
 
+// fastest mean pace of the samples in tenths of a cycle a vector, two cycles unless given
+void fm_top_pace(int tenths) { top.pace = tenths < 20 ? 20 : tenths; }
+
 // TL_STOP after this many vectors
 void fm_top_stop_at(int vectors) {
   fim::FwAction a;

@@ -57,12 +57,13 @@ std::vector<TlEvent> timeline_open_loop(const TopConfig& cfg, uint32_t place_ind
 namespace {
 
 // Earliest or latest vector at which fi_loops announces an event and fi_fft and fi_cpml take
-// it. The earliest bound gives an event no cycles. The latest gives it 64 cycles, 32 vectors at
-// one vector every two cycles, and 50 vectors to an estimate on its way, except that the
-// samples paused at a firmware step let the block settle at that vector.
+// it. The earliest bound gives an event no cycles. The latest gives it 64 cycles and an estimate
+// on its way 100 cycles, as vectors at the fastest pace, except that the samples paused at a
+// firmware step let the block settle at that vector.
 struct Chain {
   static constexpr int64_t never = INT64_MIN / 4;
   bool slow = false;
+  int64_t event_span = 0, estimate_span = 0;
   std::vector<int64_t> pauses;  // input vectors before each pause, less one
   int64_t offset = 0;           // output index less input count, for the pauses
   std::vector<int64_t> ann, fft, taken, pass, arrive;
@@ -100,7 +101,7 @@ struct Chain {
     int64_t t = due;
     if (follows && k > 0) t = std::max(t, ann[k - 1] + 1);
     if (k >= 4) t = std::max({t, fft[k - 4] + step, taken[k - 4] + step});
-    int64_t a = after(t, 33);
+    int64_t a = after(t, event_span);
     ann.push_back(a);
 
     // fi_fft takes its head at the window start, or once the capture ends as a missed window
@@ -126,7 +127,7 @@ struct Chain {
     }
 
     // a late event goes to the reader once it has read its last region and a ticket has room
-    int64_t estimate_out = after(reader_done, 50);
+    int64_t estimate_out = after(reader_done, estimate_span);
     int64_t p = std::max(take, reader_done);
     if (slow) {
       if (p >= estimate_out) behind = 0;
@@ -422,6 +423,8 @@ void Top::run(int vectors) {
   // fi_fft and fi_cpml bounds, restarted by a flush
   Chain early, latest;
   latest.slow = true;
+  latest.event_span = (640 + pace - 1) / pace + 2;
+  latest.estimate_span = (1000 + pace - 1) / pace + 2;
   for (const FwAction& a : actions)
     if (a.pause) latest.pauses.push_back(a.at - 1);
 

@@ -188,6 +188,7 @@ package fi_tb_pkg;
   import "DPI-C" function int fm_top_refused();
   import "DPI-C" function int fm_top_late(int what);
   import "DPI-C" function void fm_top_stop_at(int vectors);
+  import "DPI-C" function void fm_top_pace(int tenths);
   import "DPI-C" function void fm_top_flushed(int tag);
   import "DPI-C" function void fm_top_seen(
     int vectors,

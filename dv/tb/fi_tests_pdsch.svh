@@ -669,6 +669,8 @@ class fi_test_pdsch extends fi_reg_test;
     fm_top_clip_thr(clip_thr);
     fm_top_place(int'(symbol_start(0, place_sym)), place_sym, 0);
     foreach (coef_addr[i]) fm_top_coef(coef_addr[i], coef_data[i]);
+    // no test drives the lanes faster than 2.9 cycles a beat on average
+    fm_top_pace(29);
   endtask
 
   task automatic model_run(int len);
