@@ -85,6 +85,7 @@ struct Chain {
     behind = 0;
   }
 
+  // t plus span vectors in the latest bound, or a pause in between
   int64_t after(int64_t t, int64_t span) const {
     if (!slow) return t;
     for (int64_t p : pauses)
@@ -95,12 +96,11 @@ struct Chain {
   // event due at vector due, window start, FFT size and the first and last vector of its region
   void add(int64_t due, bool follows, int64_t window, int n, int64_t first, int64_t last) {
     size_t k = ann.size();
-    int step = slow ? 1 : 0;
 
     // room in both queues of four, one vector after the event before it in a catch-up
     int64_t t = due;
     if (follows && k > 0) t = std::max(t, ann[k - 1] + 1);
-    if (k >= 4) t = std::max({t, fft[k - 4] + step, taken[k - 4] + step});
+    if (k >= 4) t = std::max({t, after(fft[k - 4], 1), after(taken[k - 4], 1)});
     int64_t a = after(t, event_span);
     ann.push_back(a);
 
@@ -115,7 +115,7 @@ struct Chain {
     // the writer of fi_cpml samples a region only from three cycles after it took the event
     int64_t take = std::max(a, writer_free);
     taken.push_back(take);
-    bool is_late = first <= take + step;
+    bool is_late = first <= after(take, 1);
     late.push_back(is_late);
     if (!is_late) {
       writer_free = last;
@@ -132,12 +132,12 @@ struct Chain {
     if (slow) {
       if (p >= estimate_out) behind = 0;
       if (behind >= 3) p = std::max(p, estimate_out);
-      p++;
+      p = after(p, 1);
     }
     behind++;
     writer_free = p;
     pass.push_back(p);
-    arrive.push_back(slow ? std::max(p, estimate_out) + 1 : p);
+    arrive.push_back(slow ? after(std::max(p, estimate_out), 1) : p);
   }
 };
 
