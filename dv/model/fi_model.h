@@ -243,6 +243,7 @@ struct Estimate {
   int64_t gamma_im = 0;
   int event = 0;
   int epoch = 0;
+  bool late = false;  // its region began before fi_cpml could sample it
 };
 
 // fi_cpml drift tracker and the fi_loops state
@@ -277,6 +278,7 @@ class Front {
   std::vector<EventRec> table;
   std::vector<SlotRec> slots;
   int drops[3] = {0, 0, 0};  // estimates, pilot CFO, first-path timing
+  int late = 0;              // late estimates discarded at the input
   std::vector<std::vector<uint32_t>> loops_records;  // FI_REC_LOOPS words 1 to 7, then the slot
   int pos = 0;
   int32_t sco = 0;
@@ -420,6 +422,7 @@ class Top {
   Ingress ingress;
   Chest chest;
   std::vector<TlEvent> events;
+  std::vector<uint32_t> announced;  // sv_index when each event became due
   std::vector<Page> pages;
   std::vector<std::vector<Entry>> entries;
   std::vector<Packet> packets;
@@ -462,6 +465,10 @@ class Top {
   int early_takes = 0;  // taken while work of the reused epoch was still in the block
   int late_takes = 0;   // taken after the first sample of the placed symbol had passed
   int untaken = 0;      // still pending when the run ended
+  int pace = 20;        // fastest mean pace of the samples, tenths of a cycle a vector
+  int refused = 0;      // placements refused 16 N or more in the past (ERR_STATUS.PLACE_PAST)
+  int late_estimates = 0;
+  int late_unsure = 0;  // estimates whose lateness or arrival depends on cycles the model lacks
 
   void reset();
   void add_job(const uint32_t w[24], int tag);

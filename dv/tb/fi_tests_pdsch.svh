@@ -669,6 +669,8 @@ class fi_test_pdsch extends fi_reg_test;
     fm_top_clip_thr(clip_thr);
     fm_top_place(int'(symbol_start(0, place_sym)), place_sym, 0);
     foreach (coef_addr[i]) fm_top_coef(coef_addr[i], coef_data[i]);
+    // no test drives the lanes faster than 2.9 cycles a beat on average
+    fm_top_pace(29);
   endtask
 
   task automatic model_run(int len);
@@ -799,6 +801,8 @@ class fi_test_pdsch extends fi_reg_test;
     fi_log::check(v == 32'(fm_top_reg(8) - 1), $sformatf(
                   "SV_INDEX %0d after %0d vectors in the model", v, fm_top_reg(8)));
     for (int k = 0; k < 8; k++) expect_reg(addr[k], 32'(fm_top_reg(k)), mask[k], label[k]);
+    expect_reg(R_ERR_STATUS, fm_top_refused() > 0 ? 32'd1 << ERR_PLACE_PAST : 32'd0,
+               32'd1 << ERR_PLACE_PAST, "ERR_STATUS.PLACE_PAST");
     // loops records of the seven-word layout, slot by slot
     fi_rec_check::take(env.meas, `FI_REC_LOOPS, recs);
     fi_log::check(recs.size() == fm_top_nloops(), $sformatf(
