@@ -379,12 +379,14 @@ struct PilotInput {
 };
 
 // firmware step at a vector count: a flush, the base word that fi_loops issues when a flush
-// ends, a pause of the samples, a TL_POS read, the take of a pending placement, a TL_STOP, or a
-// GO of PLACE_CMD
+// ends, a pause of the samples, a TL_POS read, the take of a pending placement, a TL_STOP, an
+// arm of a new FFT size, or a GO of PLACE_CMD
 struct FwAction {
   int at = 0;
   bool flush = false;
   bool stop = false;
+  bool arm = false;
+  int log2 = 0;  // FFT size of the armed set
   bool base_word = false;
   bool pause = false;
   bool read = false;

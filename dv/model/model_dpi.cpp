@@ -248,6 +248,15 @@ void fm_top_stop_at(int vectors) {
   top.actions.push_back(a);
 }
 
+// an arm of a set of FFT size 2^log2 for the next boundary, with the samples paused
+void fm_top_arm_at(int vectors, int log2) {
+  fim::FwAction a;
+  a.at = vectors;
+  a.arm = true;
+  a.log2 = log2;
+  top.actions.push_back(a);
+}
+
 // the samples paused after this many vectors and the block settled before the next step
 void fm_top_pause_at(int vectors) {
   fim::FwAction a;

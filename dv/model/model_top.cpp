@@ -112,7 +112,8 @@ struct Chain {
     missed.push_back(miss);
     if (!miss) capture_end = window + n - 1;
 
-    // the writer of fi_cpml samples a region only from three cycles after it took the event
+    // The writer of fi_cpml samples a region from four cycles after the last vector of the region
+    // before and three after it took the event, so the second vector on is always in time.
     int64_t take = std::max(a, writer_free);
     taken.push_back(take);
     bool is_late = first <= after(take, 1);
@@ -441,7 +442,14 @@ void Top::run(int vectors) {
     return front.cfg;
   };
 
-  auto too_old = [&](uint32_t index) { return (int32_t)(sv() - index) >= (16 << active().log2); };
+  // fi_ctrl measures the distance into the past with the smaller of the active and an armed size
+  bool armed = false;
+  int armed_log2 = 0;
+  auto too_old = [&](uint32_t index) {
+    int log2 = active().log2;
+    if (armed) log2 = std::min(log2, armed_log2);
+    return (int32_t)(sv() - index) >= (16 << log2);
+  };
 
   // arrival of a late estimate at fi_loops, earliest and latest
   auto arrival = [&](size_t q, bool upper) {
@@ -462,6 +470,7 @@ void Top::run(int vectors) {
     }
     events.push_back(e);
     announced.push_back(due);
+    if (e.sym == 13) armed = false;
     int n = 1 << e.log2;
     int64_t start = rel(e.start);
     int64_t offset = (int64_t)ingress.out_index - inputs;
@@ -619,6 +628,9 @@ void Top::run(int vectors) {
       } else if (a.stop) {
         placed = false;
         leading = false;
+      } else if (a.arm) {
+        armed = true;
+        armed_log2 = a.log2;
       } else if (a.take) {
         if (!pending) continue;
         probe(a);

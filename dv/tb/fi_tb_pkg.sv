@@ -169,6 +169,10 @@ package fi_tb_pkg;
   );
   import "DPI-C" function void fm_top_pause_at(int vectors);
   import "DPI-C" function void fm_top_stop_at(int vectors);
+  import "DPI-C" function void fm_top_arm_at(
+    int vectors,
+    int log2
+  );
   import "DPI-C" function void fm_top_take_at(
     int vectors,
     int eq_beats

@@ -34,7 +34,7 @@ class fi_test_place extends fi_test_pdsch;
   bit [31:0] est_values[$];
   bit [31:0] metric_values[$];
 
-  // model steps in order: 0 GO, 1 pause, 2 TL_POS read, 3 take, 4 TL_STOP
+  // model steps in order: 0 GO, 1 pause, 2 TL_POS read, 3 take, 4 TL_STOP, 5 arm
   int step_kind[$];
   int step_at[$];
   int step_arg0[$];
@@ -296,7 +296,8 @@ class fi_test_place extends fi_test_pdsch;
         1: fm_top_pause_at(step_at[i]);
         2: fm_top_read_at(step_at[i], step_arg0[i], step_arg1[i]);
         3: fm_top_take_at(step_at[i], step_arg0[i]);
-        default: fm_top_stop_at(step_at[i]);
+        4: fm_top_stop_at(step_at[i]);
+        default: fm_top_arm_at(step_at[i], step_arg0[i]);
       endcase
   endtask
 

@@ -296,6 +296,7 @@ class fi_test_place_seq extends fi_test_place;
     pause_at(index);
     fw.wr(R_SH_NUMER, fw.numer(scs, size, n_prb));
     fw.arm(resp);
+    add_step(5, paused_at, size, 0, 0);
     fi_log::check(resp == RESP_OKAY, $sformatf("arm of N = %0d refused", 1 << size));
     fi_log::info($sformatf("N = %0d armed at index %0d", 1 << size, paused_at));
   endtask
