@@ -64,7 +64,7 @@ The C++ side is in ``dv/model``.
 
 The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Vectors accepted before a flush can leave fi_ingress while it runs, and those are in no clip count, power window or search step. Which ones they were is not visible at the ports, so ``flush_clip`` reads the sample index of every vector on sv while s_rx tready is low and gives the model the first of them and the first index after the flush. Without these indices the model restarts the clip counts, the power window and the search with the first vector after the flush point. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set. Each input is placed after the vectors that had left fi_ingress by the cycle of its pulse (sv_valid), because fi_loops serves an event ahead of an input whose pulse comes in the cycle of the trigger vector or later, and a vector leaves fi_ingress about ten cycles after s_rx took it. The model then computes pages and channel estimates as the samples arrive. A model run in which a loop is enabled and pilot inputs reach it with no recorded order fails, because the model would otherwise leave them out.
 
-A GO of PLACE_CMD is taken at once when the epoch that it would reuse has not been placed since reset or flush, because nothing of that epoch can be in the block. Any other GO is pending in the model until the test gives it the take, which is the TL_POS read that first shows PLACE_PENDING clear after the GO. A later GO replaces the pending one, and a flush drops it. The epoch tests make every placement, take and flush with the samples paused in the middle of a symbol and the block settled for 2,000 cycles, so the model places each of them at an exact vector and lets fi_loops take every estimate made before it. The model fails a run in which a placement is taken while an event of the reused epoch still has vectors to come, or while more than 512 elements of the data symbols on its pages have not left m_eq, because fi_eq holds at most its queue of 256 elements and the work in flight. A take after the first sample of the placed symbol, which places the timeline in the past, and a placement still pending at the end of the run fail as well, because the model does not follow them. fi_ls drops the symbol it keeps for the pilot CFO when a placement starts the epoch of that symbol again, and the model takes an fi_ls item as served when the page that lets it run is written.
+A GO of PLACE_CMD is taken at once when the epoch that it would reuse has not been placed since reset or flush, because nothing of that epoch can be in the block. Any other GO is pending in the model until the test gives it the take, which is the TL_POS read that first shows PLACE_PENDING clear after the GO. A later GO replaces the pending one, and a flush drops it. The epoch tests make every placement, take and flush with the samples paused in the middle of a symbol and the block settled for 2,000 cycles, so the model places each of them at an exact vector and lets fi_loops take every estimate made before it. The model fails a run in which a placement is taken while an event of the reused epoch still has vectors to come, or while more than 512 elements of the data symbols on its pages have not left m_eq, because fi_eq holds at most its queue of 256 elements and the work in flight. A take into the past at a TL_POS read while the samples ran, and a placement still pending at the end of the run, fail as well, because the model does not follow them. A take with the samples paused is placed at the paused vector like a GO taken at once, so the catch-up of a placement into the past is followed there. A placement ends no job, and the model gives no output to a job whose first RS page never came, because such a job is never reserved. fi_ls drops the symbol it keeps for the pilot CFO when a placement starts the epoch of that symbol again, and the model takes an fi_ls item as served when the page that lets it run is written.
 
 A placement announces its first event at its lead point, or at once when that point has passed. A GO is compared with sv_index in the cycle before it would be pulsed, which for a GO taken at once is the paused vector of its write and for a pending one the vector of its take, and a GO whose index lies 16 N or more samples behind is refused and counted for ``ERR_STATUS.PLACE_PAST``. N is the active FFT size, or the smaller of the active and the armed size from an arm that the test gives the model until the boundary that applies it. Which estimates are late follows from the interface specification (Requests that meet). The model bounds in vectors when fi_loops announces each event and when fi_fft and fi_cpml take it, once with no cycles for an event and once with 64 cycles for an event and 100 cycles for an estimate on its way, counted as vectors at the fastest mean pace of the test (2.9 cycles a vector in the top-level tests, two cycles where none is given). Both bounds count the queues of four, the capture of fi_fft, the reader of fi_cpml and its ticket FIFO, and the samples paused at a firmware step let every step settle at that vector. A region that begins with the vector after the last old region is late in the later bound and not in the earlier one, because the four cycles that the writer of fi_cpml needs can fall either way at two or more cycles a vector. An estimate is late when its region begins before the writer of fi_cpml can sample it under both bounds. It then has time, CFO, metric and gate 0, leaves rho and the SCO unchanged, and is counted in word 7 of the LOOPS record instead of reaching the loops. A run fails when the two bounds disagree, or when no order of inputs is recorded and a late estimate may reach fi_loops on either side of a placement or of a LOOPS record, because the outcome then depends on cycles that the model does not follow.
 

@@ -465,7 +465,7 @@ class Top {
   std::vector<Probe> probes;
   std::vector<std::pair<uint32_t, uint32_t>> tl_reads;  // expected TL_POS and its mask
   int early_takes = 0;  // taken while work of the reused epoch was still in the block
-  int late_takes = 0;   // taken after the first sample of the placed symbol had passed
+  int late_takes = 0;   // taken into the past at a read while the samples ran
   int untaken = 0;      // still pending when the run ended
   int pace = 20;        // fastest mean pace of the samples, tenths of a cycle a vector
   int refused = 0;      // placements refused 16 N or more in the past (ERR_STATUS.PLACE_PAST)

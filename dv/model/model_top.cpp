@@ -639,7 +639,10 @@ void Top::run(int vectors) {
           refused++;
           continue;
         }
-        if ((int32_t)(ingress.out_index - held.index) > 0) late_takes++;
+        // a take read while the samples ran gives no vector for the catch-up
+        bool paused = false;
+        for (const FwAction& x : actions) paused = paused || (x.pause && x.at == a.at);
+        if ((int32_t)(ingress.out_index - held.index) > 0 && !paused) late_takes++;
         take(held.index, held.sym, held.slot);
       } else if (pending || used[(front.epoch + 1) & 3]) {
         pending = true;
@@ -766,6 +769,9 @@ void Top::run(int vectors) {
   for (size_t j = 0; j < jobs.size(); j++) {
     const Job& job = jobs[j];
     if (job.type > 1 || !fits[j] || job.flushed) continue;
+
+    // fi_eq gets work only from a reserved job, so a job whose first RS page never came waits
+    if (job.estimates() > 0 && state[j] < 2) continue;
     for (int l = 0; l < 14; l++) {
       if (!((job.data_mask >> l) & 1)) continue;
       auto it = page_of.find({job.slot, l});

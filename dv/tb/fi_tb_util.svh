@@ -77,7 +77,7 @@ function automatic void fi_model_run(int vectors);
                 "%0d placements taken while work of the epoch they reuse was in the block",
                 fm_top_early_takes()));
   fi_log::check(fm_top_late_takes() == 0, $sformatf(
-                "%0d placements taken after their first sample, which the model does not follow",
+                "%0d placements into the past taken while the samples ran, which the model does not follow",
                 fm_top_late_takes()));
   fi_log::check(fm_top_untaken() == 0, "a placement was still pending when the samples ended");
   fi_log::check(fm_top_late(1) == 0, $sformatf(
