@@ -174,7 +174,7 @@ Tests
      - Four rounds from reset, at 30 and 15 kHz in turn, each with six placements one slot apart. Each GO falls in the CP or the body of a symbol with even chance, uniform within it, and places the symbol two or three later, with the samples stopped at the GO and a random sample pace of 2.9 to 8 cycles between GOs. A PDSCH job reads the placed symbol and the rest of its slot, with its DMRS in the placed symbol or one or two later. The fifth and sixth placement of a round reuse an epoch. The checks are those of ``place_cp_cr9`` for every placement
      - CR9
    * - ``place_past``
-     - N = 256 at 30 kHz and 3 cycles a sample, with the loops off. The samples are stopped at index 2022, the start of symbol 7 of slot 0, and the timeline is placed at index 1422, 600 samples in the past, so that the first four placed symbols get late estimates while the estimate of the old symbol 7 is on its way. Four more placements follow in slots 1 to 4, each two symbols ahead of its GO, and the last of them reuses the epoch of the placement into the past. Nothing of that epoch is left two slots after its last region, so PLACE_PENDING must read 0 at the first TL_POS read, 150 cycles after that GO. The checks of ``place_cp_cr9`` apply to the four later placements, with EST_METRIC not 0 so that the estimate of each placed symbol is not late. ``+loop_en=1`` runs it with the frequency loop on
+     - N = 256 at 30 kHz and 3 cycles a sample, with the frequency loop on (``+loop_en=1``). The samples are stopped at index 2022, the start of symbol 7 of slot 0, and the timeline is placed at index 1422, 600 samples in the past, so that the first four placed symbols get late estimates while the estimate of the old symbol 7 is on its way. The job of slot 0 reads only the symbols whose pages start before that GO, because a placement ends no job. The first LOOPS record of the placement must equal the model with word 7 at 0x04000002, four late estimates and the dropped estimates of old symbols 6 and 7. Four more placements follow in slots 1 to 4, each two symbols ahead of its GO, and the last of them reuses the epoch of the placement into the past. Nothing of that epoch is left two slots after its last region, so PLACE_PENDING must read 0 at the first TL_POS read, 150 cycles after that GO. The checks of ``place_cp_cr9`` apply to the four later placements, with EST_METRIC not 0 so that the estimate of each placed symbol is not late
      - CR10
    * - ``place_correct``
      - N = 256 at 30 kHz and 3 cycles a sample. The samples are stopped at index 2000 and the timeline is placed at index 102000, then stopped at index 2300 and placed at index 2500, symbol 8 of slot 0, with the jobs of ``place_cp_cr9`` on it. The symbol at index 2500 must get its page, RS record, m_eq data and an estimate that is not late (EST_METRIC not 0), CNT_PAGE_DROP must read 0, and m_eq, every record, the front-end registers and the TL_POS reads equal the model

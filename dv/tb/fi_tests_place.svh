@@ -72,6 +72,7 @@ class fi_test_place extends fi_test_pdsch;
   virtual function void configure();
     fi_desc d;
     int v;
+    longint first_go;
     if (round < 0 || place_flat.size() == 0) return;
     jobs.delete();
     qm.delete();
@@ -81,10 +82,7 @@ class fi_test_place extends fi_test_pdsch;
     log2 = 8;
     n_prb = 17;
     backoff = 3;
-    // The late estimate of the fourth symbol of a placement into the past depends on the cycle
-    // in which the reader of fi_cpml frees, which the model does not follow, so the loops stay
-    // off there unless +loop_en asks for them.
-    loop_en = name == "place_past" ? 0 : 1;
+    loop_en = 1;
     if ($value$plusargs("loop_en=%d", v)) loop_en = v;
     check_front = 1;
     snr = 20.0;
@@ -92,6 +90,7 @@ class fi_test_place extends fi_test_pdsch;
     cfo_hz = 1500.0;
     place_sym = 0;
     nslots = wave_slots();
+    first_go = on_grid[0] ? flat_start(go_symbol[0]) + go_offset[0] : longint'(go_index[0]);
     for (int sl = 0; sl < nslots; sl++) begin
       int k = -1;
       int rs = 2;
@@ -103,9 +102,14 @@ class fi_test_place extends fi_test_pdsch;
       end
       d = pdsch(1, rank, 0, 14'(1 << rs), 0, k >= 0 && !drawn() ? 11 : 17);
       d.slot = 16'(sl);
+
+      // A placement ends no job, so the job of slot 0 reads only the pages that start before the
+      // first GO, and a slot whose jobs go on a placement gets none on the first timeline.
+      if (sl == 0 && k < 0)
+        for (int l = 0; l < 14; l++) if (window_start(0, l) >= first_go) d.data_mask[l] = 0;
       jobs.push_back(d);
       qm.push_back(4);
-      late_flag.push_back(sl != 0);
+      late_flag.push_back(sl != 0 || k >= 0);
       // the fixed cases add a PDCCH whose DMRS lies in the first symbol of the placement
       if (k >= 0 && !drawn()) begin
         d = new;
@@ -358,6 +362,26 @@ class fi_test_place extends fi_test_pdsch;
     end
   endtask
 
+  task automatic check_past_record();
+    int model_word = -1;
+    bit [31:0] word = 0;
+    bit found = 0;
+    for (int k = 0; k < fm_top_nloops() && model_word < 0; k++)
+      if (fm_top_loops_word(k, 8) == place_slot[0]) model_word = fm_top_loops_word(k, 7);
+    foreach (env.meas.records[r]) begin
+      fi_record rec = env.meas.records[r];
+      if (found || rec.rtype() != `FI_REC_LOOPS || rec.word.size() != 8) continue;
+      if (int'(rec.word[0][31:16]) != place_slot[0]) continue;
+      word = rec.word[7];
+      found = 1;
+    end
+    fi_log::info($sformatf("LOOPS record of slot %0d: word 7 %08h, model %08h", place_slot[0],
+                           word, model_word));
+    fi_log::check(found && model_word == 32'h04000002 && word == 32'(model_word), $sformatf(
+                  "LOOPS word 7 of slot %0d: %08h, model %08h, want 04000002", place_slot[0],
+                  word, model_word));
+  endtask
+
   task automatic check_round(int len);
     model_setup();
     foreach (acc_jobs[j]) begin
@@ -380,6 +404,10 @@ class fi_test_place extends fi_test_pdsch;
 
     // Nothing of the placement far ahead may reach fi_fft, and the corrected one gets every page.
     if (name == "place_correct") expect_reg(R_CNT_PAGE_DROP, 0, 32'hffffffff, "CNT_PAGE_DROP");
+
+    // The first LOOPS record of the placement into the past counts its four late estimates and
+    // the dropped estimates of old symbols 6 and 7 (design review, placement rules).
+    if (name == "place_past") check_past_record();
 
     // before the record checks, which take the records they compare
     check_first_symbols();
