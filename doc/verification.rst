@@ -228,7 +228,7 @@ Tests
      - TRS in symbols 4 and 8 and an offset of 0.2 subcarrier, with the other symbols filled by a PDSCH that is never committed and the timeline placed on symbol 3, so that the acquisition from the estimate of symbol 3 falls between the events of symbols 5 and 6. The model's error of the first pilot CFO must be within 0.02 subcarrier against the span mean and over 0.05 against the frequency of symbol 8 alone, and the front-end registers, LOOPS, RS and JOB records equal the model
      - CR4
    * - ``loops_replace``
-     - Both loops on CP estimates and TRS, on a grid filled by a PDSCH that is never committed, with the timeline placed again in the middle of slot 3, symbol 6, so that this symbol starts one slot later. The estimates of the old (3, 6) and (3, 7) arrive after the new record of (3, 6) and must be dropped and counted in word 7 of the next LOOPS record. The model must see at least one gated estimate of this kind, which would have moved the loops without the epoch, and the front-end registers and LOOPS records equal the model
+     - Both loops on CP estimates and TRS, on a grid filled by a PDSCH that is never committed, with the timeline placed again in the middle of slot 3, symbol 6, so that this symbol starts a quarter of an FFT length after the old (3, 7). The placement is less than one symbol ahead, so its first event leaves at once, and the estimates of the old (3, 6) and (3, 7) arrive after the new records of (3, 6) and (3, 7). They must be dropped and counted in word 7 of the next LOOPS record. The model must see at least one gated estimate of this kind, which would have moved the loops without the epoch, and the front-end registers and LOOPS records equal the model
      - CR5
    * - ``slip_dmrs``
      - A drift chosen on the model so that a slip or insert falls at a DMRS symbol's CP

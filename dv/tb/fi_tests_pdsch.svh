@@ -1621,8 +1621,9 @@ class fi_test_fusion extends fi_test_pdsch;
   endtask
 
   // loops_replace: in the middle of the body of (slot 3, symbol 6) the timeline is placed again
-  // with that symbol one slot later, so the estimates of the old (3, 6) and (3, 7) arrive after
-  // the new record of (3, 6)
+  // with that symbol a quarter of an FFT length after the start of (3, 7). Its lead point has
+  // passed, so the new records of (3, 6) and (3, 7) exist when the estimates of the old ones
+  // arrive.
   int replace_vector = -1;
   int replace_index;
   task automatic actions();
@@ -1630,7 +1631,8 @@ class fi_test_fusion extends fi_test_pdsch;
     if (name != "loops_replace") return;
     at_sample(symbol_start(3, 6) + (1 << log2) / 128 * 9 + (1 << log2) / 2);
     fw.rd(R_SLIP_COUNT, slips);
-    replace_index = int'(symbol_start(4, 6)) - int'(slips[15:0]) + int'(slips[31:16]);
+    replace_index = int'(symbol_start(3, 7)) + (1 << log2) / 4 - int'(slips[15:0]) +
+        int'(slips[31:16]);
     fw.wr(R_PLACE_INDEX, 32'(replace_index));
     fw.wr(R_PLACE_POS, {16'd3, 16'd6});
     fw.wr(R_PLACE_CMD, 32'd1);
