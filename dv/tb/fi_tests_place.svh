@@ -230,6 +230,9 @@ class fi_test_place extends fi_test_pdsch;
     tl_values.push_back(v);
   endtask
 
+  virtual task automatic before_go(int k);
+  endtask
+
   task automatic place(int k);
     bit [31:0] v;
     int f = place_flat[k];
@@ -240,6 +243,7 @@ class fi_test_place extends fi_test_pdsch;
     fi_desc d;
     pause_at(on_grid[k] ? flat_start(go_symbol[k]) + go_offset[k] : longint'(go_index[k]));
     if (go_offset[k] < cp_samples(go_symbol[k] % 14)) cp_hits++;
+    before_go(k);
     fw.wr(R_PLACE_INDEX, 32'(index));
     fw.wr(R_PLACE_POS, {16'(slot), 12'd0, 4'(f % 14)});
     fw.wr(R_PLACE_CMD, 32'd1);

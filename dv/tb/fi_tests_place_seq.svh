@@ -1,6 +1,8 @@
-// Provisional and generous, until the front-end numerics (Event queues) give the bound on a wait
-// after a placement.
-localparam int PLACE_PROGRESS_CYCLES = 100000;
+// Bounds of the front-end numerics (Lead and queue bounds) at N = 4096 and 8.0 cycles a vector:
+// a pending placement is pulsed within Sv, and the page start or drop of a placed symbol comes
+// within Hv vectors of its event.
+`define FI_PLACE_SETTLE_CYC 76090
+`define FI_PLACE_HEAD_CYC 71200
 
 // default of the largest distance of a placement into the past, in samples
 localparam int PLACE_FAR_PAST = 50000;
@@ -11,6 +13,7 @@ localparam int SEG_AHEAD = 1;
 localparam int SEG_PAST = 2;
 localparam int SEG_STOP = 3;
 localparam int SEG_FFT = 4;
+localparam int SEG_CP = 5;
 
 // firmware steps of a sequence
 localparam int ACT_PLACE = 0;
@@ -19,22 +22,27 @@ localparam int ACT_ARM = 2;
 
 // random placement sequences at N = 256, every job retired and every GO taken within a bound
 class fi_test_place_seq extends fi_test_place;
-  int progress_cycles = PLACE_PROGRESS_CYCLES;
+  int settle_cycles = `FI_PLACE_SETTLE_CYC;
+  int job_cycles = `FI_PLACE_HEAD_CYC;
   int far_past = PLACE_FAR_PAST;
   bit far_ahead = 1;
   bit fft_change = 1;
   bit tl_stop = 1;
   int segments = 12;
-  int segment_count[5];
+  int segment_count[6];
 
   int act_kind[$];
   longint act_at[$];
   int act_arg[$];
   real act_pace[$];
 
-  // per placement: whether its first symbol is promised a page and an estimate, and its segment
+  // per placement: whether its first symbol is promised a page and an estimate, whether it lies
+  // 16 N or more in the past, and its segment
   bit checked[$];
+  bit refuse[$];
   string purpose[$];
+  int refusals;
+  bit [31:0] tl_before;
 
   // FFT sizes from symbol 0 of a slot number on
   int numer_slot[$];
@@ -59,17 +67,19 @@ class fi_test_place_seq extends fi_test_place;
     super.new(vif, name);
     label_step = 64;
     stop_on_stall = 1;
-    void'($value$plusargs("progress_cycles=%d", progress_cycles));
+    if ($value$plusargs("progress_cycles=%d", v)) begin
+      settle_cycles = v;
+      job_cycles = v;
+    end
     void'($value$plusargs("far_past=%d", far_past));
     void'($value$plusargs("segments=%d", segments));
     if ($value$plusargs("far_ahead=%d", v)) far_ahead = v != 0;
     if ($value$plusargs("fft_change=%d", v)) fft_change = v != 0;
     if ($value$plusargs("tl_stop=%d", v)) tl_stop = v != 0;
-    pending_cycles = progress_cycles;
+    pending_cycles = settle_cycles;
   endfunction
 
-  // The loops are off unless +loop_en asks for them, because the model gives a real estimate
-  // where a placement into the past or a wait after a smaller FFT size leaves a late one.
+  // the loops are off unless +loop_en asks for them
   virtual function void configure();
     int v;
     super.configure();
@@ -124,6 +134,7 @@ class fi_test_place_seq extends fi_test_place;
     if (f % 14 > 11) f = (f / 14 + 1) * 14;
     add_on_grid(g, int'(go - flat_start(g)), f, int'(rng.range(0, 12 - f % 14 < 2 ? 12 - f % 14 : 2)));
     checked.push_back(check);
+    refuse.push_back(0);
     purpose.push_back(why);
     add_action(ACT_PLACE, go, k);
     label_offset = label_step * (k + 1);
@@ -131,12 +142,21 @@ class fi_test_place_seq extends fi_test_place;
     return f;
   endfunction
 
-  function void add_off(longint go, longint index, string why);
+  function void add_off(longint go, longint index, string why, bit refused = 0, int sym = -1);
     int k = place_flat.size();
-    add_off_grid(int'(go), index, int'(rng.range(0, 13)));
+    add_off_grid(int'(go), index, sym < 0 ? int'(rng.range(0, 13)) : sym);
     checked.push_back(0);
+    refuse.push_back(refused);
     purpose.push_back(why);
     add_action(ACT_PLACE, go, k);
+  endfunction
+
+  // The samples stop at the GO, so sv_index is the index before it. A distance of 16 N or more
+  // behind sv_index is refused, exactly 16 N one time in four.
+  function void add_refused(longint go);
+    longint n16 = 16 << log2;
+    longint behind = rng.chance(25) ? n16 : log_uniform(n16, far_past);
+    add_off(go, go - 1 - behind, "refused, 16 N or more in the past", 1);
   endfunction
 
   // Segments follow one another a waveform slot apart at least, so the jobs of the last
@@ -152,11 +172,15 @@ class fi_test_place_seq extends fi_test_place;
     lead = 600;
     for (int n = 0; n < segments; n++) begin
       int roll = int'(rng.range(0, 99));
-      int kind = roll < 30 ? SEG_NEAR : roll < 55 ? SEG_AHEAD : roll < 70 ? SEG_PAST :
-          roll < 82 ? SEG_STOP : SEG_FFT;
+      int kind = roll < 25 ? SEG_NEAR : roll < 47 ? SEG_AHEAD : roll < 62 ? SEG_PAST :
+          roll < 74 ? SEG_CP : roll < 84 ? SEG_STOP : SEG_FFT;
       if ((kind == SEG_AHEAD && !far_ahead) || (kind == SEG_PAST && far_past == 0)) kind = SEG_NEAR;
       if ((kind == SEG_STOP && !tl_stop) || (kind == SEG_FFT && (!fft_change || !grid)))
         kind = SEG_NEAR;
+
+      // every sequence has a GO into the past and one in a cyclic prefix
+      if (n == segments - 3 && segment_count[SEG_CP] == 0) kind = SEG_CP;
+      if (n == segments - 2 && segment_count[SEG_PAST] == 0 && far_past > 0) kind = SEG_PAST;
       if (n == segments - 1) kind = SEG_NEAR;
       segment_count[kind]++;
       case (kind)
@@ -184,10 +208,37 @@ class fi_test_place_seq extends fi_test_place;
           grid = 1;
         end
 
+        // A placement one to seven symbols into the past puts symbol 0 on the start of the
+        // slot that the GO falls in, so that the old and the placed windows and regions meet on
+        // the grid and the catch-up ends before the event of symbol 13. A late estimate that
+        // reaches fi_loops around a LOOPS record, or whose region begins within a few vectors of
+        // the cycle in which fi_cpml could take its event, depends on cycles that the model does
+        // not follow. A GO refused 16 N or more in the past follows once the catch-up is over.
         SEG_PAST: begin
-          longint go = go_in(14 * w + int'(rng.range(0, 6)));
-          longint most = far_past < go - 1000 ? far_past : go - 1000;
-          add_off(go, go - log_uniform(50, most), "past");
+          if (!grid) begin
+            f = add_near(go_in(14 * w + int'(rng.range(0, 8))), int'(rng.range(2, 3)), 1, "near");
+            w = f / 14 + 1;
+          end
+          add_off(go_in(14 * w + int'(rng.range(1, 7))), flat_start(14 * w), "past", 0, 0);
+          if (far_past >= 16 << log2) add_refused(go_in(14 * w + int'(rng.range(10, 12))));
+          w++;
+          grid = 0;
+        end
+
+        // GO 1 to 4 samples into the CP of a symbol of the grid, after the next symbol is
+        // announced, and PLACE_INDEX in that CP at most 6 samples after its start, so that the
+        // two placed events join both old ones in fi_fft and fi_cpml. At 8 cycles a vector the
+        // second placed event leaves before the old window starts.
+        SEG_CP: begin
+          longint go;
+          int g = int'(rng.range(1, 4));
+          if (!grid) begin
+            f = add_near(go_in(14 * w + int'(rng.range(0, 8))), int'(rng.range(2, 3)), 1, "near");
+            w = f / 14 + 1;
+          end
+          go = flat_start(14 * w + int'(rng.range(1, 11))) + g;
+          add_off(go, go + rng.range(0, 6 - g), "in a CP");
+          act_pace[act_pace.size()-1] = 8.0;
           w++;
           grid = 0;
         end
@@ -255,7 +306,7 @@ class fi_test_place_seq extends fi_test_place;
       foreach (watch_tag[i]) begin
         if (watch_done[i]) continue;
         if (watch_start[i] < 0 && env.rx.beat[0] >= watch_due[i]) watch_start[i] = now;
-        if (watch_start[i] >= 0 && now - watch_start[i] > progress_cycles) stalled_job(i);
+        if (watch_start[i] >= 0 && now - watch_start[i] > job_cycles) stalled_job(i);
       end
     end
   endtask
@@ -278,8 +329,38 @@ class fi_test_place_seq extends fi_test_place;
                   "job of tag %0d in slot %0d (%s) not retired %0d cycles after its last window at index %0d: %0d m_eq packets, %0d page drops of its slot",
                   watch_tag[i], slot,
                   k < 0 ? "first placement" : $sformatf("placement %0d, %s", k + 1, purpose[k]),
-                  progress_cycles, watch_due[i], packets, drops));
+                  job_cycles, watch_due[i], packets, drops));
   endfunction
+
+  // With the samples stopped, TL_POS before the GO shows the timeline that a refused GO leaves
+  // running, and PLACE_PAST is cleared so that its bit and irq_error tell this GO.
+  virtual task automatic before_go(int k);
+    bit [31:0] v;
+    if (on_grid[k] || place_index[k] >= go_index[k]) return;
+    read_tl(v);
+    tl_before = v;
+    fw.wr(R_ERR_STATUS, 32'd1 << ERR_PLACE_PAST);
+    env.cycles(4);
+    fi_log::check(!vif.irq_error, "irq_error still high after PLACE_PAST was cleared");
+  endtask
+
+  // A GO into the past sets PLACE_PAST and irq_error exactly when it lies 16 N or more behind.
+  // The refused one leaves TL_POS as it was, and with the samples stopped no event follows.
+  task automatic check_past(int k);
+    bit [31:0] v;
+    if (place_index[k] >= go_index[k]) return;
+    fw.rd(R_ERR_STATUS, v);
+    fi_log::check(v[ERR_PLACE_PAST] == refuse[k], $sformatf(
+                  "placement %0d, %0d samples in the past: ERR_STATUS %08h", k + 1,
+                  go_index[k] - 1 - place_index[k], v));
+    fi_log::check(vif.irq_error == refuse[k], $sformatf(
+                  "placement %0d: irq_error %0d with the PLACE_PAST enable", k + 1, vif.irq_error));
+    if (!refuse[k]) return;
+    refusals++;
+    read_tl(v);
+    fi_log::check(v == tl_before, $sformatf(
+                  "placement %0d refused: TL_POS %08h, before the GO %08h", k + 1, v, tl_before));
+  endtask
 
   task automatic stop_at(longint index);
     bit [31:0] v;
@@ -318,10 +399,12 @@ class fi_test_place_seq extends fi_test_place;
     env.eq.ready_pct = 100;
     paused_at = -1;
     fi_log::info($sformatf(
-                 "%0d segments: %0d near, %0d far ahead, %0d past, %0d stops, %0d FFT-size changes; %0d slots, bound %0d cycles",
+                 "%0d segments: %0d near, %0d far ahead, %0d past, %0d in a CP, %0d stops, %0d FFT-size changes; %0d slots, bounds %0d cycles for a GO and %0d for a job",
                  segments, segment_count[SEG_NEAR], segment_count[SEG_AHEAD], segment_count[SEG_PAST],
-                 segment_count[SEG_STOP], segment_count[SEG_FFT], nslots, progress_cycles));
+                 segment_count[SEG_CP], segment_count[SEG_STOP], segment_count[SEG_FFT], nslots,
+                 settle_cycles, job_cycles));
     setup_dut();
+    fw.wr(R_ERR_ENABLE, 32'd1 << ERR_PLACE_PAST);
     foreach (acc_tags[j]) watch_job(acc_tags[j], -1, 0, longint'(vif.cycle));
     records_seen = 0;
     watching = 1;
@@ -337,6 +420,7 @@ class fi_test_place_seq extends fi_test_place;
           fi_log::info($sformatf("placement %0d: %s", k + 1, purpose[k]));
           place(k);
           if (on_grid[k]) watch_job(job_tag[k], k, place_flat[k] / 14, commit_cycle[k]);
+          if (!on_grid[k]) check_past(k);
         end
         ACT_STOP: stop_at(act_at[i]);
         default: arm_at(act_at[i], k);
@@ -346,6 +430,8 @@ class fi_test_place_seq extends fi_test_place;
     drain();
     watching = 0;
     check_round(len);
+    fi_log::check(fm_top_refused() == refusals, $sformatf(
+                  "%0d GOs refused, model %0d", refusals, fm_top_refused()));
     fi_log::info($sformatf("%0d placements, %0d page drops", place_flat.size(), drop_count));
   endtask
 endclass
