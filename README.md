@@ -88,7 +88,7 @@ Each figure names the make target that measured it.
 | the same on the RTL under the scoreboard, N = 4096, 273 PRBs, rank 4, MMSE-IRC, the double model's EVM waveform | -53.85 dB, every output equal to the bit-true model | at most -40 dB | `make test_top` (`loss_evm_4096`) |
 | fi_loops residual CFO after convergence, 0 dB SNR, 300 ns exponential profile, 100 Hz Doppler | at most 130 Hz (0.43% of the spacing), rms 62 Hz | under 2% of the spacing | `make test_top` (`loops_fading`) |
 
-`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. `dv/tb/KNOWN_FAILING` lists `place_past`, `place_correct` and `place_seq_1` to `place_seq_3` (see Known issues).
+`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run.
 
 | check | last result | requirement | measured by |
 | --- | --- | --- | --- |
@@ -163,9 +163,6 @@ Features, targets and tests that are not finished, each with its reason.
 - fi_tinterp has no passing layout block. Its block fi_tinterp_bank, as a bare fi_ram_sp of four fakeram7_256x256 at 512 words, failed hold in clock-tree synthesis in `make pnr` after two attempts, by -370.1 ps with the flow's hold repair and by -275.6 ps with syn/pnr_hold.tcl, because its ports reached the macro pins with no register against the 20 ps minimum input delay of the constraint file. The block is now one store bank of fi_tinterp with the registers of its macro pins (fi_tinterp_bank at 512 words of 512 bits), as every store of the unit is built, and has not been laid out yet.
 - fi_loops has no layout on this revision. Its best attempt, on an earlier revision with 20,845 cells, passed with +770.2 ps setup and +24.2 ps hold slack at the worst corner, and the second was stopped in global routing after 3 h 7 min. The unit now has 38,255 cells in `make synth`.
 - A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, a placement within two symbols of a boundary at which the FFT size shrank, or a stop followed by a smaller FFT size and a placement while old windows are still captured (design review CR12). No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
-- `place_past` and `place_correct` in `make test_top` fail. In `place_past` (design review CR10) the ticket room of fi_cpml holds, but the run stops at `a_s_stable` of the fi_loops estimate queue, whose input word changes while it is stalled as the late estimates of the placement into the past arrive, so the fourth placement after it is never reached. In `place_correct` (CR11) the first event of a placement 100,000 samples ahead stays queued after the second placement, fi_loops waits for room, and the symbol at the second placement gets no page, estimate or m_eq output, so its jobs stay queued. The model keeps that event as well, because the retirement of earlier-placement events is not part of the specification.
-- `place_seq_1` to `place_seq_3` in `make test_top` fail. The first two stop at the progress bound, because the job on a placement that corrects one far ahead is not retired (CR11), and the third stops at `a_s_stable` after a placement into the past (CR10). With `+far_ahead=0 +far_past=0` all three pass. Their progress bound of 100,000 cycles is provisional until the front-end numerics give the bound on a wait after a placement.
-- A placement far ahead that is corrected by a second one before its first window keeps that event at the head of the fi_fft queue and in the fi_cpml writer until its window arrives, up to 2^31 samples later, and fi_loops waits for room meanwhile, so the current placement gets page drops and late estimates (design review CR11). A retirement of such events needs the C++ model to follow it first.
 - A stop, a change to a smaller FFT size and a placement while the old windows are still captured make fi_loops wait for room for thousands of cycles (design review CR12). After the wait fi_loops catches up at up to one event a vector, so symbols whose windows start during the catch-up are announced after their windows and get page drops and late estimates, as do those whose windows passed during the wait. The behaviour is specified in the interface and front-end numerics documents and remains a limitation of the design, and no test of the suite covers it.
 - The interface specification (Requests that meet) gives a CP estimate to a region whose first vector comes three or more cycles after the last vector of the last old region. The RTL gives a late estimate at a gap of three cycles and needs four or more for an estimate, because after the last vector of a region the fi_cpml writer spends one cycle each on the hand-over, the next event and its bounds. This was shown with a unit-level bench of fi_cpml outside the suite (dv/tb/FAILURES.md, entry 6), and no test of the suite covers it.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,434 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
