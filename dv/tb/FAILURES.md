@@ -46,3 +46,14 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    of a region the writer spends one cycle each on the hand-over to the reader, the next
    event and its bounds, so at best it samples from the fourth cycle. No test of the suite
    covers this.
+
+7. registers, Placement (TL_POS)
+   Stimulus: epoch_pending_flush, seed 113, round flush. The timeline runs under the third
+   placement, whose latest event is slot 34 symbol 1, and a flush is written with the samples
+   paused in the middle of waveform symbol 56. A GO then places waveform symbol 62, six
+   symbols ahead, so fi_loops waits for its lead point, and TL_POS is read 150 cycles after
+   the GO (read 10).
+   Expected: 0x00000010. tl_running is set, PLACE_PENDING is clear, and the symbol and slot
+   fields read 0 because no event was announced since the flush ("or read 0 after reset or
+   flush").
+   Seen: 0x00220011, the symbol and slot of the last event before the flush.
