@@ -180,7 +180,7 @@ Tests
      - N = 256 at 30 kHz and 3 cycles a sample. The samples are stopped at index 2000 and the timeline is placed at index 102000, then stopped at index 2300 and placed at index 2500, symbol 8 of slot 0, with the jobs of ``place_cp_cr9`` on it. The symbol at index 2500 must get its page, RS record, m_eq data and an estimate that is not late (EST_METRIC not 0), CNT_PAGE_DROP must read 0, and m_eq, every record, the front-end registers and the TL_POS reads equal the model
      - CR11
    * - ``place_seq_1`` .. ``place_seq_3``
-     - Twelve segments on one waveform at N = 256, 30 kHz, with the loops off and a random sample pace of 2.9 to 5 cycles, each segment one waveform slot or more after the last. A near placement puts the symbol two or three after the one its GO falls in (up to twelve one time in four) on the waveform's grid, with a PDSCH job on the placed slot. One or two placements up to 2^20 samples ahead are corrected by a near one within two symbols. A segment into the past places symbol 0 on the start of the slot whose symbol 1 to 7 the GO falls in, so that the catch-up ends before the event of symbol 13 and the late estimates stay clear of the LOOPS records, and some symbols later writes a GO 16 N or more behind sv_index, up to 50,000 samples (``+far_past``) and exactly 16 N one time in four. The refused GO must set ``ERR_STATUS.PLACE_PAST`` and irq_error with only that enable set, leave PLACE_PENDING 0 and TL_POS as it was before the GO, and the old timeline runs on, while the taken one sets neither. Another segment writes the GO 1 to 4 samples into the CP of a symbol of the grid after the next symbol is announced, with PLACE_INDEX at most 6 samples after the start of that CP and no jobs, at 8 cycles a vector, so that both old events and the first two placed ones fill the four entries of the event queues of fi_fft and fi_cpml (design review PR5). Every sequence has one of each. TL_STOP stops the timeline for the rest of a slot, and N = 512 or 1024 is armed for the next slot and N = 256 for the slot after it, with a near placement in the last long window or within two symbols after the boundary. m_eq, every record, the front-end registers, the LOOPS records, the TL_POS reads and the count of refused GOs equal the model, and the checks of ``place_random`` apply to the first symbol of every near placement and correction. Every GO must be taken within ``FI_PLACE_SETTLE_CYC`` (76,090 cycles, Sv at N = 4096 and 8 cycles a vector) with the samples stopped, and every job must end within ``FI_PLACE_HEAD_CYC`` (71,200 cycles, Hv at N = 4096 and 8 cycles a vector) of the cycle in which the lanes delivered its last window, both from the front-end numerics (Lead and queue bounds). ``+progress_cycles`` sets both bounds
+     - Twelve segments on one waveform at N = 256, 30 kHz, with the loops off and a random sample pace of 2.9 to 5 cycles, each segment one waveform slot or more after the last. A near placement puts the symbol two or three after the one its GO falls in (up to twelve one time in four) on the waveform's grid, with a PDSCH job on the placed slot. One or two placements up to 2^20 samples ahead are corrected by a near one within two symbols. A segment into the past places symbol 0 on the start of the slot whose symbol 1 to 7 the GO falls in, so that the catch-up ends before the event of symbol 13 and the late estimates stay clear of the LOOPS records, and some symbols later writes a GO 16 N or more behind sv_index, up to 50,000 samples (``+far_past``) and exactly 16 N one time in four. The refused GO must set ``ERR_STATUS.PLACE_PAST`` and irq_error with only that enable set, leave PLACE_PENDING 0 and TL_POS as it was before the GO, and the old timeline runs on, while the taken one sets neither. Another segment writes the GO 1 to 4 samples into the CP of a symbol of the grid after the next symbol is announced, with PLACE_INDEX at most 6 samples after the start of that CP and no jobs, at 8 cycles a vector, so that both old events and the first two placed ones fill the four entries of the event queues of fi_fft and fi_cpml (design review PR5). Every sequence has one of each. TL_STOP stops the timeline for the rest of a slot, and N = 512 or 1024 is armed for the next slot and N = 256 for the slot after it, with a near placement in the last long window or within two symbols after the boundary. Before that placement, while N = 256 is armed, a GO between 16 x 256 samples and 16 N of the long slot behind must be refused like the others, because the smaller of the active and the armed size counts (design review PR4). m_eq, every record, the front-end registers, the LOOPS records, the TL_POS reads and the count of refused GOs equal the model, and the checks of ``place_random`` apply to the first symbol of every near placement and correction. Every GO must be taken within ``FI_PLACE_SETTLE_CYC`` (76,090 cycles, Sv at N = 4096 and 8 cycles a vector) with the samples stopped, and every job must end within ``FI_PLACE_HEAD_CYC`` (71,200 cycles, Hv at N = 4096 and 8 cycles a vector) of the cycle in which the lanes delivered its last window, both from the front-end numerics (Lead and queue bounds). ``+progress_cycles`` sets both bounds
      - CR10, CR11
    * - ``flush_clip``
      - A clipping burst from slot 0 into slot 1 and a flush under traffic inside it. CLIP0 to CLIP3, PWR0 to PWR3 (a 256-vector window), SV_INDEX and NCO_PHASE are compared with the model before the flush, after it and after a search over the SSB of slot 1, and the peak list, the SEARCH record, m_eq of the slot 0 job and its records as well. At least one vector must leave fi_ingress while the flush is high

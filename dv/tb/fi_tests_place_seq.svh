@@ -251,7 +251,9 @@ class fi_test_place_seq extends fi_test_place;
 
         // The larger size applies from the next slot, which spans two or four waveform slots,
         // so the smaller size is back on the waveform's grid. The GO falls in the last long
-        // window or within two symbols after the boundary.
+        // window or within two symbols after the boundary. While N = 256 is armed, a GO between
+        // 16 x 256 and 16 N of the long slot behind is refused, because fi_ctrl measures with
+        // the smaller of the active and the armed size (design review PR4).
         default: begin
           int size = int'(rng.range(9, 10));
           int span = 1 << (size - 8);
@@ -261,6 +263,11 @@ class fi_test_place_seq extends fi_test_place;
           longint go;
           add_action(ACT_ARM, flat_start(14 * w + 3) + 100, size);
           add_action(ACT_ARM, flat_start(14 * (w + 1)) + span * 1000, log2);
+          if (far_past > 0) begin
+            longint at = flat_start(14 * (w + 1)) + span * 1000 + rng.range(200, 2000);
+            longint behind = rng.range(16 << log2, (16 << size) - 1);
+            add_off(at, at - 1 - behind, "refused against the armed N = 256", 1);
+          end
           numer_slot.push_back(label + 1);
           numer_log2.push_back(size);
           numer_slot.push_back(label + 2);
