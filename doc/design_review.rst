@@ -192,12 +192,12 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
      - A placement 600 samples in the past at N = 256, 30 kHz, one vector every 3 cycles: GO at index 2022, the start of symbol 7, with PLACE_INDEX 1422. fi_loops announces placed symbols 0 to 3 at indexes 2034 to 2084 while the reader of fi_cpml works on old symbol 7, so the writer holds placed symbol 0 and three more are queued, all late. At index 2303 the ticket of symbol 7 enters the four-entry ticket FIFO of fi_cpml_final and waits about 80 cycles for its estimate. The late tickets of placed symbols 0, 1 and 2 follow 6 cycles apart, and the ticket of symbol 3 finds the FIFO full and is discarded. Symbol 3 never gets an estimate, the fi_cpml event count of its epoch in fi_ctrl stays at 1, and the fourth placement after it, which would reuse that epoch, waits for ever (PLACE_PENDING reads 1 until a flush or reset). The statement that fi_cpml turns every queued event into exactly one estimate (register section, Placement hold) no longer holds. The same happens after one placement at or before its first symbol while the last window before a slot boundary at which the FFT size shrank from 4096 to 256 is captured (GO at index 12752 with PLACE_INDEX 12802, old symbol 13 at 13252), and after placements 100 samples apart.
      - hang
      - The reader of fi_cpml takes an event from the writer only while the ticket FIFO, counted with the ticket on its way, has room, so a late ticket behind an estimate on its way waits in the writer, the event queue and fi_loops instead of being discarded. The FIFO keeps four entries, and a comparator is the only added logic (front-end numerics, Event queues). The late estimates then leave fi_cpml back to back behind the estimate of old symbol 7, and the fi_loops estimate queue of two, stalled behind the events of the catch-up, was offered them while full (``a_s_stable``). Which of them it dropped depended on a cycle that the model does not follow. Second fix, specified, RTL to follow: a late estimate (metric and gate 0) is discarded at the fi_loops input in the cycle of its pulse, before the queue, and counted in word 7 bits 31:24 of the LOOPS record. Any other input that finds two of its kind queued is discarded there too and counted in its own field, so a queue is offered an input only with room. fi_ctrl sees a discarded input on the ports in the cycle of its pulse only. A non-late estimate finds the queue full only in a burst of placements whose lead points have passed (front-end numerics, Errors and updates). A placement 16 N or more samples in the past is refused with ``ERR_STATUS.PLACE_PAST``, which bounds the catch-up to 17 events (register section, Placement hold).
-     - ``n256_place_past`` in ``make test_front`` (the case above at the unit, fails with ``a_ticket_room`` on the earlier RTL, passes), ``a_ticket_room`` of the fi_cpml checker in every simulation and of the fi_cpml task of ``make formal`` (passes, run alone with ``FORMAL_ONLY``, and fails on the earlier RTL), and ``place_past`` in ``make test_top`` (fails at ``a_s_stable`` of the fi_loops estimate queue, listed in the README known issues)
+     - ``n256_place_past`` in ``make test_front`` (the case above at the unit, fails with ``a_ticket_room`` on the earlier RTL, passes), ``a_ticket_room`` of the fi_cpml checker in every simulation and of the fi_cpml task of ``make formal`` (passes, run alone with ``FORMAL_ONLY``, and fails on the earlier RTL), and ``place_past`` in ``make test_top`` with the frequency loop on (passes)
    * - CR11
      - A placement far ahead corrected by a second one, at N = 256 and one vector every 3 cycles: GO at index 2000 with PLACE_INDEX 102000, then GO at index 2300 with PLACE_INDEX 2500. The first event of the first placement stays at the head of the fi_fft queue and in the writer of fi_cpml until its window and region arrive at index 102000, because both units serve events in the order announced. The second timeline fills both queues behind it, fi_loops waits for room from index 3053, and every symbol of the current placement gets a page drop and a late estimate until index 109213, after about 390 events of catch-up. The offset can be up to 2^31 samples. The interface section on requests that meet says that the old timeline keeps at most the symbol whose start the sample index last reached and the next one, which does not hold here.
      - hang
      - Specified, RTL to follow. Lead rule: the first event of a placement at index p is announced at its lead point p - (N + cp), with N and cp those of the configuration active in the cycle of the comparison and cp that of the placed symbol itself (the longer first CP where it is symbol 0, or symbol 7 at 15 kHz). The point is compared with sv_index by the sign of the 32-bit difference in every cycle, so a point that has passed means at once. The placement still takes effect at place_valid: the epoch advances, the table and counters clear and the old timeline announces no more events. A placement waiting for its lead point has announced nothing, so the second GO of the case replaces it without leaving an event in fi_fft or fi_cpml, and a stop or flush drops it. PLACE_PENDING reads 0 and tl_running 1 during the wait, and no slip or NCO word leaves, because both leave only with events. Every announced event then starts at most N + cp_max samples after the sample index at its announcement, and an event at the head of the fi_fft queue leaves within 2N + 2 cp_max + 4 vectors (front-end numerics, Lead and queue bounds). Retiring queued events, the alternative, would have changed the outcomes of ``loops_replace`` and ``replace_jobs``. The lead rule changes only when first events are announced. In the case above, placement 1 waits for index 101,722. Placement 2 (lead point 2226, GO at 2300) is announced at once, while fi_fft captures the window of old symbol 7 and fi_cpml reads its region (symbol 6 has left both), and its symbol 8 at 2500 gets a page, a CP estimate and its m_eq output.
-     - ``place_correct`` in ``make test_top`` (fails, listed in the README known issues). The loss of four estimates after index 102000 was shown in the simulation outside the suite only.
+     - ``place_correct`` in ``make test_top`` (passes). The loss of four estimates after index 102000 was shown in the simulation outside the suite only.
    * - CR12
      - A stop, a smaller FFT size and a placement while the old windows run: N = 4096 with backoff 0 at one vector every 2 cycles, TL_STOP at index 4555 (71 samples into symbol 2, after symbol 3 was announced), N = 256 with backoff 4 made active at once because the timeline is stopped, then GO at index 4571 with PLACE_INDEX 4670. The two old windows keep fi_fft capturing until index 13251, the queue fills, and fi_loops waits for room from index 5219 to 13254 apart from two short breaks. It then catches up at one event per 27 vectors. Slot 11 symbols 5, 6 and 7, whose windows start at 13460, 13734 and 14008, after every earlier window, are announced at 14017, 14044 and 14071 and dropped, although the interface section on requests that meet gives each such symbol a page. The list of waiting cases in the front-end numerics (Event queues) lacks a placement after a stop with a smaller FFT size, and after any wait the symbols whose windows start during the catch-up are lost, not only those whose windows have passed.
      - documentation
@@ -222,27 +222,27 @@ The lead rule for the first event of a placement, the refusal of placements 16 N
      - Sv leaves out the writing of the last page of the reused epoch. N = 4096 at 30 kHz, backoff 0, one vector every 8 cycles: timeline E announces symbol 1 at the vector of symbol 0 (s0) and is replaced 64 cycles later (i_E = s0 + 8) by a placement far ahead. Two more far placements follow 16 cycles apart, and placement P, which reuses the epoch of E, is written 48 cycles after i_E. The window of symbol 1 runs from s0 + 4,736 to s0 + 8,831, and its page, which has no reader, is written within N + 80 cycles of that last vector (FFT numerics, Buffer and bursts). P is pulsed about 74,766 cycles after i_E, later than Sv at 8.0 cycles a vector (71,944 cycles, the value of ``FI_PLACE_SETTLE_CYC``), although every rule is kept. The estimates of E are done by about 71,376 cycles.
      - documentation
      - Sv adds N + 86 cycles for the page (the write, page_written_valid, page_free and the three cycles of the hold), together with the service time of PR2, so that ``Sv(N) = (2 N + 2 cpx + W + 4) vectors + (N + 290) cycles``. ``FI_PLACE_SETTLE_CYC`` becomes 76,090 cycles, and Sv at 3.0 cycles a vector 2,415 cycles at N = 256 and 31,275 at N = 4096.
-     - ``place_seq``, whose progress check takes Sv (being added, fails until the RTL follows)
+     - ``place_seq_1`` to ``place_seq_3`` in ``make test_top``, whose progress check takes Sv as ``FI_PLACE_SETTLE_CYC`` (pass)
    * - PR2
      - The sequencer can be busy with three events, not two, before it takes a queued estimate. N = 256: the vector of s_n starts event n + 1 in cycle t, an estimate of an earlier region arrives in t + 1, and place_valid arrives in t + 63, one cycle before the tl_valid of n + 1, so that event is not dropped. The placement, its first event (lead point passed) and its second (the vectors reach p during the first) go ahead of the estimate, which starts in about t + 193, and a second queued estimate in about t + 202, against the 137 cycles stated in the front-end numerics (Lead and queue bounds, Errors and updates). The 240 cycles of Sv, 80 + 137 + 3 with 20 to spare, then do not cover the estimate term (80 + 201 + 3 cycles and one a late ticket).
      - documentation
      - a queued estimate is taken within 3 x 64 + 9 = 201 cycles, and Sv takes the larger of the page term of PR1 and the estimate term, both within N + 290 cycles. Two non-late estimates still fit the queue, because the regions of the last old symbol and of the first placed one are the only two that can end within 201 cycles of each other.
-     - ``place_seq`` (being added, fails until the RTL follows)
+     - ``place_seq_1`` to ``place_seq_3`` in ``make test_top`` (pass)
    * - PR3
      - The catch-up of a placement into the past takes more than 17 events, because the sample index advances while fi_loops waits for room and while each event is computed. N = 256 at 30 kHz, one vector every 3 cycles, events of 64 cycles, GO at the start of old symbol n as in CR10 with PLACE_INDEX p = i - 4,095: fi_loops announces placed symbols 0 to 3, then waits for room until the capture of n ends (about i + 272) and the reader of fi_cpml has finished n (about i + 282). It then announces an event every 21.3 vectors, and placed symbol 17 (start p + 4,662) is announced at about p + 4,678, so symbol 18 is due at once. The catch-up is 19 events, symbols 0 to 18.
      - documentation
      - the catch-up count includes the waiting of Ev vectors and 64 / 2.9 = 22.1 vectors an event at the fastest pace, so it is at most ``2 + (16 N + Ev + 22.1 K) / (N + 9 N / 128)`` events K, which is 20 at N = 256 and 19 at N = 4096. The catch-up then ends within Ev + 20 vectors and 1,280 cycles of the placement. Across a change of FFT size, Ev is that of the larger size and the symbol that of the smaller, which gives 54 events from 4096 to 256. No job hangs, because every event of the catch-up still leaves with a page drop and a late estimate.
-     - ``place_past`` (the case of CR10 with 600 samples, fails until the RTL follows) and ``place_seq`` (being added, fails until the RTL follows)
+     - ``place_past`` (the case of CR10 with 600 samples) and ``place_seq_1`` to ``place_seq_3``, each with a placement up to seven symbols into the past, in ``make test_top`` (pass)
    * - PR4
      - fi_ctrl measures the distance into the past with the FFT size that is active at the pulse, but the catch-up can run with the next one. N = 4096 to 256 armed at 30 kHz: the event of symbol 13 leaves with tl_boundary in cycle t and the set becomes active in t + 1. place_valid arrives in t - 1 with PLACE_INDEX 60,000 samples behind sv_index, below 16 x 4096 = 65,536, so it is taken and does not drop that event. Its first event is computed with N = 256 (front-end numerics, Timeline), and the catch-up covers about 220 symbols of 274 samples, and more while the long old windows are captured, against the 17 of the register section (Placement hold).
      - documentation
      - while a set is armed, fi_ctrl compares with 16 times the smaller of the active and the armed FFT size. The catch-up then stays within the 54 events of PR3. Otherwise the register section states the catch-up for this case, up to about 300 events and 19,200 cycles.
-     - ``place_seq`` with a numerology change at a slot boundary around a GO (being added, fails until the RTL follows)
+     - ``place_seq_1`` to ``place_seq_3`` in ``make test_top``, with a GO between 16 x 256 samples and 16 N of the long slot behind while N = 256 is armed, which must be refused (pass)
    * - PR5
      - The lead rule removes the four-entry case from the top-level tests of CR9. In ``place_cp_cr9`` (N = 256, backoff 3, GO at 14,049, 7 samples into the CP of slot 3 symbol 7, placed symbol 9 at 14,590) the lead point is 14,316. The capture of old symbol 7 has ended at 14,312, so fi_fft holds only old symbol 8 when the first placed event arrives, and two entries suffice. ``place_random`` places two or three symbols after the GO symbol. Both tests place symbols on the grid of the old timeline, and such a first symbol gets a page only where the old timeline has not announced it, so at most one old event is queued when it is announced and two entries suffice. Both tests now pass on the two-entry queues, and the CR9 row claims the opposite.
      - documentation
      - the CR9 row names ``n256_place``, the placement segment of ``make test_fft`` and the formal tasks as the cover of the four entries once the RTL follows, and ``place_seq`` adds GOs in the CP of a symbol after the next is announced, with PLACE_INDEX inside that CP and no jobs, which fill four entries.
-     - ``place_seq`` (being added, fails until the RTL follows)
+     - the GOs in a cyclic prefix of ``place_seq_1`` to ``place_seq_3`` in ``make test_top`` (pass)
    * - PR6
      - The interface section (Requests that meet) gives a CP estimate to a placed symbol whose region begins three or more cycles after the last vector of the last old region, and states that the RTL needs four. At one vector every 3 cycles, a placed region that begins with the vector after the old region ends is three cycles later, and the model and the RTL differ on whether the symbol gets a late estimate, which decides the loop update and every later output.
      - documentation
