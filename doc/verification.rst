@@ -576,13 +576,13 @@ On the last run of every test in ``dv/tb/TESTS`` other than the two epoch tests,
 
 ``epoch_wrap`` and ``epoch_pending_flush`` are not in that run. Against the RTL before the placement hold both fail as expected. That RTL takes the fourth placement at once, PLACE_PENDING reads 0, and in the TRS round the pilot CFO and first-path timing of the first placement reach fi_loops after the fourth placement and are counted in word 7 of its LOOPS records. m_eq, the RS, EQ and JOB records and the TL_POS reads after each take still agree with the model. Against the RTL with the placement hold both tests pass, and so do ``replace_jobs``, ``loops_replace``, ``flush_front``, ``flush_holdoff``, ``acq_ssb``, ``random_flush`` and ``reset_traffic``.
 
-``place_past`` and ``place_correct`` fail and are listed in ``dv/tb/KNOWN_FAILING``. ``place_past`` stops at ``a_s_stable`` of the fi_loops estimate queue about 1,000 cycles after the placement into the past, and ``place_correct`` gets no page, estimate or m_eq output after the second placement, with three jobs still queued at the end. ``place_past`` runs with the loops off because the model does not follow the cycle at which the reader of fi_cpml frees, which decides whether the fourth placed symbol gets a late estimate.
+Against the RTL with the lead rule, ``epoch_pending_flush`` fails at the TL_POS read after the GO that follows the flush. The placement waits for its lead point and no event has been announced since the flush, so the symbol and slot fields must read 0, and the block shows the last event from before the flush (``dv/tb/FAILURES.md``, entry 7).
 
-``place_seq_1`` to ``place_seq_3`` fail and are listed in ``dv/tb/KNOWN_FAILING``. In ``place_seq_1`` and ``place_seq_2`` the job on the first correction of a placement far ahead does not end within the progress bound. In ``place_seq_2`` the samples are stopped at index 4460 and the timeline is placed at index 54209, then at index 4734 with PLACE_INDEX 5540 (slot 129, symbol 4), and 100,000 cycles after the last window of that slot at index 8277 its PDSCH job has no job record, no m_eq packet and no page drop. ``place_seq_3`` stops at ``a_s_stable`` of the fi_loops estimate queue after a placement 8,028 samples into the past, as ``place_past`` does. With ``+far_ahead=0 +far_past=0`` all three seeds pass (943, 907 and 1,031 checks, 60 to 120 s each), with TL_STOP and FFT-size changes to 512 and 1024 and back, so the test and the model agree on every other segment. The model does not follow a late CP estimate, which a placement into the past or a wait after a smaller FFT size gives, so the loops stay off. With ``+loop_en=1 +fft_change=0`` added, ``place_seq_1`` passes as well. ``+far_ahead``, ``+far_past`` (the largest distance into the past, 0 for none), ``+fft_change``, ``+tl_stop``, ``+segments``, ``+loop_en`` and ``+progress_cycles`` narrow a failing seed down.
+``place_past`` (525 checks, with the frequency loop on) and ``place_correct`` (165 checks) pass. The first LOOPS record of the placement into the past reads 0x04000002 in word 7 in the block and in the model, and the placement far ahead leaves nothing in fi_fft, so CNT_PAGE_DROP reads 0 after the correction.
 
-The progress bound is ``PLACE_PROGRESS_CYCLES`` in ``dv/tb/fi_tests_place_seq.svh``, 100,000 cycles, or ``+progress_cycles``. It is a provisional and generous value, to be replaced by the bound on a wait after a placement that the front-end numerics (Event queues) give.
+``place_seq_1`` to ``place_seq_3`` pass (837, 935 and 955 checks, 60 to 75 s each). Between them they write nine refused GOs, three of them exactly 16 N behind and four refused only against the armed N = 256, five placements into the past with their catch-up and four GOs in a CP. ``+far_ahead``, ``+far_past`` (the largest distance of a refused GO, 0 for no GO into the past), ``+fft_change``, ``+tl_stop``, ``+segments``, ``+loop_en`` and ``+progress_cycles`` narrow a failing seed down.
 
-``place_cp_cr9`` and ``place_random`` pass (238 and 2,012 checks), every placed symbol with its page and CP estimate as in the model. Against the RTL with two-entry event queues in fi_fft and fi_cpml both fail, because fi_fft drops the event of the placed symbol when the GO falls in a CP before the FFT window (design review CR9), so its page never starts and the jobs of the placed slot are retired LATE with no output. ``place_random`` takes about 180 s of CPU, 14 of its 24 GOs in a CP. The model gives every symbol of a placement its page and CP estimate and does not follow a placed symbol whose FFT window or CP region overlaps those of the old timeline, so both tests place the symbol two or three after the GO on the waveform's own grid.
+``place_cp_cr9`` and ``place_random`` pass (243 and 2,048 checks), every placed symbol with its page and CP estimate as in the model. Against the RTL with two-entry event queues in fi_fft and fi_cpml both fail, because fi_fft drops the event of the placed symbol when the GO falls in a CP before the FFT window (design review CR9), so its page never starts and the jobs of the placed slot are retired LATE with no output. ``place_random`` takes about 120 s of CPU, 14 of its 24 GOs in a CP. Both tests place the symbol two or three after the GO on the waveform's own grid, so under the lead rule at most one old event is queued when the first placed event is announced (design review PR5).
 
 Disagreements
 -------------
