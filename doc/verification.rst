@@ -64,9 +64,11 @@ The C++ side is in ``dv/model``.
 
 The model runs the same samples as the RTL. It follows the sample stream vector by vector, so that the loops, slips and NCO changes act on the same samples as in the block. Events that depend on cycle timing are taken from what the block reports at its ports: pages the ring dropped come from the PAGE_DROP error records and the job records, and jobs committed during traffic are modeled when the block accepted them. A flush is placed at the input vector where its discarded commands match SLIP_COUNT and NCO_PHASE read after it, within the three vectors before s_rx was held off. Vectors accepted before a flush can leave fi_ingress while it runs, and those are in no clip count, power window or search step. Which ones they were is not visible at the ports, so ``flush_clip`` reads the sample index of every vector on sv while s_rx tready is low and gives the model the first of them and the first index after the flush. Without these indices the model restarts the clip counts, the power window and the search with the first vector after the flush point. Where pilot inputs reach fi_loops, the order in which it takes CP estimates and pilot inputs is read from irq_event with only the EST and PILOT enables set. Each input is placed after the vectors that had left fi_ingress by the cycle of its pulse (sv_valid), because fi_loops serves an event ahead of an input whose pulse comes in the cycle of the trigger vector or later, and a vector leaves fi_ingress about ten cycles after s_rx took it. The model then computes pages and channel estimates as the samples arrive. A model run in which a loop is enabled and pilot inputs reach it with no recorded order fails, because the model would otherwise leave them out.
 
-A GO of PLACE_CMD is taken at once when the epoch that it would reuse has not been placed since reset or flush, because nothing of that epoch can be in the block. Any other GO is pending in the model until the test gives it the take, which is the TL_POS read that first shows PLACE_PENDING clear after the GO. A later GO replaces the pending one, and a flush drops it. The epoch tests make every placement, take and flush with the samples paused in the middle of a symbol and the block settled for 2,000 cycles, so the model places each of them at an exact vector and lets fi_loops take every estimate made before it. The model fails a run in which a placement is taken while an event of the reused epoch still has vectors to come, or while more than 512 elements of the data symbols on its pages have not left m_eq, because fi_eq holds at most its queue of 256 elements and the work in flight. A take after the first sample of the placed symbol, which places the timeline in the past, and a placement still pending at the end of the run fail as well, because the model does not follow them. fi_ls drops the symbol it keeps for the pilot CFO when a placement starts the epoch of that symbol again, and the model takes an fi_ls item as served when the page that lets it run is written.
+A GO of PLACE_CMD is taken at once when the epoch that it would reuse has not been placed since reset or flush, because nothing of that epoch can be in the block. Any other GO is pending in the model until the test gives it the take, which is the TL_POS read that first shows PLACE_PENDING clear after the GO. A later GO replaces the pending one, and a flush drops it. The epoch tests make every placement, take and flush with the samples paused in the middle of a symbol and the block settled for 2,000 cycles, so the model places each of them at an exact vector and lets fi_loops take every estimate made before it. The model fails a run in which a placement is taken while an event of the reused epoch still has vectors to come, or while more than 512 elements of the data symbols on its pages have not left m_eq, because fi_eq holds at most its queue of 256 elements and the work in flight. A take into the past at a TL_POS read while the samples ran, and a placement still pending at the end of the run, fail as well, because the model does not follow them. A take with the samples paused is placed at the paused vector like a GO taken at once, so the catch-up of a placement into the past is followed there. A placement ends no job, and the model gives no output to a job whose first RS page never came, because such a job is never reserved. fi_ls drops the symbol it keeps for the pilot CFO when a placement starts the epoch of that symbol again, and the model takes an fi_ls item as served when the page that lets it run is written.
 
-A TL_STOP is given to the model at a paused vector as well. It ends the announcements, the events already announced keep their pages and estimates, and TL_POS then reads the latest event with tl_running clear. A spacing or FFT size armed for a slot applies from the event of its symbol 0, where the loop state is converted as the front-end numerics give it (Numerology change) and the new NCO word takes effect at the start of that symbol.
+A placement announces its first event at its lead point, or at once when that point has passed. A GO is compared with sv_index in the cycle before it would be pulsed, which for a GO taken at once is the paused vector of its write and for a pending one the vector of its take, and a GO whose index lies 16 N or more samples behind is refused and counted for ``ERR_STATUS.PLACE_PAST``. N is the active FFT size, or the smaller of the active and the armed size from an arm that the test gives the model until the boundary that applies it. Which estimates are late follows from the interface specification (Requests that meet). The model bounds in vectors when fi_loops announces each event and when fi_fft and fi_cpml take it, once with no cycles for an event and once with 64 cycles for an event and 100 cycles for an estimate on its way, counted as vectors at the fastest mean pace of the test (2.9 cycles a vector in the top-level tests, two cycles where none is given). Both bounds count the queues of four, the capture of fi_fft, the reader of fi_cpml and its ticket FIFO, and the samples paused at a firmware step let every step settle at that vector. A region that begins with the vector after the last old region is late in the later bound and not in the earlier one, because the four cycles that the writer of fi_cpml needs can fall either way at two or more cycles a vector. An estimate is late when its region begins before the writer of fi_cpml can sample it under both bounds. It then has time, CFO, metric and gate 0, leaves rho and the SCO unchanged, and is counted in word 7 of the LOOPS record instead of reaching the loops. A run fails when the two bounds disagree, or when no order of inputs is recorded and a late estimate may reach fi_loops on either side of a placement or of a LOOPS record, because the outcome then depends on cycles that the model does not follow.
+
+A TL_STOP is given to the model at a paused vector as well. It ends the announcements and drops a placement that still waits for its lead point, the events already announced keep their pages and estimates, and TL_POS then reads the latest event with tl_running clear. A spacing or FFT size armed for a slot applies from the event of its symbol 0, where the loop state is converted as the front-end numerics give it (Numerology change) and the new NCO word takes effect at the start of that symbol.
 
 Running
 -------
@@ -75,7 +77,7 @@ Running
 
 Tests of kind ``loss`` in ``dv/tb/TESTS`` name a sweep point (``point=sinr:...``). The runner writes its case folder into ``build/top/cases/NAME`` with the double model's export before the simulation and passes it as ``+case``. After the simulation it runs ``compare-eq`` on the m_eq beats that the test dumped (``+beats``), and the test fails when either the simulation or the comparison fails. The log closes with the comparison, and the result line gives the loss of every counted slot.
 
-Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS, the QAM mapper and the OFDM modulator with the carrier phase against py3gpp. ``model_self`` runs the model on synthesized waveforms and requires the EVM floor without noise, the detection of the cell and SSB index with error-free PBCH decisions, correct search peaks at 0 and plus or minus 30 kHz, and the loops settling on a frequency offset.
+Two tests check the model itself. ``seq_py3gpp`` compares the Gold sequence, PSS, SSS, PBCH DMRS, PDSCH DMRS, the QAM mapper and the OFDM modulator with the carrier phase against py3gpp. ``model_self`` runs the model on synthesized waveforms and requires the EVM floor without noise, the detection of the cell and SSB index with error-free PBCH decisions, correct search peaks at 0 and plus or minus 30 kHz, and the loops settling on a frequency offset. It also checks the lead point at N = 256 and 4096, a placement replaced or stopped while it waits for its lead point, a GO 16 N - 1 samples in the past taken and one 16 N samples in the past refused, and the four late estimates of the placement into the past of design review CR10 with their count in word 7 of the LOOPS record.
 
 Random stimulus
 ---------------
@@ -172,13 +174,13 @@ Tests
      - Four rounds from reset, at 30 and 15 kHz in turn, each with six placements one slot apart. Each GO falls in the CP or the body of a symbol with even chance, uniform within it, and places the symbol two or three later, with the samples stopped at the GO and a random sample pace of 2.9 to 8 cycles between GOs. A PDSCH job reads the placed symbol and the rest of its slot, with its DMRS in the placed symbol or one or two later. The fifth and sixth placement of a round reuse an epoch. The checks are those of ``place_cp_cr9`` for every placement
      - CR9
    * - ``place_past``
-     - N = 256 at 30 kHz and 3 cycles a sample, with the loops off. The samples are stopped at index 2022, the start of symbol 7 of slot 0, and the timeline is placed at index 1422, 600 samples in the past, so that the first four placed symbols get late estimates while the estimate of the old symbol 7 is on its way. Four more placements follow in slots 1 to 4, each two symbols ahead of its GO, and the last of them reuses the epoch of the placement into the past. Nothing of that epoch is left two slots after its last region, so PLACE_PENDING must read 0 at the first TL_POS read, 150 cycles after that GO. The checks of ``place_cp_cr9`` apply to the four later placements, with EST_METRIC not 0 so that the estimate of each placed symbol is not late. ``+loop_en=1`` runs it with the frequency loop on
+     - N = 256 at 30 kHz and 3 cycles a sample, with the frequency loop on (``+loop_en=1``). The samples are stopped at index 2022, the start of symbol 7 of slot 0, and the timeline is placed at index 1422, 600 samples in the past, so that the first four placed symbols get late estimates while the estimate of the old symbol 7 is on its way. The job of slot 0 reads only the symbols whose pages start before that GO, because a placement ends no job. The first LOOPS record of the placement must equal the model with word 7 at 0x04000002, four late estimates and the dropped estimates of old symbols 6 and 7. Four more placements follow in slots 1 to 4, each two symbols ahead of its GO, and the last of them reuses the epoch of the placement into the past. Nothing of that epoch is left two slots after its last region, so PLACE_PENDING must read 0 at the first TL_POS read, 150 cycles after that GO. The checks of ``place_cp_cr9`` apply to the four later placements, with EST_METRIC not 0 so that the estimate of each placed symbol is not late
      - CR10
    * - ``place_correct``
      - N = 256 at 30 kHz and 3 cycles a sample. The samples are stopped at index 2000 and the timeline is placed at index 102000, then stopped at index 2300 and placed at index 2500, symbol 8 of slot 0, with the jobs of ``place_cp_cr9`` on it. The symbol at index 2500 must get its page, RS record, m_eq data and an estimate that is not late (EST_METRIC not 0), CNT_PAGE_DROP must read 0, and m_eq, every record, the front-end registers and the TL_POS reads equal the model
      - CR11
    * - ``place_seq_1`` .. ``place_seq_3``
-     - Twelve segments on one waveform at N = 256, 30 kHz, with the loops off and a random sample pace of 2.9 to 5 cycles, each segment one waveform slot or more after the last. A near placement puts the symbol two or three after the one its GO falls in (up to twelve one time in four) on the waveform's grid, with a PDSCH job on the placed slot. One or two placements up to 2^20 samples ahead are corrected by a near one within two symbols. A placement goes up to 50,000 samples into the past, TL_STOP stops the timeline for the rest of a slot, and N = 512 or 1024 is armed for the next slot and N = 256 for the slot after it, with a near placement in the last long window or within two symbols after the boundary. m_eq, every record, the front-end registers, the LOOPS records and the TL_POS reads equal the model, and the checks of ``place_random`` apply to the first symbol of every near placement and correction. Every job must end within the progress bound from the cycle in which the lanes delivered its last window, and every GO must be taken within the same bound with the samples stopped
+     - Twelve segments on one waveform at N = 256, 30 kHz, with the loops off and a random sample pace of 2.9 to 5 cycles, each segment one waveform slot or more after the last. A near placement puts the symbol two or three after the one its GO falls in (up to twelve one time in four) on the waveform's grid, with a PDSCH job on the placed slot. One or two placements up to 2^20 samples ahead are corrected by a near one within two symbols. A segment into the past places symbol 0 on the start of the slot whose symbol 1 to 7 the GO falls in, so that the catch-up ends before the event of symbol 13 and the late estimates stay clear of the LOOPS records, and some symbols later writes a GO 16 N or more behind sv_index, up to 50,000 samples (``+far_past``) and exactly 16 N one time in four. The refused GO must set ``ERR_STATUS.PLACE_PAST`` and irq_error with only that enable set, leave PLACE_PENDING 0 and TL_POS as it was before the GO, and the old timeline runs on, while the taken one sets neither. Another segment writes the GO 1 to 4 samples into the CP of a symbol of the grid after the next symbol is announced, with PLACE_INDEX at most 6 samples after the start of that CP and no jobs, at 8 cycles a vector, so that both old events and the first two placed ones fill the four entries of the event queues of fi_fft and fi_cpml (design review PR5). Every sequence has one of each. TL_STOP stops the timeline for the rest of a slot, and N = 512 or 1024 is armed for the next slot and N = 256 for the slot after it, with a near placement in the last long window or within two symbols after the boundary. Before that placement, while N = 256 is armed, a GO between 16 x 256 samples and 16 N of the long slot behind must be refused like the others, because the smaller of the active and the armed size counts (design review PR4). m_eq, every record, the front-end registers, the LOOPS records, the TL_POS reads and the count of refused GOs equal the model, and the checks of ``place_random`` apply to the first symbol of every near placement and correction. Every GO must be taken within ``FI_PLACE_SETTLE_CYC`` (76,090 cycles, Sv at N = 4096 and 8 cycles a vector) with the samples stopped, and every job must end within ``FI_PLACE_HEAD_CYC`` (71,200 cycles, Hv at N = 4096 and 8 cycles a vector) of the cycle in which the lanes delivered its last window, both from the front-end numerics (Lead and queue bounds). ``+progress_cycles`` sets both bounds
      - CR10, CR11
    * - ``flush_clip``
      - A clipping burst from slot 0 into slot 1 and a flush under traffic inside it. CLIP0 to CLIP3, PWR0 to PWR3 (a 256-vector window), SV_INDEX and NCO_PHASE are compared with the model before the flush, after it and after a search over the SSB of slot 1, and the peak list, the SEARCH record, m_eq of the slot 0 job and its records as well. At least one vector must leave fi_ingress while the flush is high
@@ -226,7 +228,7 @@ Tests
      - TRS in symbols 4 and 8 and an offset of 0.2 subcarrier, with the other symbols filled by a PDSCH that is never committed and the timeline placed on symbol 3, so that the acquisition from the estimate of symbol 3 falls between the events of symbols 5 and 6. The model's error of the first pilot CFO must be within 0.02 subcarrier against the span mean and over 0.05 against the frequency of symbol 8 alone, and the front-end registers, LOOPS, RS and JOB records equal the model
      - CR4
    * - ``loops_replace``
-     - Both loops on CP estimates and TRS, on a grid filled by a PDSCH that is never committed, with the timeline placed again in the middle of slot 3, symbol 6, so that this symbol starts one slot later. The estimates of the old (3, 6) and (3, 7) arrive after the new record of (3, 6) and must be dropped and counted in word 7 of the next LOOPS record. The model must see at least one gated estimate of this kind, which would have moved the loops without the epoch, and the front-end registers and LOOPS records equal the model
+     - Both loops on CP estimates and TRS, on a grid filled by a PDSCH that is never committed, with the timeline placed again in the middle of slot 3, symbol 6, so that this symbol starts a quarter of an FFT length after the old (3, 7). The placement is less than one symbol ahead, so its first event leaves at once, and the estimates of the old (3, 6) and (3, 7) arrive after the new records of (3, 6) and (3, 7). They must be dropped and counted in word 7 of the next LOOPS record. The model must see at least one gated estimate of this kind, which would have moved the loops without the epoch, and the front-end registers and LOOPS records equal the model
      - CR5
    * - ``slip_dmrs``
      - A drift chosen on the model so that a slip or insert falls at a DMRS symbol's CP
@@ -575,13 +577,13 @@ On the last run of every test in ``dv/tb/TESTS`` other than the two epoch tests,
 
 ``epoch_wrap`` and ``epoch_pending_flush`` are not in that run. Against the RTL before the placement hold both fail as expected. That RTL takes the fourth placement at once, PLACE_PENDING reads 0, and in the TRS round the pilot CFO and first-path timing of the first placement reach fi_loops after the fourth placement and are counted in word 7 of its LOOPS records. m_eq, the RS, EQ and JOB records and the TL_POS reads after each take still agree with the model. Against the RTL with the placement hold both tests pass, and so do ``replace_jobs``, ``loops_replace``, ``flush_front``, ``flush_holdoff``, ``acq_ssb``, ``random_flush`` and ``reset_traffic``.
 
-``place_past`` and ``place_correct`` fail and are listed in ``dv/tb/KNOWN_FAILING``. ``place_past`` stops at ``a_s_stable`` of the fi_loops estimate queue about 1,000 cycles after the placement into the past, and ``place_correct`` gets no page, estimate or m_eq output after the second placement, with three jobs still queued at the end. ``place_past`` runs with the loops off because the model does not follow the cycle at which the reader of fi_cpml frees, which decides whether the fourth placed symbol gets a late estimate.
+Against the RTL with the lead rule, ``epoch_pending_flush`` fails at the TL_POS read after the GO that follows the flush. The placement waits for its lead point and no event has been announced since the flush, so the symbol and slot fields must read 0, and the block shows the last event from before the flush (``dv/tb/FAILURES.md``, entry 7).
 
-``place_seq_1`` to ``place_seq_3`` fail and are listed in ``dv/tb/KNOWN_FAILING``. In ``place_seq_1`` and ``place_seq_2`` the job on the first correction of a placement far ahead does not end within the progress bound. In ``place_seq_2`` the samples are stopped at index 4460 and the timeline is placed at index 54209, then at index 4734 with PLACE_INDEX 5540 (slot 129, symbol 4), and 100,000 cycles after the last window of that slot at index 8277 its PDSCH job has no job record, no m_eq packet and no page drop. ``place_seq_3`` stops at ``a_s_stable`` of the fi_loops estimate queue after a placement 8,028 samples into the past, as ``place_past`` does. With ``+far_ahead=0 +far_past=0`` all three seeds pass (943, 907 and 1,031 checks, 60 to 120 s each), with TL_STOP and FFT-size changes to 512 and 1024 and back, so the test and the model agree on every other segment. The model does not follow a late CP estimate, which a placement into the past or a wait after a smaller FFT size gives, so the loops stay off. With ``+loop_en=1 +fft_change=0`` added, ``place_seq_1`` passes as well. ``+far_ahead``, ``+far_past`` (the largest distance into the past, 0 for none), ``+fft_change``, ``+tl_stop``, ``+segments``, ``+loop_en`` and ``+progress_cycles`` narrow a failing seed down.
+``place_past`` (525 checks, with the frequency loop on) and ``place_correct`` (165 checks) pass. The first LOOPS record of the placement into the past reads 0x04000002 in word 7 in the block and in the model, and the placement far ahead leaves nothing in fi_fft, so CNT_PAGE_DROP reads 0 after the correction.
 
-The progress bound is ``PLACE_PROGRESS_CYCLES`` in ``dv/tb/fi_tests_place_seq.svh``, 100,000 cycles, or ``+progress_cycles``. It is a provisional and generous value, to be replaced by the bound on a wait after a placement that the front-end numerics (Event queues) give.
+``place_seq_1`` to ``place_seq_3`` pass (837, 935 and 955 checks, 60 to 75 s each). Between them they write nine refused GOs, three of them exactly 16 N behind and four refused only against the armed N = 256, five placements into the past with their catch-up and four GOs in a CP. ``+far_ahead``, ``+far_past`` (the largest distance of a refused GO, 0 for no GO into the past), ``+fft_change``, ``+tl_stop``, ``+segments``, ``+loop_en`` and ``+progress_cycles`` narrow a failing seed down.
 
-``place_cp_cr9`` and ``place_random`` pass (238 and 2,012 checks), every placed symbol with its page and CP estimate as in the model. Against the RTL with two-entry event queues in fi_fft and fi_cpml both fail, because fi_fft drops the event of the placed symbol when the GO falls in a CP before the FFT window (design review CR9), so its page never starts and the jobs of the placed slot are retired LATE with no output. ``place_random`` takes about 180 s of CPU, 14 of its 24 GOs in a CP. The model gives every symbol of a placement its page and CP estimate and does not follow a placed symbol whose FFT window or CP region overlaps those of the old timeline, so both tests place the symbol two or three after the GO on the waveform's own grid.
+``place_cp_cr9`` and ``place_random`` pass (243 and 2,048 checks), every placed symbol with its page and CP estimate as in the model. Against the RTL with two-entry event queues in fi_fft and fi_cpml both fail, because fi_fft drops the event of the placed symbol when the GO falls in a CP before the FFT window (design review CR9), so its page never starts and the jobs of the placed slot are retired LATE with no output. ``place_random`` takes about 120 s of CPU, 14 of its 24 GOs in a CP. Both tests place the symbol two or three after the GO on the waveform's own grid, so under the lead rule at most one old event is queued when the first placed event is announced (design review PR5).
 
 Disagreements
 -------------

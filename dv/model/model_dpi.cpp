@@ -248,6 +248,15 @@ void fm_top_stop_at(int vectors) {
   top.actions.push_back(a);
 }
 
+// an arm of a set of FFT size 2^log2 for the next boundary, with the samples paused
+void fm_top_arm_at(int vectors, int log2) {
+  fim::FwAction a;
+  a.at = vectors;
+  a.arm = true;
+  a.log2 = log2;
+  top.actions.push_back(a);
+}
+
 // the samples paused after this many vectors and the block settled before the next step
 void fm_top_pause_at(int vectors) {
   fim::FwAction a;
@@ -275,6 +284,9 @@ void fm_top_read_at(int vectors, int eq_beats, int exact) {
   top.actions.push_back(a);
 }
 
+// fastest mean pace of the samples in tenths of a cycle a vector, two cycles unless given
+void fm_top_pace(int tenths) { top.pace = tenths < 20 ? 20 : tenths; }
+
 int fm_top_nreads() { return (int)top.tl_reads.size(); }
 
 // TL_POS expected at read k: 0 the value, 1 the bits the model knows
@@ -288,6 +300,13 @@ int fm_top_early_takes() { return top.early_takes; }
 int fm_top_late_takes() { return top.late_takes; }
 
 int fm_top_untaken() { return top.untaken; }
+
+// placements refused for an index 16 N or more in the past
+int fm_top_refused() { return top.refused; }
+
+// 0 late estimates, 1 estimates whose lateness, or whose arrival against a placement or a
+// LOOPS record, the model cannot tell
+int fm_top_late(int what) { return what ? top.late_unsure : top.late_estimates; }
 
 // an estimate (kind 0) or a pilot input (kind 1) that the block took when this many vectors had
 // left fi_ingress

@@ -169,6 +169,10 @@ package fi_tb_pkg;
   );
   import "DPI-C" function void fm_top_pause_at(int vectors);
   import "DPI-C" function void fm_top_stop_at(int vectors);
+  import "DPI-C" function void fm_top_arm_at(
+    int vectors,
+    int log2
+  );
   import "DPI-C" function void fm_top_take_at(
     int vectors,
     int eq_beats
@@ -186,6 +190,9 @@ package fi_tb_pkg;
   import "DPI-C" function int fm_top_early_takes();
   import "DPI-C" function int fm_top_late_takes();
   import "DPI-C" function int fm_top_untaken();
+  import "DPI-C" function int fm_top_refused();
+  import "DPI-C" function int fm_top_late(int what);
+  import "DPI-C" function void fm_top_pace(int tenths);
   import "DPI-C" function void fm_top_flushed(int tag);
   import "DPI-C" function void fm_top_seen(
     int vectors,

@@ -669,6 +669,8 @@ class fi_test_pdsch extends fi_reg_test;
     fm_top_clip_thr(clip_thr);
     fm_top_place(int'(symbol_start(0, place_sym)), place_sym, 0);
     foreach (coef_addr[i]) fm_top_coef(coef_addr[i], coef_data[i]);
+    // no test drives the lanes faster than 2.9 cycles a beat on average
+    fm_top_pace(29);
   endtask
 
   task automatic model_run(int len);
@@ -799,6 +801,8 @@ class fi_test_pdsch extends fi_reg_test;
     fi_log::check(v == 32'(fm_top_reg(8) - 1), $sformatf(
                   "SV_INDEX %0d after %0d vectors in the model", v, fm_top_reg(8)));
     for (int k = 0; k < 8; k++) expect_reg(addr[k], 32'(fm_top_reg(k)), mask[k], label[k]);
+    expect_reg(R_ERR_STATUS, fm_top_refused() > 0 ? 32'd1 << ERR_PLACE_PAST : 32'd0,
+               32'd1 << ERR_PLACE_PAST, "ERR_STATUS.PLACE_PAST");
     // loops records of the seven-word layout, slot by slot
     fi_rec_check::take(env.meas, `FI_REC_LOOPS, recs);
     fi_log::check(recs.size() == fm_top_nloops(), $sformatf(
@@ -1617,8 +1621,9 @@ class fi_test_fusion extends fi_test_pdsch;
   endtask
 
   // loops_replace: in the middle of the body of (slot 3, symbol 6) the timeline is placed again
-  // with that symbol one slot later, so the estimates of the old (3, 6) and (3, 7) arrive after
-  // the new record of (3, 6)
+  // with that symbol a quarter of an FFT length after the start of (3, 7). Its lead point has
+  // passed, so the new records of (3, 6) and (3, 7) exist when the estimates of the old ones
+  // arrive.
   int replace_vector = -1;
   int replace_index;
   task automatic actions();
@@ -1626,7 +1631,8 @@ class fi_test_fusion extends fi_test_pdsch;
     if (name != "loops_replace") return;
     at_sample(symbol_start(3, 6) + (1 << log2) / 128 * 9 + (1 << log2) / 2);
     fw.rd(R_SLIP_COUNT, slips);
-    replace_index = int'(symbol_start(4, 6)) - int'(slips[15:0]) + int'(slips[31:16]);
+    replace_index = int'(symbol_start(3, 7)) + (1 << log2) / 4 - int'(slips[15:0]) +
+        int'(slips[31:16]);
     fw.wr(R_PLACE_INDEX, 32'(replace_index));
     fw.wr(R_PLACE_POS, {16'd3, 16'd6});
     fw.wr(R_PLACE_CMD, 32'd1);
