@@ -1194,7 +1194,7 @@ Without reset (``GATE_NO_RESET=1``), the testbench of every unit reports an unkn
 Gate-level top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the netlists of eleven units of the current RTL, every output of gate_smoke equal to the model (209 checks). It has not run on the fi_loops netlist of the current RTL. fi_eq ran in four builds chosen with ``GATE_PARTS``, each with the netlist of fi_eq's own logic and some of its ten parts, and with the other parts as RTL, so that every part was a netlist in one build. The netlists are those of the synthesis table. fi_cpml, fi_ctrl and fi_tinterp ran on their netlists of the current RTL, with the other units as the RTL of revision 9430fd8, before the lead rule of fi_loops. The other units ran earlier, with the RTL of that time around them, before the changes to fi_cpml, fi_ctrl, fi_loops and fi_tinterp. Their netlists have not changed since. Up to three builds ran at a time, beside make gate_check and the further tests below, so the wall times depend on that load.
+``make gate_top GATE_UNIT=<unit> JOBS=2`` passes on the netlists of all twelve units of the current RTL, every output of gate_smoke equal to the model (209 checks, 212 for fi_loops, whose run used the testbench and model of revision 3b6c401, which also compare the TL_POS reads of the lead rule). fi_eq ran in four builds chosen with ``GATE_PARTS``, each with the netlist of fi_eq's own logic and some of its ten parts, and with the other parts as RTL, so that every part was a netlist in one build. The netlists are those of the synthesis table. fi_cpml, fi_ctrl and fi_tinterp ran on their netlists of the current RTL, with the other units as the RTL of revision 9430fd8, before the lead rule of fi_loops, and fi_loops on its netlist with the other units as the RTL of revision 3b6c401. The other units ran earlier, with the RTL of that time around them, before the changes to fi_cpml, fi_ctrl, fi_loops and fi_tinterp. Their netlists have not changed since. Up to three builds ran at a time, beside make gate_check and the further tests below, so the wall times depend on that load.
 
 .. list-table::
    :header-rows: 1
@@ -1234,12 +1234,12 @@ Gate-level top-level test
      - passes, 209 checks
    * - fi_loops
      - 38,804
-     - not run on the netlist of the current RTL
-     -
-     -
-     -
-     -
-     -
+     - 10 s
+     - 0.64 GB
+     - 201 s
+     - 1.29 GB
+     - 24 s
+     - passes, 212 checks
    * - fi_fft
      - 401,285
      - 214 s

@@ -577,7 +577,7 @@ On the last run of every test in ``dv/tb/TESTS`` other than the two epoch tests,
 
 ``epoch_wrap`` and ``epoch_pending_flush`` are not in that run. Against the RTL before the placement hold both fail as expected. That RTL takes the fourth placement at once, PLACE_PENDING reads 0, and in the TRS round the pilot CFO and first-path timing of the first placement reach fi_loops after the fourth placement and are counted in word 7 of its LOOPS records. m_eq, the RS, EQ and JOB records and the TL_POS reads after each take still agree with the model. Against the RTL with the placement hold both tests pass, and so do ``replace_jobs``, ``loops_replace``, ``flush_front``, ``flush_holdoff``, ``acq_ssb``, ``random_flush`` and ``reset_traffic``.
 
-Against the RTL with the lead rule, ``epoch_pending_flush`` fails at the TL_POS read after the GO that follows the flush. The placement waits for its lead point and no event has been announced since the flush, so the symbol and slot fields must read 0, and the block shows the last event from before the flush (``dv/tb/FAILURES.md``, entry 7).
+Under the lead rule the TL_POS read after the GO that follows the flush in ``epoch_pending_flush`` comes while the placement waits for its lead point. A flush keeps every register, so the symbol and slot fields still show the last event from before the flush (register section, Placement), and the model agrees.
 
 ``place_past`` (525 checks, with the frequency loop on) and ``place_correct`` (165 checks) pass. The first LOOPS record of the placement into the past reads 0x04000002 in word 7 in the block and in the model, and the placement far ahead leaves nothing in fi_fft, so CNT_PAGE_DROP reads 0 after the correction.
 

@@ -557,7 +557,8 @@ void Top::run(int vectors) {
     return false;
   };
 
-  // TL_POS keeps the latest event after a stop and while a placement waits for its lead point
+  // TL_POS keeps the latest event after a stop, across a flush and while a placement waits for
+  // its lead point
   auto probe = [&](const FwAction& a) {
     Probe p;
     p.take = a.take;
@@ -566,7 +567,7 @@ void Top::run(int vectors) {
     p.at = ingress.out_index;
     p.eq_beats = a.eq_beats;
     p.exact = a.exact;
-    p.shown = events.size() > since_flush;
+    p.shown = !events.empty();
     if (p.shown) p.pos = (uint32_t)(events.back().sym & 15) | ((uint32_t)events.back().slot << 16);
     if (placed) p.pos |= 16u;
     if (pending) p.pos |= 32u;

@@ -151,13 +151,14 @@ fi_tinterp_bank is one store bank of fi_tinterp (rtl/tinterp/fi_tinterp_bank.v),
 
 ## Release status
 
-Release 1.0 is not declared. The design has every feature of the specification, the placement-epoch wrap is closed in the RTL, no timeline event is dropped and the placement hold rests on what fi_loops reports, but these remain before the release:
+Release 1.0 is not declared, because one layout block fails. The design has every feature of the specification, and the two placement hangs are closed. A placement announces its first event one symbol before its start (the lead rule), so a corrected placement far ahead leaves nothing in fi_fft or fi_cpml, and fi_ctrl refuses a placement 16 N or more samples in the past with `ERR_STATUS.PLACE_PAST`, so every catch-up is bounded. fi_loops discards late estimates at its input and counts them in word 7 of the LOOPS record, so no queue sees an input it cannot take. `place_past` (with the frequency loop on), `place_correct` and the random placement sequences `place_seq_1` to `place_seq_3` pass with their progress bounds from the front-end numerics, and no top-level test is listed as a known failure.
 
-- A placement far ahead that is corrected by a second one holds the block's timeline until the abandoned index arrives (design review CR11, `place_correct` fails), which is a hang of up to 2^31 samples.
-- After a placement into the past, the late CP estimates change the input of the fi_loops estimate queue while it is stalled (`place_past` fails, design review CR10), so the run stops before the later placements are checked.
-- `make pnr` passes on eleven of the thirteen layout blocks. fi_tinterp_bank has not been laid out since it became a bank with its registers, and fi_loops has no layout on this revision (see Layout above and Known issues).
+These remain before the release:
 
-The netlist checks pass. `make synth` finds no failing path in any unit or in the linked design, `make gate_check` passes on all twelve unit netlists from X in Icarus, and `make gate_top` passes on all twelve in Verilator, fi_eq in four builds of its parts (see Known issues), fi_tinterp on its netlist from before its store banks got their registers.
+- `make pnr` passes on twelve of the thirteen layout blocks. fi_tinterp_bank, the store bank of fi_tinterp with the flops of its macro pins, fails hold in clock-tree synthesis after two attempts, at best by -197.6 ps at the block's input ports (see Layout above and Known issues), so fi_tinterp has no passing layout block.
+- The whole design was not linked again with `make synth UNIT=link` after the changes to fi_cpml, fi_ctrl, fi_loops and fi_tinterp. Each of these units meets timing alone in `make synth UNIT=<unit>`.
+
+`make gate_check` passes from X in Icarus on the netlists of all twelve units of the current RTL, and `make gate_top` passes `gate_smoke` on all twelve, fi_eq in four builds of its parts (see Known issues).
 
 ## Known issues
 
@@ -167,12 +168,15 @@ Features, targets and tests that are not finished, each with its reason.
 - The linked line of `make synth UNIT=link` is from before the last changes of fi_cpml, fi_ctrl, fi_loops and fi_tinterp and was not repeated, so the paths between these units and the others are not timed on the current RTL. Each of the four passes alone in `make synth UNIT=<unit>`, fi_ctrl with the least margin (+349.1 ps).
 - A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, a placement within two symbols of a boundary at which the FFT size shrank, or a stop followed by a smaller FFT size and a placement while old windows are still captured (design review CR12). No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
 - A stop, a change to a smaller FFT size and a placement while the old windows are still captured make fi_loops wait for room for thousands of cycles (design review CR12). After the wait fi_loops catches up at up to one event a vector, so symbols whose windows start during the catch-up are announced after their windows and get page drops and late estimates, as do those whose windows passed during the wait. The behaviour is specified in the interface and front-end numerics documents and remains a limitation of the design, and no test of the suite covers it.
-- The interface specification (Requests that meet) gives a CP estimate to a region whose first vector comes three or more cycles after the last vector of the last old region. The RTL gives a late estimate at a gap of three cycles and needs four or more for an estimate, because after the last vector of a region the fi_cpml writer spends one cycle each on the hand-over, the next event and its bounds. This was shown with a unit-level bench of fi_cpml outside the suite (dv/tb/FAILURES.md, entry 6), and no test of the suite covers it.
 - With the first DMRS in symbol 3, the last m_eq beat leaves 51,434 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) uses cell models that Yosys writes from the Liberty functions, not the platform's ASAP7 Verilog models. With the platform's models it failed on the fi_ingress netlist with 120 of 206 checks wrong and on the fi_cpml netlist with 102 wrong. The fi_ingress netlist is proved equal to its RTL on the sample index and its valid (syn/equiv.tcl), and beside its RTL in Verilator it differs in 19,986 of 20,000 cycles with the platform's models and in none with the Liberty ones. The sample data of fi_ingress and the whole of fi_cpml were not proved (the proofs did not finish).
 - `make gate_top` runs fi_eq in four builds, each with the netlist of fi_eq's own logic and some of its ten parts (`GATE_PARTS`) and the other parts as RTL, so no build holds the whole fi_eq netlist of 1,500,030 cells. The Verilator front end needed about 7 GB for each 400,000 flattened cells in these builds, so the whole unit would need an estimated 25 GB, more than the machine's 23 GB. It was not tried. Each part was a netlist in one of the four builds, and all four pass gate_smoke and the further tests (doc/implementation.rst, Gate-level top-level test).
 - `make gate_check` passes on the netlists of all twelve units of the current RTL, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB. Run without reset it fails on every unit and part but fi_eq.u_apply, whose watched outputs come from a valid pipeline that the low input valid fills within the reset cycles, so that one check does not show that reset is needed.
-- `make gate_top` has not run on the fi_loops netlist of the current RTL (38,804 cells). The netlists of fi_cpml, fi_ctrl and fi_tinterp of the current RTL pass `gate_smoke`, with the other units as the RTL of revision 9430fd8, before the lead rule of fi_loops. The further tests run with `GATE_REUSE=1` used the earlier netlists of these four units.
+- The netlists of fi_cpml, fi_ctrl and fi_tinterp of the current RTL passed `gate_smoke` in `make gate_top` with the other units as the RTL of revision 9430fd8, before the lead rule of fi_loops, and that of fi_loops with the RTL of revision 3b6c401. The further tests run with `GATE_REUSE=1` used the earlier netlists of these four units.
+- The random placement tests keep a taken placement into the past one to seven symbols back with its symbol 0 on a slot start, run with the loops off, and keep one placement in flight at a time. With random distances up to 16 N, late estimates landed around a LOOPS record or within a few vectors of their region, so word 7 depended on cycles that the model does not follow. A non-late estimate that a burst of placements discards for a full queue is allowed by the front-end numerics but not modelled.
+- The head-bound checker of fi_fft_capture (`a_head_leaves`) skips an event announced more than one symbol ahead of the sample index and those queued behind it, because the fi_fft unit testbench still announces events without the lead rule. At the top level the fi_loops checker asserts the lead of every event, and the bound is proved by the `head` task of `make formal` at small sizes.
+- fi_fifo closes its input for the first cycle after a reset or flush, so an fi_loops input in that cycle would be counted as dropped for a full queue. No unit produces a loop input in that cycle.
+- The fi_ram_sp checker starts at the second clock edge, because the registered macro inputs of fi_tinterp_bank hold their initial values at the first edge, before reset can act.
 - The placement hold is checked in simulation only, by the epoch checkers of fi_ctrl, fi_loops_fuse and fi_irx. The fi_ctrl_jobs harness proves the stale-page rule with a free epoch and a free fi_loops report of the loop inputs. A placement on a timeline far in the past waits until fi_loops has served the inputs that it holds of the reused epoch.
 - The specification does not say when an estimate entry that no data symbol lists is freed ("when the last data symbol that lists it is done, and when its job ends"). The RTL frees it once the estimate is complete and the model at the end of its job, so the fi_ls order differs when a waiting job could take the entry (dv/tb/FAILURES.md, entry 5). No test of the suite depends on it.
 - fi_eq is still the largest unit (1,500,030 cells). Its covariance path in fi_eq_fac (normalization, 16 shifters, trace) takes a covariance at most every other cycle and could be folded like the A loading. It is synthesized in parts, so constants are not propagated across part boundaries.

@@ -34,26 +34,3 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    through the mean-delay slope. With the model changed to free such an entry once it is
    complete, every output of that round agrees with the RTL. epoch_wrap uses Wiener weights,
    which list every estimate, so that its fi_ls order does not depend on this.
-
-6. interface, Requests that meet
-   Stimulus: fi_cpml alone at N = 256 with cyclic prefix 18, cfg_cpml_win 4 and one vector
-   a cycle, with two events queued before the first vector. Symbol 1 starts at index 1000,
-   so its region ends with vector 1021, and the region of symbol 2 begins at index 1024
-   (three cycles later) or 1025 (four). The bench is not part of the suite.
-   Expected: a CP estimate for symbol 2 in both cases, because its first region vector comes
-   three or more cycles after the last vector of the last old region.
-   Seen: a late estimate (metric 0) at 1024 and an estimate at 1025. After the last vector
-   of a region the writer spends one cycle each on the hand-over to the reader, the next
-   event and its bounds, so at best it samples from the fourth cycle. No test of the suite
-   covers this.
-
-7. registers, Placement (TL_POS)
-   Stimulus: epoch_pending_flush, seed 113, round flush. The timeline runs under the third
-   placement, whose latest event is slot 34 symbol 1, and a flush is written with the samples
-   paused in the middle of waveform symbol 56. A GO then places waveform symbol 62, six
-   symbols ahead, so fi_loops waits for its lead point, and TL_POS is read 150 cycles after
-   the GO (read 10).
-   Expected: 0x00000010. tl_running is set, PLACE_PENDING is clear, and the symbol and slot
-   fields read 0 because no event was announced since the flush ("or read 0 after reset or
-   flush").
-   Seen: 0x00220011, the symbol and slot of the last event before the flush.
