@@ -191,12 +191,12 @@ The redesigned search, the folded equalizer, the overlapping fi_ls work items, t
    * - CR10
      - A placement 600 samples in the past at N = 256, 30 kHz, one vector every 3 cycles: GO at index 2022, the start of symbol 7, with PLACE_INDEX 1422. fi_loops announces placed symbols 0 to 3 at indexes 2034 to 2084 while the reader of fi_cpml works on old symbol 7, so the writer holds placed symbol 0 and three more are queued, all late. At index 2303 the ticket of symbol 7 enters the four-entry ticket FIFO of fi_cpml_final and waits about 80 cycles for its estimate. The late tickets of placed symbols 0, 1 and 2 follow 6 cycles apart, and the ticket of symbol 3 finds the FIFO full and is discarded. Symbol 3 never gets an estimate, the fi_cpml event count of its epoch in fi_ctrl stays at 1, and the fourth placement after it, which would reuse that epoch, waits for ever (PLACE_PENDING reads 1 until a flush or reset). The statement that fi_cpml turns every queued event into exactly one estimate (register section, Placement hold) no longer holds. The same happens after one placement at or before its first symbol while the last window before a slot boundary at which the FFT size shrank from 4096 to 256 is captured (GO at index 12752 with PLACE_INDEX 12802, old symbol 13 at 13252), and after placements 100 samples apart.
      - hang
-     - The reader of fi_cpml takes an event from the writer only while the ticket FIFO, counted with the ticket on its way, has room, so a late ticket behind an estimate on its way waits in the writer, the event queue and fi_loops instead of being discarded. The FIFO keeps four entries, and a comparator is the only added logic (front-end numerics, Event queues). The late estimates then leave fi_cpml back to back behind the estimate of old symbol 7, and the fi_loops estimate queue of two, stalled behind the events of the catch-up, was offered them while full (``a_s_stable``). Which of them it dropped depended on a cycle that the model does not follow. Second fix, specified, RTL to follow: a late estimate (metric and gate 0) is discarded at the fi_loops input in the cycle of its pulse, before the queue, and counted in word 7 bits 31:24 of the LOOPS record. Any other input that finds two of its kind queued is discarded there too and counted in its own field, so a queue is offered an input only with room. fi_ctrl sees a discarded input on the ports in the cycle of its pulse only. A non-late estimate finds the queue full only in a burst of placements whose lead points have passed (front-end numerics, Errors and updates). A placement 16 N or more samples in the past is refused with ``ERR_STATUS.PLACE_PAST``, which bounds the catch-up to 17 events (register section, Placement hold).
+     - The reader of fi_cpml takes an event from the writer only while the ticket FIFO, counted with the ticket on its way, has room, so a late ticket behind an estimate on its way waits in the writer, the event queue and fi_loops instead of being discarded. The FIFO keeps four entries, and a comparator is the only added logic (front-end numerics, Event queues). The late estimates then leave fi_cpml back to back behind the estimate of old symbol 7, and the fi_loops estimate queue of two, stalled behind the events of the catch-up, was offered them while full (``a_s_stable``). Which of them it dropped depended on a cycle that the model does not follow. Second fix, in the RTL: a late estimate (metric and gate 0) is discarded at the fi_loops input in the cycle of its pulse, before the queue, and counted in word 7 bits 31:24 of the LOOPS record. Any other input that finds two of its kind queued is discarded there too and counted in its own field, so a queue is offered an input only with room. fi_ctrl sees a discarded input on the ports in the cycle of its pulse only. A non-late estimate finds the queue full only in a burst of placements whose lead points have passed (front-end numerics, Errors and updates). A placement 16 N or more samples in the past is refused with ``ERR_STATUS.PLACE_PAST``, which bounds the catch-up to 20 events at one FFT size (design review PR3, register section, Placement hold).
      - ``n256_place_past`` in ``make test_front`` (the case above at the unit, fails with ``a_ticket_room`` on the earlier RTL, passes), ``a_ticket_room`` of the fi_cpml checker in every simulation and of the fi_cpml task of ``make formal`` (passes, run alone with ``FORMAL_ONLY``, and fails on the earlier RTL), and ``place_past`` in ``make test_top`` with the frequency loop on (passes)
    * - CR11
      - A placement far ahead corrected by a second one, at N = 256 and one vector every 3 cycles: GO at index 2000 with PLACE_INDEX 102000, then GO at index 2300 with PLACE_INDEX 2500. The first event of the first placement stays at the head of the fi_fft queue and in the writer of fi_cpml until its window and region arrive at index 102000, because both units serve events in the order announced. The second timeline fills both queues behind it, fi_loops waits for room from index 3053, and every symbol of the current placement gets a page drop and a late estimate until index 109213, after about 390 events of catch-up. The offset can be up to 2^31 samples. The interface section on requests that meet says that the old timeline keeps at most the symbol whose start the sample index last reached and the next one, which does not hold here.
      - hang
-     - Specified, RTL to follow. Lead rule: the first event of a placement at index p is announced at its lead point p - (N + cp), with N and cp those of the configuration active in the cycle of the comparison and cp that of the placed symbol itself (the longer first CP where it is symbol 0, or symbol 7 at 15 kHz). The point is compared with sv_index by the sign of the 32-bit difference in every cycle, so a point that has passed means at once. The placement still takes effect at place_valid: the epoch advances, the table and counters clear and the old timeline announces no more events. A placement waiting for its lead point has announced nothing, so the second GO of the case replaces it without leaving an event in fi_fft or fi_cpml, and a stop or flush drops it. PLACE_PENDING reads 0 and tl_running 1 during the wait, and no slip or NCO word leaves, because both leave only with events. Every announced event then starts at most N + cp_max samples after the sample index at its announcement, and an event at the head of the fi_fft queue leaves within 2N + 2 cp_max + 4 vectors (front-end numerics, Lead and queue bounds). Retiring queued events, the alternative, would have changed the outcomes of ``loops_replace`` and ``replace_jobs``. The lead rule changes only when first events are announced. In the case above, placement 1 waits for index 101,722. Placement 2 (lead point 2226, GO at 2300) is announced at once, while fi_fft captures the window of old symbol 7 and fi_cpml reads its region (symbol 6 has left both), and its symbol 8 at 2500 gets a page, a CP estimate and its m_eq output.
+     - Lead rule, in the RTL: the first event of a placement at index p is announced at its lead point p - (N + cp), with N and cp those of the configuration active in the cycle of the comparison and cp that of the placed symbol itself (the longer first CP where it is symbol 0, or symbol 7 at 15 kHz). The point is compared with sv_index by the sign of the 32-bit difference in every cycle, so a point that has passed means at once. The placement still takes effect at place_valid: the epoch advances, the table and counters clear and the old timeline announces no more events. A placement waiting for its lead point has announced nothing, so the second GO of the case replaces it without leaving an event in fi_fft or fi_cpml, and a stop or flush drops it. PLACE_PENDING reads 0 and tl_running 1 during the wait, and no slip or NCO word leaves, because both leave only with events. Every announced event then starts at most N + cp_max samples after the sample index at its announcement, and an event at the head of the fi_fft queue leaves within 2N + 2 cp_max + 4 vectors (front-end numerics, Lead and queue bounds). Retiring queued events, the alternative, would have changed the outcomes of ``loops_replace`` and ``replace_jobs``. The lead rule changes only when first events are announced. In the case above, placement 1 waits for index 101,722. Placement 2 (lead point 2226, GO at 2300) is announced at once, while fi_fft captures the window of old symbol 7 and fi_cpml reads its region (symbol 6 has left both), and its symbol 8 at 2500 gets a page, a CP estimate and its m_eq output.
      - ``place_correct`` in ``make test_top`` (passes). The loss of four estimates after index 102000 was shown in the simulation outside the suite only.
    * - CR12
      - A stop, a smaller FFT size and a placement while the old windows run: N = 4096 with backoff 0 at one vector every 2 cycles, TL_STOP at index 4555 (71 samples into symbol 2, after symbol 3 was announced), N = 256 with backoff 4 made active at once because the timeline is stopped, then GO at index 4571 with PLACE_INDEX 4670. The two old windows keep fi_fft capturing until index 13251, the queue fills, and fi_loops waits for room from index 5219 to 13254 apart from two short breaks. It then catches up at one event per 27 vectors. Slot 11 symbols 5, 6 and 7, whose windows start at 13460, 13734 and 14008, after every earlier window, are announced at 14017, 14044 and 14071 and dropped, although the interface section on requests that meet gives each such symbol a page. The list of waiting cases in the front-end numerics (Event queues) lacks a placement after a stop with a smaller FFT size, and after any wait the symbols whose windows start during the catch-up are lost, not only those whose windows have passed.
