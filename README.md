@@ -24,7 +24,7 @@ Flatiron-IRX is the inner receiver of one 5G NR downlink carrier: four receive a
 - Four AXI4-Stream sample inputs with lane alignment, 32-bit NCO derotation, sample slip and insert, clip detection and power measurement. A flush keeps the samples already accepted and discards held commands.
 - PSS search over three N_ID2 and nine frequency hypotheses (+/-40 kHz): 16-sample partial sums against a quantized replica in mirrored pairs, rotations shared between the plus and minus hypotheses over a 44-cycle window, history and pair sums in RAM, one replica energy per N_ID2, four coherent segments combined noncoherently and across antennas, a ranked list of eight peaks.
 - CP maximum-likelihood timing and fractional-CFO estimation on every symbol with the normalized-correlation gate, a drift tracker and a multi-symbol acquisition accumulator.
-- Second-order frequency and timing loops that fuse CP, pilot and TRS inputs, each against the loop state of its own symbol (a pilot CFO against the mean frequency over its span), one timing and phase reference per slot, NR per-symbol carrier phase compensation, and a placement epoch that keeps estimates of an earlier placement out of the loops. A placement waits while anything of the epoch it would reuse is still in the block (`TL_POS.PLACE_PENDING`).
+- Second-order frequency and timing loops that fuse CP, pilot and TRS inputs, each against the loop state of its own symbol (a pilot CFO against the mean frequency over its span), one timing and phase reference per slot, NR per-symbol carrier phase compensation, and a placement epoch that keeps estimates of an earlier placement out of the loops. A placement waits while anything of the epoch it would reuse is still in the block (`TL_POS.PLACE_PENDING`), announces its first symbol one symbol ahead of it, and is refused with `ERR_STATUS.PLACE_PAST` when it lies 16 FFT lengths or more in the past. Late CP estimates are discarded at the fi_loops input and counted.
 - Four streaming FFT pipelines (256 to 4096 points) in block floating point, written into an 18-page symbol ring in SRAM macros.
 - SSS detection over 336 N_ID1, PBCH DMRS over eight hypotheses, PBCH MMSE equalization on m_pbch.
 - Descriptor-driven PDSCH, PDCCH and TRS reference signals: Gold sequences with jump-ahead and a sequence reference offset, CDM despreading, 4x4 interference-plus-noise covariance per bundle, delay spread and Doppler, with work items of one RS symbol streamed back to back.
@@ -88,17 +88,17 @@ Each figure names the make target that measured it.
 | the same on the RTL under the scoreboard, N = 4096, 273 PRBs, rank 4, MMSE-IRC, the double model's EVM waveform | -53.85 dB, every output equal to the bit-true model | at most -40 dB | `make test_top` (`loss_evm_4096`) |
 | fi_loops residual CFO after convergence, 0 dB SNR, 300 ns exponential profile, 100 Hz Doppler | at most 130 Hz (0.43% of the spacing), rms 62 Hz | under 2% of the spacing | `make test_top` (`loops_fading`) |
 
-`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run.
+`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. The list is empty.
 
 | check | last result | requirement | measured by |
 | --- | --- | --- | --- |
-| tests | 5,230 checks passed, 0 failed; 98 of the 100 top-level tests pass, `place_past` and `place_correct` fail and are listed in `dv/tb/KNOWN_FAILING` | every test passes | `make test` |
+| tests | 5,290 checks passed, 0 failed; all 103 top-level tests pass and `dv/tb/KNOWN_FAILING` is empty | every test passes | `make test` |
 | RTL line and branch coverage of the unit tests | 98.9% of lines, 98.9% of branches (exclusions with their reasons in `dv/coverage/exclusions.txt`) | 90% | `make coverage` |
-| formal proofs and their SVA builds | 27 passed, 0 failed | | `make formal` |
+| formal proofs and their SVA builds | 29 passed, 0 failed | | `make formal` |
 | mutants | 27 killed, 2 proved equivalent (M06, M26), 1 waived (M19, proved at a reduced size) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
 | cover points of the test plan | 173 of 173 bins hit | every bin | `make cover_top` |
 
-Every row is from one `.ci/run` on a clean clone of revision affe39b with an empty home folder and an empty compiler cache, which passed in 37 minutes on eight cores with `JOBS=2`. For its first 20 minutes gate-level tests ran beside it, so the time is not that of a run on an idle machine. Later revisions change only documentation and the gate-level scripts, which `.ci/run` does not use.
+Every row is from one `.ci/run` on a clean clone of revision a6d3c1f with an empty home folder and an empty compiler cache, which passed in 18 minutes on eight cores with nothing else running. Later revisions change only documentation.
 
 ### Synthesis
 
