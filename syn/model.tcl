@@ -6,7 +6,4 @@ foreach lib $wc_libs {
 read_verilog $::env(MODEL_NETLIST)
 link_design $::env(MODEL_TOP)
 read_sdc [file dirname [info script]]/constraint.sdc
-if { [llength [get_ports -quiet aresetn]] > 0 } {
-  set_false_path -from [get_ports aresetn]
-}
 write_timing_model -library_name $::env(MODEL_TOP)_model -cell_name $::env(MODEL_TOP) $::env(MODEL_OUT)

@@ -32,12 +32,6 @@ if { $layout } {
   source $platform/setRC.tcl
 }
 
-# The reset net reaches every flop and gets its buffer tree with placement,
-# so only the layout run times it.
-if { [llength [get_ports -quiet aresetn]] > 0 } {
-  set_false_path -from [get_ports aresetn]
-}
-
 # The mapper sees neither macro pins nor the flops behind the reset gates,
 # so high-fanout nets are buffered and gates sized first, without placement.
 set unrepaired [sta::worst_slack -max]
