@@ -61,7 +61,7 @@ module fi_ctrl_axil (
   wire        b_take;
   wire        r_take;
 
-  // no handshake in reset or while blocked
+  // no handshake in reset or while blocked, valids included
   assign s_axil_awready = aresetn && !block && !aw_full_reg;
   assign s_axil_wready = aresetn && !block && !w_full_reg;
   assign s_axil_arready = aresetn && !block && !ar_full_reg;
@@ -69,8 +69,8 @@ module fi_ctrl_axil (
   assign aw_take = s_axil_awvalid && s_axil_awready;
   assign w_take = s_axil_wvalid && s_axil_wready;
   assign ar_take = s_axil_arvalid && s_axil_arready;
-  assign b_take = bvalid_reg && s_axil_bready;
-  assign r_take = rvalid_reg && s_axil_rready;
+  assign b_take = s_axil_bvalid && s_axil_bready;
+  assign r_take = s_axil_rvalid && s_axil_rready;
 
   assign wr_valid = aw_full_reg && w_full_reg && !wr_issued_reg;
   assign wr_addr = aw_addr_reg;
@@ -80,9 +80,9 @@ module fi_ctrl_axil (
   assign rd_valid = ar_full_reg && !rd_issued_reg;
   assign rd_addr = ar_addr_reg;
 
-  assign s_axil_bvalid = bvalid_reg;
+  assign s_axil_bvalid = bvalid_reg && aresetn;
   assign s_axil_bresp = bresp_reg;
-  assign s_axil_rvalid = rvalid_reg;
+  assign s_axil_rvalid = rvalid_reg && aresetn;
   assign s_axil_rdata = rdata_reg;
   assign s_axil_rresp = rresp_reg;
 

@@ -266,7 +266,7 @@ module fi_ctrl_meas #(
     end
   endgenerate
 
-  assign m_meas_tvalid = out_valid_reg;
+  assign m_meas_tvalid = out_valid_reg && aresetn;
   assign m_meas_tdata = out_data_reg;
   assign m_meas_tlast = out_last_reg;
   assign drop_count = drop_count_reg;

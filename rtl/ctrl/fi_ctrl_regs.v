@@ -765,7 +765,7 @@ module fi_ctrl_regs (
   assign err_bus_info = (wr_partial || write_unmapped) ? {15'd0, 1'b1, wr_addr} : {16'd0, rd_addr};
 
   assign meas_limit = meas_limit_reg;
-  assign irq_event = irq_event_reg;
-  assign irq_error = irq_error_reg;
+  assign irq_event = irq_event_reg && aresetn;
+  assign irq_error = irq_error_reg && aresetn;
 
 endmodule

@@ -111,7 +111,7 @@ module fi_eq_out (
 
 
   assign load_free     = !out_valid_reg || m_eq_tready;
-  assign take          = out_valid_reg && m_eq_tready;
+  assign take          = m_eq_tvalid && m_eq_tready;
   assign last_layer    = ({1'b0, layer_reg} == (head_rank - 3'd1));
   assign head_job_last = last_layer && head_sym_last && head_wi_last;
   assign normal_load   = !flush && load_free && fifo_valid && (!head_job_last || rec_room);
@@ -186,7 +186,8 @@ module fi_eq_out (
     end
   end
 
-  assign m_eq_tvalid = out_valid_reg;
+  // the valid falls with aresetn, ahead of the edge that clears it
+  assign m_eq_tvalid = out_valid_reg && aresetn;
   assign m_eq_tdata  = out_data_reg;
   assign m_eq_tuser  = out_user_reg;
   assign m_eq_tlast  = out_last_reg;

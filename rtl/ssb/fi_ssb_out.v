@@ -73,7 +73,7 @@ module fi_ssb_out (
       .count  (fifo_count)
   );
 
-  assign accept     = out_valid_reg && m_pbch_tready;
+  assign accept     = m_pbch_tvalid && m_pbch_tready;
   assign out_last   = !out_abort_reg && (out_idx_reg == LAST_IDX);
   assign open_next  = accept ? !(out_last || out_abort_reg) : open_reg;
   assign load       = !out_valid_reg || accept;
@@ -132,7 +132,7 @@ module fi_ssb_out (
   assign fill          = fifo_count;
   assign last_done     = last_done_reg;
   assign busy          = out_valid_reg || fifo_valid || open_reg;
-  assign m_pbch_tvalid = out_valid_reg;
+  assign m_pbch_tvalid = out_valid_reg && aresetn;
   assign m_pbch_tdata  = out_tdata_reg;
   assign m_pbch_tuser  = tuser;
   assign m_pbch_tlast  = out_valid_reg && (out_last || out_abort_reg);
