@@ -107,7 +107,7 @@ Each of s_rx0 to s_rx3 carries one antenna at the carrier's sample rate, 2^fft_l
 
 The cell search decimates the vectors to 256 times the subcarrier spacing and starts at most one decimated sample every 44 cycles at 30 kHz and every 88 cycles at 15 kHz, with up to four more waiting. The real sample rate of every FFT size stays below this (46.4 cycles a decimated sample at N = 4096, 30 kHz and one beat every 2.9 cycles). A decimated sample that comes faster is dropped, the search history restarts, and the SEARCH record of a search in progress flags the overrun in word 0 bit 20.
 
-The block numbers the aligned sample vectors with a free-running 32-bit sample index that wraps. Every position in time that firmware reads or writes (search peaks, timeline placement, NCO and slip commands) is such an index.
+The block numbers the aligned sample vectors with a free-running 32-bit sample index that wraps. The first vector after reset has index 0. Every position in time that firmware reads or writes (search peaks, timeline placement, NCO and slip commands) is such an index.
 
 Equalized data, m_eq
 --------------------

@@ -207,7 +207,8 @@ bit  field            set when
 7    JOB_FAILED       a job ends with failed RS or data symbols
 8    JOB_RETIRED      a job is retired before it started (late or unfit)
 9    BUS              an unmapped address or a partial write is answered
-10   CMD              a HOLD release names a tag that is not an active HOLD
+10   CMD              a HOLD release names a tag that is not a HOLD job
+                      that holds a tag (QUEUED or ACTIVE)
 11   PLACE_PAST       a placement is refused because its index lies 16 N or
                       more samples behind the sample index (`Placement hold`_)
 ===  ===============  ========================================================
@@ -275,6 +276,9 @@ SH_INGRESS       [11:0]   CLIP_THR      0        clips per symbol, 0 disables
 SH_INGRESS       [20:16]  PWR_LOG2WIN   10       power window 2^n vectors
 SH_SSB_MIX       [31:0]   MIX           0        ``cfg_ssb_mix``
 ===============  =======  ============  =======  ==============================
+
+The active set, and so the ``ACT_*`` registers, reset to the values of this
+table.
 
 The formats of the loop gains, the carrier step and the mixer word are those
 of fi_loops and fi_search. An arm refuses the set when any of these rules
@@ -414,8 +418,9 @@ value  state     meaning
 =====  ========  ==========================================================
 
 HOLD_RELEASE (0x048C, CMD): a write releases the HOLD job whose tag is in
-[3:0]. The job ends with outcome DONE. When the tag is not an active HOLD
-job the response is SLVERR and ``ERR_STATUS.CMD`` is set.
+[3:0]. The job ends with outcome DONE. When the tag is not a HOLD job that
+holds a tag (QUEUED or ACTIVE) the response is SLVERR and ``ERR_STATUS.CMD``
+is set.
 
 RESOURCES (0x0490, RO): [15:0] one bit per tag holding its estimate entries,
 [21:16] one bit per estimate entry in use.
@@ -531,7 +536,7 @@ Pattern rules (cause PATTERN), with width 1 for comb and 2 for pair:
 - With NGROUP above 1, GSTEP is at least the width.
 - OFFSET + (NGROUP - 1) x GSTEP + width is at most SPACING.
 - NODATA names only groups below NGROUP.
-- PDCCH and TRS use comb with FCC and DOUBLE clear. TRS has NGROUP 1.
+- PDCCH and TRS use comb, with FCC and DOUBLE both clear. TRS has NGROUP 1.
 
 PORTS (word 3)
 ~~~~~~~~~~~~~~
@@ -964,7 +969,8 @@ code   name           word 1
                       [26:24]
 3      LANE           zero
 4      ARM            zero
-5      BUS            byte address in [15:0], bit 16 set for a write
+5      BUS            byte address as presented on the bus, bits [1:0]
+                      included, in [15:0], bit 16 set for a write
 =====  =============  ========================================================
 
 The error code is in word 0 [23:16]. Each error code has one register for a

@@ -191,7 +191,7 @@ Features, targets and tests that are not finished, each with its reason.
 - fi_search uses register-file macros with padded depth for its half-band taps (7,168 declared bits each, 3,584 used in all), so that the RAM wrapper does not build them from flops. The overrun rule (no drop while at most n + 3 decimated samples arrive in any n x 44 cycles) is covered by one burst test, not by a proof.
 - fi_ingress does not reset its `pwr` output register. PWR0 to PWR3 read zero after reset because fi_ctrl captures the value with `pwr_valid`.
 - The page-release check of fi_ctrl (`dv/sva/fi_ctrl_reader_sva.sv`) runs in simulation only, not in a formal task. The fi_ctrl proofs are bounded except for the invariants and the dispatch progress, on two jobs (doc/formal.rst).
-- Three questions on the specification are open in dv/tb/FAILURES.md besides entry 5: the sign of the CORDIC angle in the mean-delay rule (entry 2, model and RTL agree on signed), the reset values of the ACT_* registers (entry 3) and whether reserved descriptor bits read back (entry 4). The tests compare only what the specification states.
+- Two questions on the specification are open in dv/tb/FAILURES.md besides entry 5: the sign of the CORDIC angle in the mean-delay rule (entry 2, model and RTL agree on signed) and whether reserved descriptor bits read back (entry 4). The tests compare only what the specification states.
 - The formal harnesses leave out slot renumbering that repeats a slot number while its jobs are active, placement with jobs queued and the fi_ctrl register path. The remaining fi_fft paths, the arithmetic units and the queues of fi_eq and fi_tinterp are covered by simulation only (doc/formal.rst).
 - No unit was synthesized with `EFFORT=full`.
 - fi_ssb averages the PBCH channel over the DMRS of symbols 1 and 3 only and assumes the residual CFO was removed before the job.

@@ -10,10 +10,6 @@ expects and what was seen. A case is removed when the section or the RTL is fixe
    Seen: the model takes it as signed (-1/2 to 1/2 turn), and the RTL agrees on the RS
    records of trs_meas. The residual CFO of the Measurements section has the same question.
 
-3. registers, Shadow configuration
-   Expected: reset values of the ACT_* registers are not listed. The testbench expects the
-   reset values of the shadow registers (reg_reset).
-
 4. registers, Descriptor layout
    Expected: unstated whether reserved descriptor bits read back. The testbench writes them
    as zero and compares only named bits (reg_rw).
