@@ -65,6 +65,7 @@ set pieces [dict create]
 set piece_tns 0.0
 set piece_violators 0
 set piece_worst ""
+set piece_reset ""
 if { [info exists ::env(STA_PIECES)] } {
   foreach {instance timing} $::env(STA_PIECES) {
     set handle [open $timing r]
@@ -73,9 +74,12 @@ if { [info exists ::env(STA_PIECES)] } {
       if { [regexp {^setup (tns|violating_endpoints|worst_slack) (\S+)$} $line match key value] } {
         dict set figures $key $value
       }
+      if { [regexp {^reset worst_slack (\S+)$} $line match value] } {
+        dict set figures reset $value
+      }
     }
     close $handle
-    foreach key {tns violating_endpoints worst_slack} {
+    foreach key {tns violating_endpoints worst_slack reset} {
       if { ![dict exists $figures $key] } {
         error "no setup $key in $timing"
       }
@@ -86,6 +90,10 @@ if { [info exists ::env(STA_PIECES)] } {
     set worst [dict get $figures worst_slack]
     if { $worst ne "none" && ($piece_worst eq "" || $worst < $piece_worst) } {
       set piece_worst $worst
+    }
+    set worst [dict get $figures reset]
+    if { $worst ne "none" && ($piece_reset eq "" || $worst < $piece_reset) } {
+      set piece_reset $worst
     }
   }
 }
@@ -123,6 +131,26 @@ if { [dict size $pieces] > 0 } {
 puts $summary "worst paths (slack ps, start -> end)"
 foreach path_end $paths {
   puts $summary [path_line $path_end]
+}
+
+# The reset input reaches every flop through the reset gates in one cycle,
+# so it must have timed paths wherever the design has the port.
+set reset_worst $piece_reset
+if { [llength [get_ports -quiet aresetn]] > 0 } {
+  set reset_paths [find_timing_paths -path_delay max -from [get_ports aresetn] -group_path_count 1]
+  if { [llength $reset_paths] == 0 } {
+    error "no timed path from aresetn in $top"
+  }
+  set reset_link [get_property [lindex $reset_paths 0] slack]
+  if { $reset_worst eq "" || $reset_link < $reset_worst } {
+    set reset_worst $reset_link
+  }
+  puts $summary [format "reset path %s" [path_line [lindex $reset_paths 0]]]
+}
+if { $reset_worst eq "" } {
+  puts $summary "reset worst_slack none"
+} else {
+  puts $summary [format "reset worst_slack %.1f" $reset_worst]
 }
 
 # worst path of each class

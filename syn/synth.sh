@@ -105,20 +105,21 @@ fi
 
 # summary: cells, area, worst setup slack and its path for every run
 {
-  printf '%-20s %9s %11s %10s %6s  %s\n' run cells area_um2 slack_ps viol "worst path"
+  printf '%-20s %9s %11s %10s %6s %9s  %s\n' run cells area_um2 slack_ps viol reset_ps "worst path"
   while read -r tag _; do
     stat=build/synth/$tag/stat.txt
     timing=build/synth/$tag/timing.txt
     if [ ! -s "$timing" ]; then
-      printf '%-20s %9s %11s %10s %6s  %s\n' "$tag" - - - - "not timed"
+      printf '%-20s %9s %11s %10s %6s %9s  %s\n' "$tag" - - - - - "not timed"
       continue
     fi
     cells=$(awk '/ cells$/ { value = $1 } END { print value }' "$stat")
     area=$(awk '/Chip area/ { value = $NF } END { printf "%.0f", value }' "$stat")
     slack=$(awk '$1 == "setup" && $2 == "worst_slack" { print $3 }' "$timing")
     viol=$(awk '/^setup violating_endpoints/ { print $3 }' "$timing")
+    reset=$(awk '$1 == "reset" && $2 == "worst_slack" { print $3 }' "$timing")
     path=$(awk '/^worst paths/ { getline; $1 = ""; print; exit }' "$timing")
-    printf '%-20s %9s %11s %10s %6s %s\n' "$tag" "$cells" "$area" "$slack" "$viol" "$path"
+    printf '%-20s %9s %11s %10s %6s %9s %s\n' "$tag" "$cells" "$area" "$slack" "$viol" "${reset:-missing}" "$path"
   done < <(cat $runs $linked; [ "$target" = fi_irx ] || [ "$target" = link ] && echo fi_irx)
 } >build/synth/summary_$target.txt
 cat build/synth/summary_$target.txt
