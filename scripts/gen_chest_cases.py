@@ -29,6 +29,11 @@ TIME_WIENER = 2
 IDLE_PER_BOUNDARY = 64
 IDLE_SHORT_ITEMS = 480
 
+# Largest delay spread (Q8.8) on a flat channel without noise. QPSK pilots through one complex
+# gain give the same LS product on every pilot, because the page rounding is symmetric, so the
+# units are equal and the spread must be exactly zero.
+FLAT_SPREAD_LIMIT = 0
+
 
 def pattern_word(pair, spacing, offset, gstep, ngroup, double, fcc, nodata):
     return (pair | spacing << 1 | offset << 4 | gstep << 7 | ngroup << 9 |
@@ -235,6 +240,8 @@ class CaseWriter:
 def run_case(writer, rng, name, spec, checks):
     """synthesize, model and write one case"""
     writer.line("case %s" % name)
+    if spec.get("flat") is not None:
+        writer.line("flat %d" % spec["flat"])
     pat_word = spec["pattern"]
     pat = cm.Pattern(pat_word, spec["ports"])
     n_prb_carrier = spec.get("carrier", 64)
@@ -336,6 +343,14 @@ def run_case(writer, rng, name, spec, checks):
         if meas["fpt"] is not None:
             writer.line("fpt %04x" % (meas["fpt"] & 0xffff))
         writer.line("done %x %x" % (item["tag"], entry))
+        if spec.get("flat") is not None:
+            mean = cm.to_signed(meas["words"][4] & 0xffff, 16)
+            spread = cm.to_signed(meas["words"][4] >> 16, 16)
+            ok = 0 <= spread <= spec["flat"] and (meas["fpt"] is None or meas["fpt"] == mean - spread)
+            text = "mean delay %d, spread %d, limit %d" % (mean, spread, spec["flat"])
+            if meas["fpt"] is not None:
+                text += ", first-path timing %d" % meas["fpt"]
+            checks.append(("%s_est%d_flat" % (name, est), ok, text))
         entries.append(dict(entry=entry, symbol=symbol, rows=frows["rows"] if frows else None,
                             exps=[front["row_exp"]] * 4, cov=resid["cov"], front=front))
 
@@ -654,6 +669,21 @@ def table_cases():
             pattern=pat(comb, nodata=0b1), ports=ports_word(layers), prb_start=1, prb_count=4,
             carrier=8, rs=rs, kernel=cm.KERN_LINEAR, bundle=0, scs=scs,
             tmodes=[(TIME_HOLD, 0, 0), (TIME_LINEAR, 0, 0), (TIME_LINEAR, 1, 0)], data=data)))
+
+    # flat channel without noise at N = 256: no delay spread, first-path timing at the mean delay
+    flat = dict(delay_spread=0.0, snr=math.inf, fft_log2=8, carrier=20, flat=FLAT_SPREAD_LIMIT)
+    trs = pat(dict(pair=0, spacing=4, offset=0, gstep=0, ngroup=1, fcc=0), nodata=1)
+    for name, pattern, start, count, bundle, kind, rs in (
+            ("flat_type2_15prb", pat(T2, nodata=0b111), 0, 15, 4, 0, [2]),
+            ("flat_type1_3prb", pat(T1), 4, 3, 3, 0, [2]),
+            ("flat_type1_one_prb", pat(T1), 9, 1, 4, 0, [2]),
+            ("flat_type2_one_prb", pat(T2, nodata=0b111), 9, 1, 4, 0, [2]),
+            ("flat_trs_8prb", trs, 0, 8, 0, 2, [4, 8]),
+            ("flat_trs_17prb", trs, 3, 17, 0, 2, [4, 8])):
+        result.append((name, dict(
+            flat, pattern=pattern, ports=ports_word([(0, 0, 0)]), prb_start=start,
+            prb_count=count, rs=rs, kernel=cm.KERN_LINEAR if kind == 0 else 0, bundle=bundle,
+            type=kind)))
     return result
 
 

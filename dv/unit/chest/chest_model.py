@@ -449,6 +449,7 @@ def ls_symbol(item, pages, headers, state):
     records = []
     corr = [0, 0]
     corr2 = [0, 0]
+    corr1s = [0, 0]
     power = 0
     hist = []
     layer0_group = pat.layer_group[0]
@@ -518,10 +519,13 @@ def ls_symbol(item, pages, headers, state):
                             for a in range(NANT):
                                 corr[0] += cur[a][0] * hist[-1][a][0] + cur[a][1] * hist[-1][a][1]
                                 corr[1] += cur[a][1] * hist[-1][a][0] - cur[a][0] * hist[-1][a][1]
+                        # the spread's lag-1 sum takes the units of the lag-2 sum
                         if len(hist) >= 2 and layer0_seg[-2] == seg and not seg_first:
                             for a in range(NANT):
                                 corr2[0] += cur[a][0] * hist[-2][a][0] + cur[a][1] * hist[-2][a][1]
                                 corr2[1] += cur[a][1] * hist[-2][a][0] - cur[a][0] * hist[-2][a][1]
+                                corr1s[0] += cur[a][0] * hist[-1][a][0] + cur[a][1] * hist[-1][a][1]
+                                corr1s[1] += cur[a][1] * hist[-1][a][0] - cur[a][0] * hist[-1][a][1]
                     power += sum(cur[a][0] ** 2 + cur[a][1] ** 2 for a in range(NANT))
                     hist = (hist + [cur])[-2:]
                     layer0_seg.append(seg)
@@ -539,6 +543,7 @@ def ls_symbol(item, pages, headers, state):
     residual = 0
     mag1 = vector(corr)
     mag2 = vector(corr2)
+    mag1s = vector(corr1s)
     if corr[0] != 0 or corr[1] != 0:
         angle = mag1[0]
         residual = -rnd(angle * RECIP_D[pat.unit_span], 12)
@@ -550,7 +555,7 @@ def ls_symbol(item, pages, headers, state):
 
     return dict(pattern=pat, units=units, records=records, segments=segs, nsc=nsc,
                 first_sc=first_sc, row_exp=row_exp, slope=slope, common=common,
-                pscale=pscale, corr=corr, power=power, mag1=mag1, mag2=mag2,
+                pscale=pscale, corr=corr, power=power, mag1=mag1, mag2=mag2, mag1s=mag1s,
                 layer0_units=layer0_units, measured=measured,
                 prb_start=prb_start, prb_count=prb_count, kernel=item["kernel"],
                 entry=item["entry"], trs=(item["type"] == JOB_TRS), tag=item["tag"],
@@ -867,10 +872,10 @@ def ratio16(top, bottom):
 
 
 def delay_spread(front):
-    """rms delay spread in samples, Q8.8, from the lag-2 and lag-1 correlations"""
-    if front["mag1"][1] == 0:
+    """rms delay spread in samples, Q8.8, from the lag-2 and lag-1 correlations of the same units"""
+    if front["mag1s"][1] == 0 or front["mag2"][1] == 0:
         return 0
-    r = ratio16(front["mag2"], front["mag1"])
+    r = ratio16(front["mag2"], front["mag1s"])
     square = r * r
     numerator = max(0, (1 << 32) - square)
     denominator = 4 * square - (1 << 32)

@@ -55,6 +55,7 @@ endclass
 class chest_case;
   string name;
   int stream_bound = -1;
+  int flat_limit = -1;
   int unsigned page_id[$];
   int unsigned page_len[$];
   logic [127:0] page_words[$];
@@ -100,6 +101,9 @@ class case_reader;
         end
         "stream": begin
           void'($sscanf(line, "stream %d", current.stream_bound));
+        end
+        "flat": begin
+          void'($sscanf(line, "flat %d", current.flat_limit));
         end
         "page": begin
           void'($sscanf(line, "page %d %d", a, count));
@@ -425,6 +429,11 @@ module tb_chest;
   int max_print = 8;
   string case_note = "";
 
+  // On a flat channel without noise the delay spread must be zero and the first-path timing
+  // must equal the mean delay, both within the case's limit. These are checked against the rule
+  // itself, so a fault that the model shares with the RTL still fails.
+  int flat_limit = -1;
+
   task automatic fail(string text);
     case_errors++;
     if (case_errors <= max_print) $display("  error: %s", text);
@@ -508,12 +517,17 @@ module tb_chest;
     rep_ready <= $urandom_range(3) != 0;
     if (aresetn && !flush && !ignore_outputs && rep_valid && rep_ready) begin
       ls_item item;
+      int spread;
       item = report_owner();
       reports++;
       if (item != null) begin
         item.rep_seen = 1;
         if (rep_data[191:0] !== item.record || rep_data[255:192] !== 64'd0) begin
           fail($sformatf("rs record %h, expected %h", rep_data[191:0], item.record));
+        end
+        spread = int'($signed(rep_data[159:144]));
+        if (flat_limit >= 0 && (spread < 0 || spread > flat_limit)) begin
+          fail($sformatf("delay spread %0d on a flat channel", spread));
         end
       end
     end
@@ -541,6 +555,8 @@ module tb_chest;
     end
     if (aresetn && !flush && !ignore_outputs && fpt_valid) begin
       ls_item item;
+      int mean;
+      int first;
       item = done_owner();
       if (item == null || !item.has_fpt || fpt_timing !== item.fpt) begin
         fail($sformatf("first-path timing %h unexpected", fpt_timing));
@@ -548,6 +564,11 @@ module tb_chest;
       if (item != null) begin
         item.fpt_seen++;
         check_symbol(item);
+        mean  = int'($signed(item.record[143:128]));
+        first = int'($signed(fpt_timing));
+        if (flat_limit >= 0 && (mean - first < 0 || mean - first > flat_limit)) begin
+          fail($sformatf("first-path timing %0d, mean delay %0d on a flat channel", first, mean));
+        end
       end
     end
     if (aresetn && !flush && !ignore_outputs && done_valid) begin
@@ -770,6 +791,7 @@ module tb_chest;
     bit ok;
     case_errors = 0;
     case_note = "";
+    flat_limit = c.flat_limit;
     if (with_reset) reset_block();
     load_case(c);
     if (c.stream_bound >= 0) begin
