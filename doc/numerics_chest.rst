@@ -150,7 +150,7 @@ Bundle code 0 makes the whole PRB range one segment. Code b of 1 to 4 cuts the r
 Mean delay
 ~~~~~~~~~~
 
-The layer-0 units of the symbol are numbered j = 0, 1, ... in order. For each unit with j below 1024 that is not the first of its segment, ``C1 += sum over antennas of h(j) conj(h(j-1))`` for layer 0. When the unit is at least the third of its segment, the same lag-1 term is also added to ``C1s``, and ``C2 += sum of h(j) conj(h(j-2))``. The sums are exact, 48 bits each. C1s and C2 take the same units, so that their ratio is one on a channel without delay spread. C1 also takes the second unit of every segment and serves the slope and the Doppler. A 48-bit complex sum is vectored by shifting it right by ``n = max(0, bitlen(max(|Re|, |Im|)) - 16)`` and passing it through the shared vectoring CORDIC (W = 18, 16 iterations, 16-bit angle in turns, as numerics_lib specifies), which gives its angle and a magnitude m, so the sum's magnitude is about ``m 2^n``. A zero sum has angle, magnitude and n of zero.
+The layer-0 units of the symbol are numbered j = 0, 1, ... in order. For each unit with j below 1024 that is not the first of its segment, ``C1 += sum over antennas of h(j) conj(h(j-1))`` for layer 0. When the unit is at least the third of its segment, the same lag-1 term is also added to ``C1s``, and ``C2 += sum of h(j) conj(h(j-2))``. The sums are exact, 48 bits each. C1s and C2 are summed over the same units j, so that their ratio is one on a channel without delay spread. C1 also takes the second unit of every segment and serves the slope and the Doppler. A 48-bit complex sum is vectored by shifting it right by ``n = max(0, bitlen(max(|Re|, |Im|)) - 16)`` and passing it through the shared vectoring CORDIC (W = 18, 16 iterations, 16-bit angle in turns, as numerics_lib specifies), which gives its angle and a magnitude m, so the sum's magnitude is about ``m 2^n``. A zero sum has angle, magnitude and n of zero.
 
 The residual slope is ``r = -rnd(angle(C1) * RD, 12)`` with ``RD = round(2^16 / D)``, and the slope for the next RS symbol is ``sigma + rnd(r, 1)``, wrapped to 20 bits.
 
