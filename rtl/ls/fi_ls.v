@@ -446,6 +446,8 @@ module fi_ls (
   wire [47:0] corr_im;
   wire [47:0] corr2_re;
   wire [47:0] corr2_im;
+  wire [47:0] corr1s_re;
+  wire [47:0] corr1s_im;
   wire [47:0] cross0_re;
   wire [47:0] cross0_im;
   wire [47:0] cross1_re;
@@ -465,6 +467,8 @@ module fi_ls (
       .corr_im    (corr_im),
       .corr2_re   (corr2_re),
       .corr2_im   (corr2_im),
+      .corr1s_re  (corr1s_re),
+      .corr1s_im  (corr1s_im),
       .cross0_re  (cross0_re),
       .cross0_im  (cross0_im),
       .cross1_re  (cross1_re),
@@ -588,6 +592,8 @@ module fi_ls (
       .corr_im      (corr_im),
       .corr2_re     (corr2_re),
       .corr2_im     (corr2_im),
+      .corr1s_re    (corr1s_re),
+      .corr1s_im    (corr1s_im),
       .cross0_re    (cross0_re),
       .cross0_im    (cross0_im),
       .cross1_re    (cross1_re),

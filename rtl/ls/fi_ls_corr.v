@@ -12,6 +12,8 @@ module fi_ls_corr (
     output wire [               47:0] corr_im,
     output wire [               47:0] corr2_re,
     output wire [               47:0] corr2_im,
+    output wire [               47:0] corr1s_re,
+    output wire [               47:0] corr1s_im,
     output wire [               47:0] cross0_re,
     output wire [               47:0] cross0_im,
     output wire [               47:0] cross1_re,
@@ -291,13 +293,15 @@ module fi_ls_corr (
   end
 
   // measurement sums
-  wire [9*SUM_W-1:0] sum_terms;
-  wire [        8:0] sum_enable;
-  wire [9*SUM_W-1:0] sums;
-  wire               sum_clear;
+  wire [11*SUM_W-1:0] sum_terms;
+  wire [        10:0] sum_enable;
+  wire [11*SUM_W-1:0] sums;
+  wire                sum_clear;
 
   assign sum_clear = !run || start;
   assign sum_terms = {
+    {{(SUM_W - 36) {m2_lag1_im_reg[35]}}, m2_lag1_im_reg},
+    {{(SUM_W - 36) {m2_lag1_re_reg[35]}}, m2_lag1_re_reg},
     {{(SUM_W - 36) {1'b0}}, m2_pow_reg},
     {{(SUM_W - 36) {m5_x1_im_reg[35]}}, m5_x1_im_reg},
     {{(SUM_W - 36) {m5_x1_re_reg[35]}}, m5_x1_re_reg},
@@ -309,6 +313,8 @@ module fi_ls_corr (
     {{(SUM_W - 36) {m2_lag1_re_reg[35]}}, m2_lag1_re_reg}
   };
   assign sum_enable = {
+    m2_pair2_reg,
+    m2_pair2_reg,
     m2_valid_reg,
     m5_lag_reg,
     m5_lag_reg,
@@ -322,7 +328,7 @@ module fi_ls_corr (
 
   genvar k;
   generate
-    for (k = 0; k < 9; k = k + 1) begin : g_sum
+    for (k = 0; k < 11; k = k + 1) begin : g_sum
       fi_ls_acc #(
           .WIDTH(SUM_W),
           .LOW_W(SUM_W / 2)
@@ -346,6 +352,8 @@ module fi_ls_corr (
   assign cross1_re  = sums[6*SUM_W+:SUM_W];
   assign cross1_im  = sums[7*SUM_W+:SUM_W];
   assign power      = sums[8*SUM_W+:SUM_W];
+  assign corr1s_re  = sums[9*SUM_W+:SUM_W];
+  assign corr1s_im  = sums[10*SUM_W+:SUM_W];
   assign unit_count = total_reg;
 
 endmodule

@@ -14,6 +14,8 @@ module fi_ls_meas (
     input  wire [           47:0] corr_im,
     input  wire [           47:0] corr2_re,
     input  wire [           47:0] corr2_im,
+    input  wire [           47:0] corr1s_re,
+    input  wire [           47:0] corr1s_im,
     input  wire [           47:0] cross0_re,
     input  wire [           47:0] cross0_im,
     input  wire [           47:0] cross1_re,
@@ -49,27 +51,29 @@ module fi_ls_meas (
   localparam [4:0] ST_C1_WAIT = 5'd2;
   localparam [4:0] ST_C2 = 5'd3;
   localparam [4:0] ST_C2_WAIT = 5'd4;
-  localparam [4:0] ST_SLOPE = 5'd5;
-  localparam [4:0] ST_RATIO = 5'd6;
-  localparam [4:0] ST_RATIO_WAIT = 5'd7;
-  localparam [4:0] ST_SPREAD = 5'd8;
-  localparam [4:0] ST_SPREAD_WAIT = 5'd9;
-  localparam [4:0] ST_ROOT = 5'd10;
-  localparam [4:0] ST_ROOT_WAIT = 5'd11;
-  localparam [4:0] ST_SPREAD_OUT = 5'd12;
-  localparam [4:0] ST_RSRP = 5'd13;
-  localparam [4:0] ST_RSRP_WAIT = 5'd14;
-  localparam [4:0] ST_RSRP_OUT = 5'd15;
-  localparam [4:0] ST_X0 = 5'd16;
-  localparam [4:0] ST_X0_WAIT = 5'd17;
-  localparam [4:0] ST_X1 = 5'd18;
-  localparam [4:0] ST_X1_WAIT = 5'd19;
-  localparam [4:0] ST_RHO = 5'd20;
-  localparam [4:0] ST_RHO_WAIT = 5'd21;
-  localparam [4:0] ST_TIME_ROOT = 5'd22;
-  localparam [4:0] ST_TIME_WAIT = 5'd23;
-  localparam [4:0] ST_DOPPLER_OUT = 5'd24;
-  localparam [4:0] ST_DONE = 5'd25;
+  localparam [4:0] ST_C1S = 5'd5;
+  localparam [4:0] ST_C1S_WAIT = 5'd6;
+  localparam [4:0] ST_SLOPE = 5'd7;
+  localparam [4:0] ST_RATIO = 5'd8;
+  localparam [4:0] ST_RATIO_WAIT = 5'd9;
+  localparam [4:0] ST_SPREAD = 5'd10;
+  localparam [4:0] ST_SPREAD_WAIT = 5'd11;
+  localparam [4:0] ST_ROOT = 5'd12;
+  localparam [4:0] ST_ROOT_WAIT = 5'd13;
+  localparam [4:0] ST_SPREAD_OUT = 5'd14;
+  localparam [4:0] ST_RSRP = 5'd15;
+  localparam [4:0] ST_RSRP_WAIT = 5'd16;
+  localparam [4:0] ST_RSRP_OUT = 5'd17;
+  localparam [4:0] ST_X0 = 5'd18;
+  localparam [4:0] ST_X0_WAIT = 5'd19;
+  localparam [4:0] ST_X1 = 5'd20;
+  localparam [4:0] ST_X1_WAIT = 5'd21;
+  localparam [4:0] ST_RHO = 5'd22;
+  localparam [4:0] ST_RHO_WAIT = 5'd23;
+  localparam [4:0] ST_TIME_ROOT = 5'd24;
+  localparam [4:0] ST_TIME_WAIT = 5'd25;
+  localparam [4:0] ST_DOPPLER_OUT = 5'd26;
+  localparam [4:0] ST_DONE = 5'd27;
 
   reg  [            4:0] state_reg;
   reg  [            2:0] settle_reg;
@@ -83,6 +87,8 @@ module fi_ls_meas (
   reg  [`FI_SLOPE_W-1:0] slope_reg;
   reg  [           47:0] corr2_re_reg;
   reg  [           47:0] corr2_im_reg;
+  reg  [           47:0] corr1s_re_reg;
+  reg  [           47:0] corr1s_im_reg;
   reg  [           47:0] cross0_re_reg;
   reg  [           47:0] cross0_im_reg;
   reg  [           47:0] cross1_re_reg;
@@ -101,6 +107,8 @@ module fi_ls_meas (
       slope_reg       <= slope;
       corr2_re_reg    <= corr2_re;
       corr2_im_reg    <= corr2_im;
+      corr1s_re_reg   <= corr1s_re;
+      corr1s_im_reg   <= corr1s_im;
       cross0_re_reg   <= cross0_re;
       cross0_im_reg   <= cross0_im;
       cross1_re_reg   <= cross1_re;
@@ -260,40 +268,40 @@ module fi_ls_meas (
       .root (sqrt_root)
   );
 
-  // results of the vectorings
+  // results of the vectorings; the top holds C2 for the spread and X1 for the doppler
   reg [ ANGLE_W-1:0] angle1_reg;
   reg [CORDIC_W-1:0] mag1_reg;
   reg [         5:0] norm1_reg;
-  reg [CORDIC_W-1:0] mag2_reg;
-  reg [         5:0] norm2_reg;
+  reg [CORDIC_W-1:0] mag1s_reg;
+  reg [         5:0] norm1s_reg;
   reg [ ANGLE_W-1:0] angle_x0_reg;
-  reg [CORDIC_W-1:0] mag_x1_reg;
-  reg [         5:0] norm_x1_reg;
+  reg [CORDIC_W-1:0] top_mag_reg;
+  reg [         5:0] top_norm_reg;
 
   // ratio of two vectored magnitudes, |top| / |bottom| in Q0.16
   reg [        63:0] ratio_num;
   reg [        63:0] ratio_den;
   reg                ratio_full;
-  reg [CORDIC_W-1:0] top_mag;
-  reg [         5:0] top_norm;
+  reg [CORDIC_W-1:0] bottom_mag;
+  reg [         5:0] bottom_norm;
   reg [         6:0] norm_gap;
 
   always @(*) begin
     if (state_reg == ST_RATIO) begin
-      top_mag  = mag2_reg;
-      top_norm = norm2_reg;
+      bottom_mag  = mag1s_reg;
+      bottom_norm = norm1s_reg;
     end else begin
-      top_mag  = mag_x1_reg;
-      top_norm = norm_x1_reg;
+      bottom_mag  = mag1_reg;
+      bottom_norm = norm1_reg;
     end
-    norm_gap   = {1'b0, top_norm} - {1'b0, norm1_reg};
+    norm_gap   = {1'b0, top_norm_reg} - {1'b0, bottom_norm};
     ratio_full = !norm_gap[6] && (norm_gap > 7'd16);
     if (!norm_gap[6]) begin
-      ratio_num = {{(64 - CORDIC_W) {1'b0}}, top_mag} << (7'd16 + norm_gap);
-      ratio_den = {{(64 - CORDIC_W) {1'b0}}, mag1_reg};
+      ratio_num = {{(64 - CORDIC_W) {1'b0}}, top_mag_reg} << (7'd16 + norm_gap);
+      ratio_den = {{(64 - CORDIC_W) {1'b0}}, bottom_mag};
     end else begin
-      ratio_num = {{(64 - CORDIC_W) {1'b0}}, top_mag} << 16;
-      ratio_den = {{(64 - CORDIC_W) {1'b0}}, mag1_reg} << (-norm_gap);
+      ratio_num = {{(64 - CORDIC_W) {1'b0}}, top_mag_reg} << 16;
+      ratio_den = {{(64 - CORDIC_W) {1'b0}}, bottom_mag} << (-norm_gap);
     end
   end
 
@@ -506,13 +514,26 @@ module fi_ls_meas (
         end
         ST_C2_WAIT: begin
           if (cordic_valid) begin
-            mag2_reg  <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
-            norm2_reg <= vec_norm_reg;
-            state_reg <= ST_RATIO;
+            top_mag_reg  <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
+            top_norm_reg <= vec_norm_reg;
+            vec_re_reg   <= corr1s_re_reg;
+            vec_im_reg   <= corr1s_im_reg;
+            state_reg    <= ST_C1S;
+          end
+        end
+        ST_C1S: begin
+          vec_go_reg <= 1'b1;
+          state_reg  <= ST_C1S_WAIT;
+        end
+        ST_C1S_WAIT: begin
+          if (cordic_valid) begin
+            mag1s_reg  <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
+            norm1s_reg <= vec_norm_reg;
+            state_reg  <= ST_RATIO;
           end
         end
         ST_RATIO: begin
-          if (mag1_reg == {CORDIC_W{1'b0}}) begin
+          if ((mag1s_reg == {CORDIC_W{1'b0}}) || (top_mag_reg == {CORDIC_W{1'b0}})) begin
             spread_reg <= 16'd0;
             state_reg  <= ST_RSRP;
           end else if (ratio_full) begin
@@ -606,15 +627,15 @@ module fi_ls_meas (
         end
         ST_X1_WAIT: begin
           if (cordic_valid) begin
-            mag_x1_reg    <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
-            norm_x1_reg   <= vec_norm_reg;
+            top_mag_reg   <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
+            top_norm_reg  <= vec_norm_reg;
             cfo_valid_reg <= 1'b1;
             cfo_reg       <= cfo_next_reg;
             state_reg     <= ST_RHO;
           end
         end
         ST_RHO: begin
-          if ((mag1_reg == {CORDIC_W{1'b0}}) || (mag_x1_reg == {CORDIC_W{1'b0}})) begin
+          if ((mag1_reg == {CORDIC_W{1'b0}}) || (top_mag_reg == {CORDIC_W{1'b0}})) begin
             state_reg <= ST_DONE;
           end else if (ratio_full) begin
             ratio_reg  <= 16'hffff;
