@@ -119,11 +119,13 @@ module fi_eq_ctl (
       .m_data (taken)
   );
 
+  // An item without PVALID names a page that it does not own, and fi_fft can
+  // rewrite that page while the item waits, so such an item takes a zero header.
   always @(*) begin : header_loop
     integer p;
     taken_header = {`FI_HDR_W{1'b0}};
     for (p = 0; p < `FI_NPAGE; p = p + 1) begin
-      if (taken[`FI_EQWI_PAGE_LSB+:`FI_PAGE_W] == p[`FI_PAGE_W-1:0]) begin
+      if (taken[`FI_EQWI_PVALID_LSB] && (taken[`FI_EQWI_PAGE_LSB+:`FI_PAGE_W] == p[`FI_PAGE_W-1:0])) begin
         taken_header = page_hdr[p*`FI_HDR_W+:`FI_HDR_W];
       end
     end

@@ -451,6 +451,13 @@ def build_cases():
     c.add(1, 8, rank=2, prb_count=2, nent=2, entfail=4)
     cases.append(c)
 
+    # dropped symbols wait behind m_eq held off while the ring rewrites the pages they name
+    c = Case("fail_wait", 38, bp=10, churn=50)
+    for sym in range(12):
+        c.add(2, sym, rank=1, prb_count=6, bundle=1, pvalid=0 if sym >= 5 and sym % 2 else 1,
+              clip=sym % 3, last=1 if sym == 11 else 0)
+    cases.append(c)
+
     # flush in the middle of a packet with m_eq held off, then new work
     c = Case("flush", 29, bp=30, flush_at=400, check_acc=0)
     c.add(2, 1, rank=2, prb_count=6, last=0)

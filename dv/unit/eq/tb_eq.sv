@@ -428,6 +428,9 @@ class eq_test;
   int flush_at;
   int reset_at;
   int thru;
+  int churn;
+  eq_random churn_rnd;
+  bit owned[`FI_NPAGE];
   longint cycle;
   int flush_cycles;
   bit in_post;
@@ -458,8 +461,10 @@ class eq_test;
     if (!$value$plusargs("flush_at=%d", flush_at)) flush_at = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("thru=%d", thru)) thru = 0;
+    if (!$value$plusargs("churn=%d", churn)) churn = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rnd   = new(seed);
+    churn_rnd = new(seed + 7);
     pre   = new();
     post  = new();
     pages = new(vif, rnd, rdbp);
@@ -503,9 +508,30 @@ class eq_test;
       vif.page_hdr[p*`FI_HDR_W+:`FI_HDR_W] = hdr;
     end
     $fclose(fd);
+    foreach (pre.items[i]) mark_owned(pre.items[i]);
+    foreach (post.items[i]) mark_owned(post.items[i]);
     ti.start(pre);
     wis.load(pre);
     return 1;
+  endfunction
+
+  // pages named by items with PVALID set are owned and keep their header
+  function void mark_owned(logic [`FI_EQWI_W-1:0] item);
+    if (item[`FI_EQWI_PVALID_LSB]) begin
+      owned[item[`FI_EQWI_PAGE_LSB+:`FI_PAGE_W]] = 1;
+    end
+  endfunction
+
+  // The ring writer claims and writes pages that no item owns at any time, so their headers
+  // change under items that name them without PVALID.
+  function void churn_headers();
+    logic [95:0] word;
+    for (int p = 0; p < `FI_NPAGE; p++) begin
+      if (!owned[p] && churn_rnd.chance(churn)) begin
+        word = {churn_rnd.next(), churn_rnd.next(), churn_rnd.next()};
+        vif.page_hdr[p*`FI_HDR_W+:`FI_HDR_W] = word[`FI_HDR_W-1:0];
+      end
+    end
   endfunction
 
   function void sample ();
@@ -562,6 +588,9 @@ class eq_test;
     end
     vif.flush = flushing;
 
+    if (churn > 0) begin
+      churn_headers();
+    end
     pages.drive();
     ti.drive();
     wis.drive();
