@@ -154,7 +154,7 @@ Constants
 Reads and flush
 ---------------
 
-A work item is registered at the port, and the header of its page is read one or more cycles later, when the item moves on. Page ownership keeps that header unchanged while the job holds the page. Page words and fi_tinterp rows are requested for the data subcarriers in ascending order, the ti_set of a work item after the last row request of the previous one has been taken. Bundle starts are computed from the PRB field as fi_tinterp computes them (a bundle edge at every multiple of 2^b carrier PRBs, or one bundle for code 0), and the covariance on the row that carries ti_rsp_bstart is factored. The checker asserts that both agree.
+A work item is registered at the port, and the header of its page is read one or more cycles later, when the item moves on. Page ownership keeps that header unchanged while the job holds the page. A work item with PVALID clear owns no page, so it takes a zero header instead of the header of the page it names. Page words and fi_tinterp rows are requested for the data subcarriers in ascending order, the ti_set of a work item after the last row request of the previous one has been taken. Bundle starts are computed from the PRB field as fi_tinterp computes them (a bundle edge at every multiple of 2^b carrier PRBs, or one bundle for code 0), and the covariance on the row that carries ti_rsp_bstart is factored. The checker asserts that both agree.
 
 When flush rises, an offered beat on m_eq stays until it is taken, and the request ports drop their requests. Work items, elements and factors in flight are discarded in one cycle. Read responses that are still due are counted and discarded as they arrive, for at most 32 cycles of flush. After that the count is cleared, and a response that arrives while no read is outstanding is discarded. idle stays low until the open packets are closed and the due responses have arrived or been given up.
 
