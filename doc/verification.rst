@@ -269,6 +269,9 @@ Tests
    * - ``clip_burst``
      - A clipping burst above the threshold and the clip flag of m_eq
      -
+   * - ``clip_late``
+     - A clip in the window backoff of a data symbol at N = 256 and the real sample rate, reported after the page is written (known failing)
+     -
    * - ``sib1_coreset0``
      - A DMRS sequence counted from a reference PRB other than carrier PRB 0
      -

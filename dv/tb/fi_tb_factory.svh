@@ -54,6 +54,7 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_pdsch, "deadlock_wiener")
     `FI_TEST_CASE(fi_test_pdsch, "deadlock_two")
     `FI_TEST_CASE(fi_test_pdsch, "clip_burst")
+    `FI_TEST_CASE(fi_test_pdsch, "clip_late")
     `FI_TEST_CASE(fi_test_pdsch, "sib1_coreset0")
     `FI_TEST_CASE(fi_test_pdsch, "pdcch_noise")
     `FI_TEST_CASE(fi_test_pdsch, "throughput_4096")

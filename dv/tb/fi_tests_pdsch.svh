@@ -212,6 +212,7 @@ class fi_test_pdsch extends fi_reg_test;
   int clip_len = 0;
   real clip_gain_db = 0.0;
   int ready_pct = 70;
+  real rx_pace = 0.0;
   int loop_en = 0;
   bit [31:0] loop_gain = {16'h1f01, 16'h0702};
   real cfo_hz = 0.0;
@@ -421,6 +422,19 @@ class fi_test_pdsch extends fi_reg_test;
         clip_start = lead + 1500;
         clip_len = 300;
         clip_gain_db = 16.0;
+      end
+      "clip_late": begin
+        // At the real sample rate of N = 256 a clip in the window backoff of a symbol is
+        // reported after its page is written.
+        d = pdsch(1, 2, 0, 14'h0004, 0, 17);
+        jobs.push_back(d);
+        qm.push_back(6);
+        clip_thr = 3;
+        backoff = 16;
+        clip_start = int'(symbol_start(0, 6)) - 12;
+        clip_len = 10;
+        clip_gain_db = 16.0;
+        rx_pace = 44.5;
       end
       "sib1_coreset0": begin
         d = pdsch(1, 1, 0, 14'h0004, 4, 8);
@@ -1075,7 +1089,8 @@ class fi_test_pdsch extends fi_reg_test;
         watch_first_rs();
       join_none
     end
-    env.rx.run_to(len, 20 * len + 10000);
+    if (rx_pace > 0.0) env.rx.pace = rx_pace;
+    env.rx.run_to(len, (int'(rx_pace) + 20) * len + 10000);
     wait (actions_done);
     drain();
     model_run(len);
