@@ -25,6 +25,19 @@ class fi_axil;
     vif.rready  <= 1'b0;
   endtask
 
+  // a handshake at an edge in reset is an error on either side
+  task automatic watch();
+    forever begin
+      @(posedge vif.aclk);
+      if (vif.aresetn) continue;
+      if (vif.awvalid && vif.awready) fi_log::error("axi4-lite write address taken in reset");
+      if (vif.wvalid && vif.wready) fi_log::error("axi4-lite write data taken in reset");
+      if (vif.bvalid && vif.bready) fi_log::error("axi4-lite write response taken in reset");
+      if (vif.arvalid && vif.arready) fi_log::error("axi4-lite read address taken in reset");
+      if (vif.rvalid && vif.rready) fi_log::error("axi4-lite read response taken in reset");
+    end
+  endtask
+
   task automatic wait_cycles(int n);
     repeat (n) @(posedge vif.aclk);
   endtask

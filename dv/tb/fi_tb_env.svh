@@ -19,6 +19,7 @@ class fi_env;
 
   task automatic start();
     fork
+      axil.watch();
       rx.run();
       eq.run();
       pbch.run();

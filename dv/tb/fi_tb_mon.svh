@@ -66,7 +66,15 @@ class fi_stream_mon;
         STREAM_PBCH: valid = vif.pbch_tvalid;
         default: valid = vif.meas_tvalid;
       endcase
-      if (!vif.aresetn) valid = 0;
+      // the block must not offer a beat at an edge in reset, and one taken there is lost
+      if (!vif.aresetn) begin
+        if (valid && ready)
+          fi_log::error($sformatf(
+                        "%s beat taken at an edge in reset",
+                        kind == STREAM_EQ ? "m_eq" : kind == STREAM_PBCH ? "m_pbch" : "m_meas"
+                        ));
+        valid = 0;
+      end
       if (valid && !ready) stall_cycles++;
       if (valid && ready) begin
         b = new;

@@ -98,19 +98,13 @@ module tb_top;
   a_rresp_stable :
   assert property (p_stream_stable(vif.rvalid, vif.rready, {94'd0, vif.rresp, vif.rdata}));
 
-  // no transfer is accepted in reset, and every port is idle once a reset edge has passed;
-  // before the first edge after power-up the registers still hold their random state
-  logic reset_seen = 1'b0;
-  always @(posedge aclk) if (!vif.aresetn) reset_seen <= 1'b1;
-
+  // every port is idle at each edge in reset, the first one included
   a_reset_ready :
-  assert property (@(posedge aclk) !vif.aresetn && reset_seen |->
+  assert property (@(posedge aclk) !vif.aresetn |->
       vif.rx_tready == 4'd0 && !vif.awready && !vif.wready && !vif.arready);
   a_reset_idle :
-  assert property (@(posedge aclk) !vif.aresetn && $past(
-      !vif.aresetn
-  ) && reset_seen |-> !vif.bvalid && !vif.rvalid && !vif.eq_tvalid && !vif.pbch_tvalid &&
-      !vif.meas_tvalid && !vif.irq_event && !vif.irq_error);
+  assert property (@(posedge aclk) !vif.aresetn |-> !vif.bvalid && !vif.rvalid &&
+      !vif.eq_tvalid && !vif.pbch_tvalid && !vif.meas_tvalid && !vif.irq_event && !vif.irq_error);
 
   // outputs are never unknown out of reset
   a_known :
