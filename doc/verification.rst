@@ -308,6 +308,15 @@ Tests
    * - ``bundle_carrier``
      - Rank 4 with per-pair weights over the whole 17-PRB carrier in 16-PRB bundles, so that the second bundle holds a single PRB
      -
+   * - ``reset_edge_ports``
+     - Six resets on a carrier of 8 to 17 PRBs while m_eq streams into a ready sink, a write response waits with bready low and irq_event is high, each falling between two edges and held for one to eight edges (one and eight among them, ``+min_hold=N`` raises the shorter ones). Every port is idle at each edge in reset, the waiting response is gone afterwards, a read or a write is taken in the first cycle after the release, no output follows and every register reads its reset value. Then the two jobs run again against the model
+     -
+   * - ``reset_edge_one``
+     - The same checks for six resets of exactly one edge with three jobs queued and m_eq streaming, falling at an edge and between edges in turn, then the three jobs against the model
+     -
+   * - ``eq_holdoff_drop_1`` .. ``eq_holdoff_drop_3``
+     - m_eq held off from its first beat for 40 symbols (10,960 vectors) with three one-slot PDSCH jobs committed before the timeline is placed, N = 256, 4 PRBs, backoff 0, samples every 2.9 cycles. The ring overflows and one job loses every data symbol. m_eq, the job and drop records and ``CNT_PAGE_DROP`` equal the model, on three seeds
+     -
    * - ``random_numerology``, ``random_flush``, ``random_reset``
      - The same with a narrower carrier armed under traffic, a flush under traffic, a reset under traffic
      - DR5, DR6
@@ -331,7 +340,7 @@ Every test checks these properties with the model or with assertions:
 - The NCO phase, the slip and insert counts and the AFC word after a run equal those of the model, which applies exactly the commands it computed.
 - No page is overwritten before its last reader: a page reused under a reader changes the data of an element, which the bit-true comparison finds, and ``commit_race`` requires every page free and six entries free after the traffic.
 - Every RS estimate leaves one RS record that equals the model's, except the entry number, which is the block's choice.
-- AXI4-Stream outputs hold TVALID and their payload until the handshake, the AXI4-Lite responses likewise, and no port accepts a transfer in reset.
+- AXI4-Stream outputs hold TVALID and their payload until the handshake, the AXI4-Lite responses likewise. Every ready, valid and interrupt output is low at each edge in reset, the first one included, and the stream monitors and the AXI4-Lite agent report a handshake at an edge in reset as an error.
 - No event, page or fi_ls output is in flight with the epoch that a placement reuses when fi_loops takes it, every estimate, pilot CFO and first-path timing that fi_loops holds, queued or served, has the bit of its epoch set in the fi_loops report, neither fi_ctrl nor fi_loops takes a placement whose epoch that report or the fi_loops ports carry, no page start, page drop or estimate reaches its consumer four or more placements after its event, and the epoch copy of fi_ctrl equals that of fi_loops whenever fi_loops holds no placement (bound checker of fi_irx).
 - An event at the head of the fi_fft event queue leaves with a page start or a page drop within Hv = 2 N + 2 cpx + 4 vectors of the cycle in which it was pushed, with N and cpx as given in the front-end numerics (Lead and queue bounds) and raised to the Hv of any event ahead of it or in capture at its push. This holds for every event announced under the lead rule, and an event announced further ahead is reported in the log and not checked, nor are the events queued behind it (bound checker of fi_fft_capture).
 - fi_ctrl never pulses a placement whose index lies 16 N or more behind the sv_index of the cycle in which it decides, and refuses no other. A refused placement is no longer pending, sets ERR_STATUS.PLACE_PAST and leaves the epoch copy and the started-symbol record unchanged (placement checker of fi_ctrl).

@@ -91,12 +91,18 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_pbch_holdoff, "pbch_holdoff")
     `FI_TEST_CASE(fi_test_kernel_one_prb, "kernel_one_prb")
     `FI_TEST_CASE(fi_test_bundle_carrier, "bundle_carrier")
+    `FI_TEST_CASE(fi_test_reset_edge, "reset_edge_ports")
+    `FI_TEST_CASE(fi_test_reset_edge, "reset_edge_one")
     if (name.len() > 5 && name.substr(0, 4) == "loss_") begin
       fi_test_loss t = new(vif, name);
       return t;
     end
     if (name.len() > 10 && name.substr(0, 9) == "place_seq_") begin
       fi_test_place_seq t = new(vif, name);
+      return t;
+    end
+    if (name.len() > 16 && name.substr(0, 15) == "eq_holdoff_drop_") begin
+      fi_test_eq_holdoff_drop t = new(vif, name);
       return t;
     end
     if (name.len() > 7 && name.substr(0, 6) == "random_") begin

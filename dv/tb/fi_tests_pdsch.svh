@@ -225,6 +225,7 @@ class fi_test_pdsch extends fi_reg_test;
   int place_sym = 0;
   int null_col = -1;
   bit late_flag[$];
+  bit commit_first = 0;
   fi_desc jobs[$];
   int qm[$];
   fi_eq_sb sb;
@@ -622,7 +623,6 @@ class fi_test_pdsch extends fi_reg_test;
 
   task automatic setup_dut();
     bit [1:0] resp;
-    int tag;
     start_clean();
     fw.wr(R_SH_NUMER, fw.numer(scs, log2, n_prb));
     fw.wr(R_SH_BACKOFF, 32'(backoff));
@@ -635,9 +635,15 @@ class fi_test_pdsch extends fi_reg_test;
     fi_log::check(resp == RESP_OKAY, "arm of the test configuration refused");
     fw.wr(R_NCO_LOAD, nco_word);
     load_coefficients();
+    if (commit_first) commit_planned();
     fw.wr(R_PLACE_INDEX, 32'(symbol_start(0, place_sym)));
     fw.wr(R_PLACE_POS, 32'(place_sym));
     fw.wr(R_PLACE_CMD, 32'd1);
+    if (!commit_first) commit_planned();
+  endtask
+
+  task automatic commit_planned();
+    int tag;
     foreach (jobs[j])
       if (j >= late_flag.size() || !late_flag[j]) commit_job(jobs[j], CAUSE_NONE, tag);
   endtask
