@@ -68,11 +68,7 @@ class fi_stream_mon;
       endcase
       // the block must not offer a beat at an edge in reset, and one taken there is lost
       if (!vif.aresetn) begin
-        if (valid && ready)
-          fi_log::error($sformatf(
-                        "%s beat taken at an edge in reset",
-                        kind == STREAM_EQ ? "m_eq" : kind == STREAM_PBCH ? "m_pbch" : "m_meas"
-                        ));
+        if (valid && ready) fi_log::error({port(), " beat taken at an edge in reset"});
         valid = 0;
       end
       if (valid && !ready) stall_cycles++;
@@ -108,6 +104,14 @@ class fi_stream_mon;
       endcase
     end
   endtask
+
+  function string port();
+    case (kind)
+      STREAM_EQ: return "m_eq";
+      STREAM_PBCH: return "m_pbch";
+      default: return "m_meas";
+    endcase
+  endfunction
 
   function void take_word(fi_beat b);
     if (partial.word.size() == 0) partial.cycle = b.cycle;
