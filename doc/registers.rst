@@ -902,6 +902,20 @@ Every dropped record, of any type, adds one to ``CNT_MEAS_DROP`` and sets
 ``ERR_STATUS.MEAS_DROP``. A job whose status record is dropped has ended all
 the same: its tag is freed and ``EVT_STATUS.JOB_END`` is set.
 
+Every RS, EQ and SSB record of a job is taken by the merge before the job's
+status record, so it leaves m_meas ahead of that record or is dropped, and
+the tag it carries is never one that has been freed. fi_ssb and fi_eq pulse
+the done of a job's last work item only once its record has been taken, and
+the job ends after that pulse. fi_ls offers the RS record of a work item in
+the cycle of the item's done pulse, and the job status record is offered at
+the earliest two cycles after the last done pulse of the job. In the
+round-robin order above only the fi_eq port lies between the fi_ls port and
+the job status port, so while a record waits at the fi_ls port the job
+status port is served at most once, and only in the first two cycles of the
+wait. The RS record is therefore taken first. A flush clears every record
+that a unit has not yet handed to the merge, and its jobs end with outcome
+FLUSHED.
+
 MEAS_LIMIT (0x0060, RW): [15:0] LIMIT, in cycles, reset 4096 (11.4 us at
 360 MHz). Bits [31:16] read as zero.
 

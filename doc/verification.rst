@@ -328,6 +328,7 @@ Every test checks these properties with the model or with assertions:
 
 - Every data element of a job leaves m_eq exactly once, data symbols of one job in ascending order, each with its TLAST.
 - Every accepted job ends with exactly one job status record with the expected outcome, and a refused commit leaves none.
+- Every RS, EQ and SSB record of a job that leaves m_meas leaves before the job's status record, and the merge never takes a job status record while a record with the same tag waits at the fi_ls, fi_eq or fi_ssb port (checker of the merge). fi_eq pulses the done of a job's last work item only after the job's EQ record has been taken on its report port (checker of fi_eq).
 - The NCO phase, the slip and insert counts and the AFC word after a run equal those of the model, which applies exactly the commands it computed.
 - No page is overwritten before its last reader: a page reused under a reader changes the data of an element, which the bit-true comparison finds, and ``commit_race`` requires every page free and six entries free after the traffic.
 - Every RS estimate leaves one RS record that equals the model's, except the entry number, which is the block's choice.
