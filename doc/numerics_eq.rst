@@ -113,7 +113,7 @@ Output stream
 
 One beat carries one layer of one element: tdata [15:0] I, [31:16] Q, [47:32] SINR, [63:48] exponent. tuser holds the symbol, subcarrier and layer, the job tag, the clip flag (the OR of the four antenna clip flags of the page header, zero for a dropped symbol), the ill and failed flags at the FI_EQU fields. The layers of one element leave in consecutive beats, layer 0 first. TLAST is set on the last beat of every work item, so each data symbol of a job is one packet. The LAST flag marks the job's last work item and triggers the EQ record.
 
-done_valid pulses once for every work item that no flush cuts short, with its tag, in work item order and never while flush is high. For a work item other than the job's last it pulses in the cycle after the item's last beat is taken. For the job's last work item it pulses only once the job's EQ record has been taken on rep, in the cycle after that handshake, so fi_ctrl ends the job and frees its tag only after the merge has taken the record. The last beat of the next work item is offered on m_eq only after that pulse, which comes 11 cycles after the job's last beat is taken when rep_ready is high at once. A flush before the record is taken clears the record and the waiting pulse, and the job ends with the flush.
+done_valid pulses with the work item's tag, once for every work item that no flush cuts short, in work item order, and never in the cycle after a cycle of flush. For a work item other than the job's last it pulses in the cycle after the item's last beat is taken. For the job's last work item it pulses only once the job's EQ record has been taken on rep, in the cycle after that handshake, so fi_ctrl ends the job and frees its tag only after the merge has taken the record. The last beat of the next work item is offered on m_eq only after that pulse, which comes 11 cycles after the job's last beat is taken when rep_ready is high at once. A flush before the record is taken clears the record and the waiting pulse, and the job ends with the flush. fi_ctrl ignores a pulse that falls in the first cycle of a flush, so a job whose record was taken just before the flush ends with the flush too, its EQ record ahead of the FLUSHED job status record.
 
 While flush is high, a beat already offered stays offered until it is taken. After that every open packet (a tag with beats sent since its last TLAST) is closed by one beat with tdata zero, TLAST set, the aborted flag set and the tag, and nothing else of the work in flight leaves. idle is high when no work item, element, read response or beat is pending.
 
@@ -122,7 +122,7 @@ Report record
 
 After the last beat of a work item whose LAST flag is set, fi_eq sends an EQ record for the job with words: 0 the type 0x06, length 5 and the tag, 1 the number of beats sent for the job, 2 those flagged failed, 3 those flagged ill, 4 [15:0] the mean SINR (signed dB, Q8.8) over the other beats. Counts are of beats, one layer of one element each. With ``Sg`` the 40-bit sum of the SINR fields and C their number, ``k = lrs_40(Sg)``, ``sm = floor(Sg * 2^k / 2^24)``, ``b = bitlen(C)`` and ``rc = recip(top16(C))``, the mean is ``sat(rnd(sm * rc, k + b - 10), 16)``, and -32768 when C is zero.
 
-The record waits for rep_ready in one record register, and no record is dropped in fi_eq. Because the last beat of the next work item waits for the done pulse of the job, at most one record is in flight. fi_ctrl takes the record in its turn of the round robin whether it keeps or drops it, so the wait does not depend on m_meas, and m_eq stalls for the record only where the work item after a job's last one is shorter than that wait. Flush clears the record and every count.
+The record waits for rep_ready in one record register, and no record is dropped in fi_eq. Because the last beat of the next work item waits for the done pulse of the job, at most one record is in flight. fi_ctrl takes the record within seven cycles unless a flush starts first, whether it keeps or drops it, so the wait does not depend on m_meas, and m_eq stalls for the record only where the work item after a job's last one is shorter than that wait. Flush clears the record and every count.
 
 Constants
 ---------

@@ -886,6 +886,14 @@ arbiter takes its record, and the arbiter takes a record whether or not the
 FIFO has room, so m_meas never stalls a unit. A report or error record that
 finds the FIFO full is dropped whole.
 
+The merge takes at most one record a cycle, and none while ``flush`` is
+high. In every other cycle in which a record is offered it takes the first
+port that offers a record it can take, in the order fi_search, fi_loops,
+fi_ssb, fi_ls, fi_eq, job status, error, starting after the port it took
+last. A job status record that is not taken does not hold the turn, so a
+record offered on a report port outside a flush is taken within seven cycles
+unless a flush starts first.
+
 Job status records wait for room for a limited time. The merge counts the
 wait, the number of consecutive earlier cycles in which at least one job
 status record was offered (some tag was ENDING outside a flush). The count
@@ -903,18 +911,26 @@ Every dropped record, of any type, adds one to ``CNT_MEAS_DROP`` and sets
 the same: its tag is freed and ``EVT_STATUS.JOB_END`` is set.
 
 Every RS, EQ and SSB record of a job is taken by the merge before the job's
-status record, so it leaves m_meas ahead of that record or is dropped, and
-the tag it carries is never one that has been freed. fi_ssb and fi_eq pulse
-the done of a job's last work item only once its record has been taken, and
-the job ends after that pulse. fi_ls offers the RS record of a work item in
-the cycle of the item's done pulse, and the job status record is offered at
-the earliest two cycles after the last done pulse of the job. In the
-round-robin order above only the fi_eq port lies between the fi_ls port and
-the job status port, so while a record waits at the fi_ls port the job
-status port is served at most once, and only in the first two cycles of the
-wait. The RS record is therefore taken first. A flush clears every record
-that a unit has not yet handed to the merge, and its jobs end with outcome
-FLUSHED.
+status record, so it enters the record FIFO ahead of that record or is
+dropped. When the job status record is sent, every sent record of the job
+therefore leaves m_meas before it, while the tag still belongs to the job. A
+job status record that is dropped frees the tag at once, and a record of
+that job still in the FIFO can then leave after its tag has passed to a new
+job. fi_ssb and fi_eq pulse the done of a job's last work item only once its
+record has been taken, and the job ends after that pulse. fi_ls offers the
+RS record of a work item in the cycle of the item's done pulse, and the job
+status record is offered at the earliest two cycles after the last done
+pulse of the job. In the order of the merge only the fi_eq port lies between
+the fi_ls port and the job status port, so while a record waits at the fi_ls
+port the job status port is served at most once, and only in the first two
+cycles of the wait. The RS record is therefore taken first.
+
+A flush clears every RS, EQ and SSB record that a unit has not yet handed to
+the merge, together with the work items that would still produce one, and
+their jobs end with outcome FLUSHED. A done pulse in a cycle of flush is
+ignored, so a job whose record was taken just before the flush ends with the
+flush as well, and that record leaves ahead of the FLUSHED job status
+record.
 
 MEAS_LIMIT (0x0060, RW): [15:0] LIMIT, in cycles, reset 4096 (11.4 us at
 360 MHz). Bits [31:16] read as zero.

@@ -594,4 +594,4 @@ Disagreements
 Limits
 ------
 
-The model cannot predict which of two readers of one page wins arbitration or in which order records of different units reach m_meas, so records are compared per type and tag. Cycle-timed outcomes (a commit against a page start, an arm against a boundary) are checked for consistency and then modeled as the block decided them. When a triggered job waits for estimate entries, the order in which fi_ls serves its estimates and those of the jobs behind it depends on how fast fi_eq frees entries, and so on m_eq backpressure. The model cannot predict that order, so directed and random traffic keeps the estimates of two neighbouring slots within the six entries. ``epoch_wrap`` lets its TRS job wait only where every entry of the job in front is freed by its last data symbol, which follows its last RS symbol, so the order is the same in the block and in the model. Without a recorded order the model leaves pilot inputs out, so in the epoch tests those of the held TRS job arrive after the last event of the third placement and before the take, which clears their drop count.
+The model cannot predict which of two readers of one page wins arbitration or in which order records of different units reach m_meas. It predicts the RS, EQ and SSB records and the job status record of every job, and for every tag that all records of a job come before its job status record and before any record of the next job with that tag. The interleaving across tags and units, which records were dropped (``CNT_MEAS_DROP``) and, for a job that a flush meets at its end, whether it ended DONE or FLUSHED and whether its EQ record was sent, are taken from the block. A job status record is matched by tag, type and slot, in commit order among equal ones. Every other record belongs to the job of its tag whose job status record is the next one of that tag on m_meas. Where no such record follows, or a job of that tag in between has no job status record on m_meas because it was dropped, the record must equal the model's record of one of those candidate jobs, each job matched at most once and in commit order. Cycle-timed outcomes (a commit against a page start, an arm against a boundary) are checked for consistency and then modeled as the block decided them. When a triggered job waits for estimate entries, the order in which fi_ls serves its estimates and those of the jobs behind it depends on how fast fi_eq frees entries, and so on m_eq backpressure. The model cannot predict that order, so directed and random traffic keeps the estimates of two neighbouring slots within the six entries. ``epoch_wrap`` lets its TRS job wait only where every entry of the job in front is freed by its last data symbol, which follows its last RS symbol, so the order is the same in the block and in the model. Without a recorded order the model leaves pilot inputs out, so in the epoch tests those of the held TRS job arrive after the last event of the third placement and before the take, which clears their drop count.
