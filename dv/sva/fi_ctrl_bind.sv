@@ -92,7 +92,10 @@ bind fi_ctrl_dispatch fi_ctrl_dispatch_sva u_fi_ctrl_dispatch_sva (
     .head_rs_count     (job_rs_count[head_tag_reg])
 );
 
-bind fi_ctrl_meas fi_ctrl_meas_sva u_fi_ctrl_meas_sva (
+bind fi_ctrl_meas fi_ctrl_meas_sva #(
+    .NSRC(NSRC),
+    .KEEP(KEEP)
+) u_fi_ctrl_meas_sva (
     .aclk          (aclk),
     .aresetn       (aresetn),
     .push          (push),
@@ -102,5 +105,9 @@ bind fi_ctrl_meas fi_ctrl_meas_sva u_fi_ctrl_meas_sva (
     .out_valid_reg (out_valid_reg),
     .out_last_reg  (out_last_reg),
     .m_meas_tready (m_meas_tready),
-    .word_index_reg(word_index_reg)
+    .word_index_reg(word_index_reg),
+    .src_valid     (src_valid),
+    .src_data      (src_data),
+    .pick          (pick),
+    .pick_data     (pick_data)
 );

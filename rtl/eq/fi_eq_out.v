@@ -28,8 +28,6 @@ module fi_eq_out (
   localparam SUM_W = 40;
   localparam MANT_W = 16;
   localparam REC_W = 160;
-  localparam REP_DEPTH_LOG2 = 2;
-  localparam [REP_DEPTH_LOG2:0] REP_DEPTH = 3'd4;
   localparam RECIP_LAT = 5;
   localparam [7:0] REC_TYPE = `FI_REC_EQ;
   localparam [3:0] REC_WORDS = 4'd5;
@@ -95,14 +93,16 @@ module fi_eq_out (
   reg  [   NTAG-1:0] open_reg;
   reg                done_valid_reg;
   reg  [        3:0] done_tag_reg;
+  reg                done_wait_reg;
 
   wire               load_free;
   wire               take;
   wire               normal_load;
   wire               abort_load;
   wire               last_layer;
-  wire               head_job_last;
-  wire               rec_room;
+  wire               head_item_last;
+  wire               done_held;
+  wire               rec_leave;
   wire [LAYER_W-1:0] layer_bits;
   wire [        3:0] out_tag;
   reg  [   NTAG-1:0] open_after;
@@ -110,14 +110,14 @@ module fi_eq_out (
   reg                abort_any;
 
 
-  assign load_free     = !out_valid_reg || m_eq_tready;
-  assign take          = m_eq_tvalid && m_eq_tready;
-  assign last_layer    = ({1'b0, layer_reg} == (head_rank - 3'd1));
-  assign head_job_last = last_layer && head_sym_last && head_wi_last;
-  assign normal_load   = !flush && load_free && fifo_valid && (!head_job_last || rec_room);
-  assign fifo_pop      = normal_load && last_layer;
-  assign layer_bits    = head[layer_reg*LAYER_W+:LAYER_W];
-  assign out_tag       = out_user_reg[`FI_EQU_TAG_LSB+:4];
+  assign load_free      = !out_valid_reg || m_eq_tready;
+  assign take           = m_eq_tvalid && m_eq_tready;
+  assign last_layer     = ({1'b0, layer_reg} == (head_rank - 3'd1));
+  assign head_item_last = last_layer && head_sym_last;
+  assign normal_load    = !flush && load_free && fifo_valid && (!head_item_last || !done_held);
+  assign fifo_pop       = normal_load && last_layer;
+  assign layer_bits     = head[layer_reg*LAYER_W+:LAYER_W];
+  assign out_tag        = out_user_reg[`FI_EQU_TAG_LSB+:4];
 
   always @(*) begin : open_after_loop
     integer t;
@@ -151,9 +151,24 @@ module fi_eq_out (
       end else begin
         open_reg <= open_after;
       end
-      done_valid_reg <= take && out_done_reg && !flush;
+      done_valid_reg <= !flush && ((take && out_done_reg && !out_job_last_reg) || rec_leave);
     end
   end
+
+  // The done of a job's last work item waits until the job's record has been taken, so
+  // fi_ctrl ends the job after the merge has the record. Dones stay in work item order, so
+  // the last beat of the next item waits as well.
+  always @(posedge aclk) begin
+    if (!work_resetn) begin
+      done_wait_reg <= 1'b0;
+    end else if (take && out_job_last_reg) begin
+      done_wait_reg <= 1'b1;
+    end else if (rec_leave) begin
+      done_wait_reg <= 1'b0;
+    end
+  end
+
+  assign done_held = done_wait_reg || (out_valid_reg && out_job_last_reg);
 
   always @(posedge aclk) begin
     if (!work_resetn) begin
@@ -164,9 +179,6 @@ module fi_eq_out (
   end
 
   always @(posedge aclk) begin
-    if (take) begin
-      done_tag_reg <= out_tag;
-    end
     if (normal_load) begin
       out_data_reg <= layer_bits[0+:64];
       out_user_reg <= {
@@ -397,18 +409,21 @@ module fi_eq_out (
 
   reg [REC_W-1:0] rec_10_reg;
 
-  always @(posedge aclk) begin
-    rec_10_reg[0+:32]   <= {16'd0, rec_9_side_reg[0+:4], REC_WORDS, REC_TYPE};
-    rec_10_reg[32+:32]  <= {12'd0, rec_9_side_reg[4+:CNT_W]};
-    rec_10_reg[64+:32]  <= {12'd0, rec_9_side_reg[4+CNT_W+:CNT_W]};
-    rec_10_reg[96+:32]  <= {12'd0, rec_9_side_reg[4+2*CNT_W+:CNT_W]};
-    rec_10_reg[128+:32] <= {16'd0, rec_9_side_reg[SIDE_W-1] ? 16'h8000 : mean};
-  end
-
   // record valid chain
   wire rec_8_valid;
-  reg  rec_9_valid_reg;
-  reg  rec_10_valid_reg;
+  reg rec_9_valid_reg;
+  reg rec_10_valid_reg;
+
+  // the record waits here for rep_ready, alone because the next one needs the done of this job
+  always @(posedge aclk) begin
+    if (rec_9_valid_reg) begin
+      rec_10_reg[0+:32]   <= {16'd0, rec_9_side_reg[0+:4], REC_WORDS, REC_TYPE};
+      rec_10_reg[32+:32]  <= {12'd0, rec_9_side_reg[4+:CNT_W]};
+      rec_10_reg[64+:32]  <= {12'd0, rec_9_side_reg[4+CNT_W+:CNT_W]};
+      rec_10_reg[96+:32]  <= {12'd0, rec_9_side_reg[4+2*CNT_W+:CNT_W]};
+      rec_10_reg[128+:32] <= {16'd0, rec_9_side_reg[SIDE_W-1] ? 16'h8000 : mean};
+    end
+  end
 
   assign rec_3_valid = rec_3_valid_reg;
 
@@ -420,11 +435,15 @@ module fi_eq_out (
       rec_9_valid_reg  <= 1'b0;
       rec_10_valid_reg <= 1'b0;
     end else begin
-      rec_1_valid_reg  <= stat_take && out_job_last_reg;
-      rec_2_valid_reg  <= rec_1_valid_reg;
-      rec_3_valid_reg  <= rec_2_valid_reg;
-      rec_9_valid_reg  <= rec_8_valid;
-      rec_10_valid_reg <= rec_9_valid_reg;
+      rec_1_valid_reg <= stat_take && out_job_last_reg;
+      rec_2_valid_reg <= rec_1_valid_reg;
+      rec_3_valid_reg <= rec_2_valid_reg;
+      rec_9_valid_reg <= rec_8_valid;
+      if (rec_9_valid_reg) begin
+        rec_10_valid_reg <= 1'b1;
+      end else if (rep_ready) begin
+        rec_10_valid_reg <= 1'b0;
+      end
     end
   end
 
@@ -437,49 +456,17 @@ module fi_eq_out (
       .out_valid(rec_8_valid)
   );
 
-  // The last beat of a job waits until its record has a place in the queue,
-  // so no record is lost. Places are counted from that beat's load to the
-  // record's transfer on rep.
-  reg  [REP_DEPTH_LOG2:0] rec_held_reg;
-  wire                    rec_reserve;
-  wire                    rec_leave;
-
-  assign rec_room    = (rec_held_reg < REP_DEPTH);
-  assign rec_reserve = normal_load && head_job_last;
-  assign rec_leave   = rep_valid && rep_ready;
+  assign rec_leave = rec_10_valid_reg && rep_ready;
+  assign rep_valid = rec_10_valid_reg;
+  assign rep_data  = {{(`FI_REP_W - REC_W) {1'b0}}, rec_10_reg};
 
   always @(posedge aclk) begin
-    if (!work_resetn) begin
-      rec_held_reg <= {(REP_DEPTH_LOG2 + 1) {1'b0}};
-    end else begin
-      rec_held_reg <= rec_held_reg + {{REP_DEPTH_LOG2{1'b0}}, rec_reserve} -
-          {{REP_DEPTH_LOG2{1'b0}}, rec_leave};
+    if (rec_leave) begin
+      done_tag_reg <= rec_10_reg[12+:4];
+    end else if (take) begin
+      done_tag_reg <= out_tag;
     end
   end
-
-  // record queue
-  /* verilator lint_off UNUSEDSIGNAL */  // space is guaranteed by the places held, the checker asserts it
-  wire                    rep_in_ready;
-  wire [REP_DEPTH_LOG2:0] rep_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [       REC_W-1:0] rep_record;
-
-  fi_fifo #(
-      .WIDTH     (REC_W),
-      .DEPTH_LOG2(REP_DEPTH_LOG2)
-  ) u_rep (
-      .aclk   (aclk),
-      .aresetn(work_resetn),
-      .s_valid(rec_10_valid_reg),
-      .s_ready(rep_in_ready),
-      .s_data (rec_10_reg),
-      .m_valid(rep_valid),
-      .m_ready(rep_ready),
-      .m_data (rep_record),
-      .count  (rep_count)
-  );
-
-  assign rep_data = {{(`FI_REP_W - REC_W) {1'b0}}, rep_record};
 
   assign busy = out_valid_reg || fifo_valid || (flush && (open_reg != {NTAG{1'b0}}));
 

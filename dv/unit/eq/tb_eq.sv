@@ -350,6 +350,9 @@ class eq_monitor;
   eq_beat_t beats[$];
   logic [`FI_TAG_W-1:0] dones[$];
   logic [159:0] records[$];
+  bit item_last[$];
+  int taken[16];
+  int ended[16];
   longint first_beat;
   longint last_beat;
   int errors;
@@ -392,11 +395,28 @@ class eq_monitor;
       end
       last_beat = cycle;
     end
+    // the done of a job's last work item comes only after the job's record was taken
     if (vif.done_valid) begin
+      if (dones.size() < item_last.size() && item_last[dones.size()]) begin
+        ended[vif.done_tag]++;
+        if (taken[vif.done_tag] < ended[vif.done_tag]) begin
+          errors++;
+          $display("ERROR done of the last work item of tag %0d before its record in cycle %0d",
+                   vif.done_tag, cycle);
+        end
+      end
       dones.push_back(vif.done_tag);
     end
     if (vif.rep_valid && vif.rep_ready) begin
       records.push_back(vif.rep_data[159:0]);
+      taken[vif.rep_data[15:12]]++;
+    end
+  endfunction
+
+  function void expect_items(eq_phase ph);
+    item_last.delete();
+    foreach (ph.items[i]) begin
+      item_last.push_back(ph.items[i][`FI_EQWI_LAST_LSB]);
     end
   endfunction
 
@@ -409,6 +429,8 @@ class eq_monitor;
     beats.delete();
     dones.delete();
     records.delete();
+    taken = '{default: 0};
+    ended = '{default: 0};
     first_beat = -1;
   endfunction
 endclass
@@ -505,6 +527,7 @@ class eq_test;
     $fclose(fd);
     ti.start(pre);
     wis.load(pre);
+    mon.expect_items(pre);
     return 1;
   endfunction
 
@@ -522,6 +545,7 @@ class eq_test;
     pre_done = mon.dones;
     pre_rep  = mon.records;
     mon.clear();
+    mon.expect_items(post);
     ti.start(post);
     wis.load(post);
     // the first work item is offered in the first cycle after the reset or flush ends
