@@ -56,7 +56,7 @@ The C++ side is in ``dv/model``.
    * - ``model_chest.cpp``
      - fi_pilot, fi_ls, fi_finterp and fi_tinterp, including the covariance records and the mean-delay slope
    * - ``model_eq.cpp``
-     - fi_eq: the LDL core, bundle factors, solves, element output and the EQ record mean
+     - fi_eq: the LDL core, bundle factors, solves, element output, the EQ record mean and the done of a job's last work item after its record
    * - ``model_ssb.cpp``
      - fi_ssb: SSS and PBCH DMRS detection, channel, equalization and the SSB record
    * - ``model_top.cpp``, ``model_dpi.cpp``

@@ -437,7 +437,7 @@ def build_cases():
     c.add(0, 1, rank=1, isrs=1, pattern=PDCCH, nodata=1, prb_start=7, prb_count=3, bundle=0, clip=5)
     cases.append(c)
 
-    # many short jobs with the record port mostly held off: the last beats wait for record places
+    # many short jobs with the record port mostly held off: the next last beat waits for the done
     c = Case("records", 34, repbp=3, bp=95)
     for tag in range(10):
         c.add(tag, 1 + tag % 4, rank=1 + tag % 2, prb_start=tag, prb_count=1, bundle=0)
