@@ -56,7 +56,7 @@ The C++ side is in ``dv/model``.
    * - ``model_chest.cpp``
      - fi_pilot, fi_ls, fi_finterp and fi_tinterp, including the covariance records and the mean-delay slope
    * - ``model_eq.cpp``
-     - fi_eq: the LDL core, bundle factors, solves, element output and the EQ record mean
+     - fi_eq: the LDL core, bundle factors, solves, element output, the EQ record mean and the done of a job's last work item after its record
    * - ``model_ssb.cpp``
      - fi_ssb: SSS and PBCH DMRS detection, channel, equalization and the SSB record
    * - ``model_top.cpp``, ``model_dpi.cpp``
@@ -340,6 +340,7 @@ Every test checks these properties with the model or with assertions:
 
 - Every data element of a job leaves m_eq exactly once, data symbols of one job in ascending order, each with its TLAST.
 - Every accepted job ends with exactly one job status record with the expected outcome, and a refused commit leaves none.
+- Every RS, EQ and SSB record of a job that leaves m_meas leaves before the job's status record, and the merge never takes a job status record while a record with the same tag waits at the fi_ls, fi_eq or fi_ssb port (checker of the merge). fi_eq pulses the done of a job's last work item only after the job's EQ record has been taken on its report port (checker of fi_eq).
 - The NCO phase, the slip and insert counts and the AFC word after a run equal those of the model, which applies exactly the commands it computed.
 - No page is overwritten before its last reader: a page reused under a reader changes the data of an element, which the bit-true comparison finds, and ``commit_race`` requires every page free and six entries free after the traffic.
 - Every RS estimate leaves one RS record that equals the model's, except the entry number, which is the block's choice.
@@ -605,4 +606,4 @@ Disagreements
 Limits
 ------
 
-The model cannot predict which of two readers of one page wins arbitration or in which order records of different units reach m_meas, so records are compared per type and tag. Cycle-timed outcomes (a commit against a page start, an arm against a boundary) are checked for consistency and then modeled as the block decided them. When a triggered job waits for estimate entries, the order in which fi_ls serves its estimates and those of the jobs behind it depends on how fast fi_eq frees entries, and so on m_eq backpressure. The model cannot predict that order, so directed and random traffic keeps the estimates of two neighbouring slots within the six entries. ``epoch_wrap`` lets its TRS job wait only where every entry of the job in front is freed by its last data symbol, which follows its last RS symbol, so the order is the same in the block and in the model. Without a recorded order the model leaves pilot inputs out, so in the epoch tests those of the held TRS job arrive after the last event of the third placement and before the take, which clears their drop count.
+The model cannot predict which of two readers of one page wins arbitration or in which order records of different units reach m_meas. It predicts the RS, EQ and SSB records and the job status record of every job, and for every tag that all records of a job come before its job status record and before any record of the next job with that tag. The interleaving across tags and units, which records were dropped (``CNT_MEAS_DROP``) and, for a job that a flush meets at its end, whether it ended DONE or FLUSHED and whether its EQ record was sent, are taken from the block. A job status record is matched by tag, type and slot, in commit order among equal ones. Every other record belongs to the job of its tag whose job status record is the next one of that tag on m_meas. Where no such record follows, or a job of that tag in between has no job status record on m_meas because it was dropped, the record must equal the model's record of one of those candidate jobs, each job matched at most once and in commit order. Cycle-timed outcomes (a commit against a page start, an arm against a boundary) are checked for consistency and then modeled as the block decided them. When a triggered job waits for estimate entries, the order in which fi_ls serves its estimates and those of the jobs behind it depends on how fast fi_eq frees entries, and so on m_eq backpressure. The model cannot predict that order, so directed and random traffic keeps the estimates of two neighbouring slots within the six entries. ``epoch_wrap`` lets its TRS job wait only where every entry of the job in front is freed by its last data symbol, which follows its last RS symbol, so the order is the same in the block and in the model. Without a recorded order the model leaves pilot inputs out, so in the epoch tests those of the held TRS job arrive after the last event of the third placement and before the take, which clears their drop count.
