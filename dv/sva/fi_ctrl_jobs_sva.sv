@@ -26,6 +26,10 @@ module fi_ctrl_jobs_sva #(
     input logic [     5:0] start_amount
 );
 
+  logic live;
+
+  always_ff @(posedge aclk) live <= aresetn;
+
   // a job enters a free tag and leaves it exactly once, through its record
   a_accept_free :
   assert property (@(posedge aclk) disable iff (!aresetn) accept |-> !valid_reg[new_tag]);
@@ -36,8 +40,10 @@ module fi_ctrl_jobs_sva #(
   genvar t;
   generate
     for (t = 0; t < NJOB; t = t + 1) begin : g_tag
+      // a tag in use at a reset edge falls in the first cycle after it, which a reset of one
+      // edge leaves to compare with the reset cycle, so that cycle is not checked
       a_leave_by_record :
-      assert property (@(posedge aclk) disable iff (!aresetn) $fell(
+      assert property (@(posedge aclk) disable iff (!aresetn || !live) $fell(
           valid_reg[t]
       ) |-> $past(
           rec_take && rec_tag == t
@@ -50,6 +56,9 @@ module fi_ctrl_jobs_sva #(
       ));
     end
   endgenerate
+
+  a_reset_clears :
+  assert property (@(posedge aclk) !aresetn |=> valid_reg == '0);
 
   // a refusal is only signalled with its commit response
   a_error_with_done :

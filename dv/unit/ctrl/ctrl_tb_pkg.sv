@@ -726,6 +726,8 @@ package ctrl_tb_pkg;
         @(negedge vif.aclk);
         vif.m_meas_tready = ($urandom_range(0, 99) < meas_ready_pct);
         #1;
+        // a reset drops the record in transfer
+        if (!vif.aresetn) current.words.delete();
         if (vif.m_meas_tvalid && vif.m_meas_tready) begin
           current.words.push_back(vif.m_meas_tdata);
           if (vif.m_meas_tlast) begin

@@ -226,6 +226,7 @@ class ctrl_test;
     score.current = "flush";
     t_flush();
     t_reset_mid_traffic();
+    t_reset_one_edge();
     score.current = "pairs";
     t_dropped_pairs();
   endtask

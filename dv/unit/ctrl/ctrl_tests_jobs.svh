@@ -895,6 +895,61 @@ task automatic t_reset_mid_traffic();
   vif.tl_running = 0;
 endtask
 
+// a reset of one clock edge while jobs hold their tags, work items are out and a job record
+// is on m_meas
+task automatic t_reset_one_edge();
+  desc_t short_job;
+  desc_t long_job;
+  desc_t after;
+  int short_tag;
+  int long_tag;
+  int tag;
+  int waited;
+  record_t found[$];
+  reset();
+  vif.tl_running = 1;
+  models.meas_ready_pct = 30;
+  short_job = Desc::pdsch(700, 14'h0001, 14'h000e, 1);
+  long_job = Desc::pdsch(700, 14'h0001, 14'h3ffe, 2);
+  commit_ok(short_job, short_tag, "short job before a one-edge reset");
+  commit_ok(long_job, long_tag, "long job before a one-edge reset");
+  models.slot_run(700, 0, 5, 10);
+  waited = 0;
+  while (!vif.m_meas_tvalid && waited < 2000) begin
+    @(negedge vif.aclk);
+    waited++;
+  end
+  score.check(vif.m_meas_tvalid, "job record on m_meas at the reset");
+  score.check(models.job_records(long_tag, found) == 0, "long job holds its tag at the reset");
+  score.check(models.eq_log.size() > 0, "data symbols sent before the reset");
+
+  // aresetn low for exactly one rising edge
+  vif.aresetn = 0;
+  models.drive_idle();
+  #2;
+  models.clear();
+  @(negedge vif.aclk);
+  vif.aresetn = 1;
+  vif.tl_running = 1;
+  wait_cycles(20);
+  expect_read(R_QUEUE, 0, "queue empty after a one-edge reset");
+  expect_read(R_PAGE_FREE, 32'h3ffff, "pages free after a one-edge reset");
+  score.check(models.records.size() == 0, "no record after a one-edge reset");
+
+  // traffic again
+  after = Desc::pdsch(701, 14'h0001, 14'h3ffe, 1);
+  commit_ok(after, tag, "job after a one-edge reset");
+  models.slot_run(701, 0, 13, 10);
+  wait_queue_empty();
+  check_job(tag, after, O_DONE, "job after a one-edge reset");
+  foreach (models.records[i]) begin
+    score.check(models.records[i].words.size() == models.records[i].words[0][11:8],
+                "whole records after a one-edge reset");
+  end
+  models.meas_ready_pct = 100;
+  vif.tl_running = 0;
+endtask
+
 // random jobs over several slots with random unit timing and m_meas backpressure
 task automatic t_random_traffic();
   desc_t jobs[$];
