@@ -33,15 +33,17 @@ module fi_ctrl_dispatch_sva #(
   assert property (@(posedge aclk) disable iff (!aresetn || flush)
                    ssb_pick_found && !ssb_req_valid_reg |=> ssb_req_valid_reg);
 
-  // the oldest waiting job gets its entries within four cycles once they are free
+  // the oldest waiting job gets its entries within four cycles once they are free. The
+  // consequent is a bitwise or, because Verilator 5.052 never fails a || consequent behind a
+  // repeated antecedent.
   a_grant_progress :
   assert property (@(posedge aclk) disable iff (!aresetn || flush)
                    head_found && ({1'b0, head_rs_count} <= entries_free) [* 4] |->
-                   grant || !waiting[head_tag_reg] || $past(
+                   grant | !waiting[head_tag_reg] | $past(
       grant
-  ) || $past(
+  ) | $past(
       grant, 2
-  ) || $past(
+  ) | $past(
       grant, 3
   ));
   a_grant_head :
