@@ -336,6 +336,8 @@ Every test checks these properties with the model or with assertions:
 - An event at the head of the fi_fft event queue leaves with a page start or a page drop within Hv = 2 N + 2 cpx + 4 vectors of the cycle in which it was pushed, with N and cpx as given in the front-end numerics (Lead and queue bounds) and raised to the Hv of any event ahead of it or in capture at its push. This holds for every event announced under the lead rule, and an event announced further ahead is reported in the log and not checked, nor are the events queued behind it (bound checker of fi_fft_capture).
 - fi_ctrl never pulses a placement whose index lies 16 N or more behind the sv_index of the cycle in which it decides, and refuses no other. A refused placement is no longer pending, sets ERR_STATUS.PLACE_PAST and leaves the epoch copy and the started-symbol record unchanged (placement checker of fi_ctrl).
 
+The bound checkers of dv/sva hold through a reset of any length, including a reset of one clock edge, which the specification allows. ``disable iff (!aresetn)`` covers only the cycles in which aresetn is sampled low, and Verilator abandons an attempt of ``|=>`` or ``##N`` that meets such a cycle. ``$past``, ``$rose``, ``$fell`` and ``$stable`` still reach into the reset cycle from the first cycle after it, so a property that the clearing of a signal by reset would fail there leaves that cycle out with a flag registered from aresetn (``live``). The fi_ctrl unit test (``t_reset_one_edge``) resets fi_ctrl for one edge with jobs in use and a record on m_meas. Verilator 5.052 never fails a consequent joined with ``||`` behind an antecedent of more than one cycle, so such consequents are written with ``|``.
+
 Cover points
 ------------
 
