@@ -31,7 +31,7 @@ syn/constraint.sdc is the one constraint file for synthesis, timing and layout o
      - 20 ps
      - every output
 
-The layout run has no timing exception. The synthesis timing run sets one false path from aresetn, because the reset net has no buffer tree before placement and would otherwise hide every other path. The layout flow buffers that net and times it.
+Neither the layout run nor the synthesis timing run has a timing exception. The reset aresetn is synchronous and reaches the reset gate of every flop of every unit directly, so it is timed like any other input, within one cycle less the input delay. repair_design builds its buffer tree in every unit run before the report, and every run writes its worst reset path and slack into timing.txt (``reset path`` and ``reset worst_slack``). A run whose design has aresetn but no timed path from it fails. In the whole-design run the path goes from the top-level port through the top-level wiring into the boundary model of each unit, whose setup constraint at its aresetn pin includes the unit's own buffer tree.
 
 Synthesis
 ---------
