@@ -91,6 +91,14 @@ class fi_test_factory;
     `FI_TEST_CASE(fi_test_pbch_holdoff, "pbch_holdoff")
     `FI_TEST_CASE(fi_test_kernel_one_prb, "kernel_one_prb")
     `FI_TEST_CASE(fi_test_bundle_carrier, "bundle_carrier")
+    `FI_TEST_CASE(fi_test_spread, "spread_flat_a")
+    `FI_TEST_CASE(fi_test_spread, "spread_flat_b")
+    `FI_TEST_CASE(fi_test_spread, "spread_flat_c")
+    `FI_TEST_CASE(fi_test_spread, "spread_flat_d")
+    `FI_TEST_CASE(fi_test_record_order, "record_order_r1")
+    `FI_TEST_CASE(fi_test_record_order, "record_order_r2")
+    `FI_TEST_CASE(fi_test_record_order, "record_order_r3")
+    `FI_TEST_CASE(fi_test_record_order, "record_order_r4")
     if (name.len() > 5 && name.substr(0, 4) == "loss_") begin
       fi_test_loss t = new(vif, name);
       return t;

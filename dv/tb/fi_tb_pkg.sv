@@ -309,5 +309,6 @@ package fi_tb_pkg;
   `include "fi_tests_epoch.svh"
   `include "fi_tests_place.svh"
   `include "fi_tests_place_seq.svh"
+  `include "fi_tests_meas.svh"
   `include "fi_tb_factory.svh"
 endpackage

@@ -1079,6 +1079,7 @@ class fi_test_pdsch extends fi_reg_test;
     wait (actions_done);
     drain();
     model_run(len);
+    arrived = env.meas.records;
     fi_log::info($sformatf(
                  "%0d samples, %0d pages, %0d m_eq beats, %0d SSB jobs, %0d drops",
                  len,
@@ -1099,7 +1100,68 @@ class fi_test_pdsch extends fi_reg_test;
     sb.compare(env.eq);
     check_job_records();
     if (name == "throughput_4096" || name == "latency_dmrs3") measure_latency();
+    check_record_order();
+    check_more();
   endtask
+
+  // every m_meas record in arrival order, kept before the checks take them by type
+  fi_record arrived[$];
+
+  virtual task automatic check_more();
+  endtask
+
+  // A job's RS, EQ and SSB records leave before its JOB record, and its tag can be reused only
+  // once that record is taken. The k-th JOB record of a tag therefore closes the k-th accepted
+  // job of that tag, and any later record of the tag must belong to the job that holds it next.
+  function void check_record_order();
+    int closed[int];
+    int owner[int][$];
+    int jobs_seen = 0;
+    foreach (arrived[i]) if (arrived[i].rtype() == `FI_REC_JOB) jobs_seen++;
+    // a dropped job status record leaves the tags without a count to follow
+    if (jobs_seen != acc_tags.size()) return;
+    foreach (acc_tags[j]) owner[acc_tags[j]].push_back(j);
+    foreach (arrived[i]) begin
+      fi_record r = arrived[i];
+      int t = r.tag();
+      int n;
+      int j;
+      bit fits;
+      if (!closed.exists(t)) closed[t] = 0;
+      if (r.rtype() == `FI_REC_JOB) begin
+        closed[t]++;
+        continue;
+      end
+      if (!(r.rtype() inside {`FI_REC_RS, `FI_REC_EQ, `FI_REC_SSB})) continue;
+      n = closed[t];
+      if (!owner.exists(t) || n >= owner[t].size()) begin
+        fi_log::error($sformatf(
+                      "record type %02h of tag %0d left in cycle %0d after the JOB record of the tag's last job",
+                      r.rtype(),
+                      t,
+                      r.cycle
+                      ));
+        continue;
+      end
+      j = owner[t][n];
+      case (r.rtype())
+        `FI_REC_RS:
+        fits = acc_jobs[j].jtype inside {`FI_JOB_PDSCH, `FI_JOB_PDCCH, `FI_JOB_TRS} &&
+            r.word.size() > 1 && r.word[1][15:0] == acc_jobs[j].slot;
+        `FI_REC_EQ: fits = acc_jobs[j].jtype inside {`FI_JOB_PDSCH, `FI_JOB_PDCCH};
+        default: fits = acc_jobs[j].jtype == `FI_JOB_SSB;
+      endcase
+      fi_log::check(fits, $sformatf(
+                    "record type %02h of tag %0d left in cycle %0d, after %0d JOB records of the tag, while the tag names a job of type %0d for slot %0d",
+                    r.rtype(),
+                    t,
+                    r.cycle,
+                    n,
+                    acc_jobs[j].jtype,
+                    acc_jobs[j].slot
+                    ));
+    end
+  endfunction
 
   // internal events of the first RS symbol of the first job
   longint rs_end_cycle = -1;

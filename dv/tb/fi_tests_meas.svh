@@ -1,0 +1,255 @@
+// measurements and record order of m_meas, each against the model and the rule itself
+
+// flat noiseless channel at the true timing: the lag correlations are one, so the delay
+// spread is zero and the first-path timing equals the mean delay
+class fi_test_spread extends fi_test_pdsch;
+  // largest spread, in Q8.8 samples, that the rounding of the lag sums can leave
+  localparam int SpreadTolerance = 32;
+  int fpt[$];
+
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  virtual function void configure();
+    fi_desc d;
+    snr = 300.0;
+    fading = 0;
+    case (name)
+      "spread_flat_a": begin
+        d = pdsch(2, 1, 0, 14'h0004, 0, 15);
+        d.bundle = 3'd4;
+        jobs.push_back(d);
+        qm.push_back(4);
+      end
+      "spread_flat_b": begin
+        d = pdsch(1, 1, 0, 14'h0004, 4, 3);
+        d.bundle = 3'd3;
+        jobs.push_back(d);
+        qm.push_back(4);
+      end
+      "spread_flat_c": begin
+        d = pdsch(1, 1, 0, 14'h0004, 9, 1);
+        d.bundle = 3'd4;
+        jobs.push_back(d);
+        qm.push_back(4);
+      end
+      default: begin
+        // TRS of 8, 13 and 17 PRBs, one job a slot
+        int start[3] = '{0, 4, 0};
+        int count[3] = '{8, 13, 17};
+        nslots = 3;
+        for (int sl = 0; sl < 3; sl++) begin
+          d = new;
+          d.make_trs(14'h0110, start[sl], count[sl]);
+          d.slot = 16'(sl);
+          jobs.push_back(d);
+          qm.push_back(2);
+        end
+      end
+    endcase
+    super.configure();
+  endfunction
+
+  // FPT_TIMING once each TRS job has ended, before the next slot's TRS symbols
+  task automatic actions();
+    foreach (acc_jobs[j]) begin
+      bit [31:0] v;
+      if (acc_jobs[j].jtype != `FI_JOB_TRS) continue;
+      while (!ended(acc_tags[j], int'(acc_jobs[j].slot))) @(posedge vif.aclk);
+      fw.rd(R_FPT_TIMING, v);
+      fpt.push_back(int'($signed(v[15:0])));
+    end
+  endtask
+
+  function bit ended(int tag, int slot);
+    foreach (env.meas.records[i])
+      if (env.meas.records[i].rtype() == `FI_REC_JOB && env.meas.records[i].tag() == tag &&
+          env.meas.records[i].word.size() == 3 && int'(env.meas.records[i].word[1][15:0]) == slot)
+        return 1;
+    return 0;
+  endfunction
+
+  task automatic check_more();
+    int rs = 0;
+    int t = 0;
+
+    // the rule itself, on the block's own RS records
+    foreach (arrived[i]) begin
+      fi_record r = arrived[i];
+      int mean;
+      int spread;
+      if (r.rtype() != `FI_REC_RS || r.word.size() != 6) continue;
+      rs++;
+      mean   = int'($signed(r.word[4][15:0]));
+      spread = int'($signed(r.word[4][31:16]));
+      fi_log::info($sformatf(
+                   "RS record of tag %0d slot %0d symbol %0d: mean delay %0d, spread %0d (Q8.8)",
+                   r.tag(),
+                   r.word[1][15:0],
+                   r.word[0][19:16],
+                   mean,
+                   spread
+                   ));
+      fi_log::check(spread >= -SpreadTolerance && spread <= SpreadTolerance, $sformatf(
+                    "flat channel: spread %0d (Q8.8) in the RS record of tag %0d symbol %0d",
+                    spread,
+                    r.tag(),
+                    r.word[0][19:16]
+                    ));
+    end
+    fi_log::check(rs > 0, "no RS record to check");
+
+    // first-path timing: the mean delay of the job's last TRS symbol, in the block and the model
+    foreach (acc_jobs[j]) begin
+      int k = model_index(j);
+      int last = -1;
+      int model_fpt;
+      if (acc_jobs[j].jtype != `FI_JOB_TRS) continue;
+      if (t >= fpt.size()) begin
+        fi_log::error($sformatf("FPT_TIMING not read after the TRS job of slot %0d", acc_jobs[j].slot));
+        t++;
+        continue;
+      end
+      foreach (arrived[i])
+        if (arrived[i].rtype() == `FI_REC_RS && arrived[i].word.size() == 6 &&
+            arrived[i].tag() == acc_tags[j] &&
+            int'(arrived[i].word[1][15:0]) == int'(acc_jobs[j].slot))
+          last = i;
+      if (last < 0) begin
+        fi_log::error($sformatf("no RS record of the TRS job of slot %0d", acc_jobs[j].slot));
+      end else begin
+        int mean = int'($signed(arrived[last].word[4][15:0]));
+        fi_log::info($sformatf(
+                     "TRS slot %0d: FPT_TIMING %0d, mean delay %0d (Q8.8)", acc_jobs[j].slot, fpt[t], mean));
+        fi_log::check(fpt[t] == mean, $sformatf(
+                      "flat channel: FPT_TIMING %0d (Q8.8) after the TRS job of slot %0d, mean delay %0d",
+                      fpt[t],
+                      acc_jobs[j].slot,
+                      mean
+                      ));
+      end
+      for (int e = 0; e < fm_top_nest_of(k); e++) begin
+        int w4 = fm_top_rs_record(k, e, 4);
+        model_fpt = int'($signed(w4[15:0])) - int'($signed(w4[31:16]));
+        if (model_fpt > 32767) model_fpt = 32767;
+        if (model_fpt < -32768) model_fpt = -32768;
+      end
+      fi_log::check(fm_top_nest_of(k) > 0 && fpt[t] == model_fpt, $sformatf(
+                    "FPT_TIMING %0d after the TRS job of slot %0d, model %0d",
+                    fpt[t],
+                    acc_jobs[j].slot,
+                    model_fpt
+                    ));
+      t++;
+    end
+  endtask
+endclass
+
+// A PDSCH job and fifteen HOLD jobs far ahead fill the queue. Once m_eq has started, a HOLD
+// commit is written again after every FULL refusal, so it takes the PDSCH job's tag in the
+// cycle the tag is freed. The PDSCH job's RS and EQ records must have left before its JOB
+// record, or they would name a tag that the new job already holds.
+class fi_test_record_order extends fi_test_pdsch;
+  localparam int HeldSlot = 100;
+  fi_desc extra;
+  int extra_tag = -1;
+  longint accept_cycle = -1;
+  int refusals = 0;
+
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  virtual function void configure();
+    int rank = name.substr(name.len() - 1, name.len() - 1).atoi();
+    fi_desc d = pdsch(1, rank, 0, 14'h0004, 0, 17);
+    jobs.push_back(d);
+    qm.push_back(6);
+    late_flag.push_back(0);
+    for (int k = 0; k < 15; k++) begin
+      d = new;
+      d.make_hold(14'h3fff);
+      d.slot = 16'(HeldSlot + k);
+      jobs.push_back(d);
+      qm.push_back(2);
+      late_flag.push_back(0);
+    end
+    extra = new;
+    extra.make_hold(14'h3fff);
+    extra.slot = 16'(HeldSlot + 50);
+    super.configure();
+  endfunction
+
+  task automatic actions();
+    bit [1:0] resp;
+    bit [31:0] v;
+    longint give_up;
+    expect_reg(R_QUEUE, 32'd16, 32'h1f, "QUEUE with sixteen jobs");
+    while (env.eq.beats.size() == 0) @(posedge vif.aclk);
+    fw.stage(extra);
+    give_up = longint'(vif.cycle) + 200000;
+    do begin
+      fw.axil.write(R_COMMIT, 32'd0, resp);
+      fw.rd(R_COMMIT, v);
+      if (resp != RESP_OKAY) begin
+        fi_log::check(v[20:16] == CAUSE_FULL, $sformatf(
+                      "HOLD commit refused with cause %0d", v[20:16]));
+        refusals++;
+      end
+    end while (resp != RESP_OKAY && longint'(vif.cycle) < give_up);
+    fi_log::check(resp == RESP_OKAY, "HOLD commit still refused after the PDSCH job");
+    if (resp == RESP_OKAY) begin
+      extra_tag = int'(v[3:0]);
+      accept_cycle = longint'(vif.cycle);
+      acc_jobs.push_back(extra);
+      acc_tags.push_back(extra_tag);
+      acc_outcome.push_back(-1);
+      fi_log::info($sformatf(
+                   "HOLD commit accepted with tag %0d after %0d FULL refusals, read back in cycle %0d",
+                   extra_tag,
+                   refusals,
+                   accept_cycle
+                   ));
+      fi_log::check(extra_tag == acc_tags[0], $sformatf(
+                    "HOLD commit took tag %0d, the PDSCH job had tag %0d", extra_tag, acc_tags[0]));
+    end
+
+    // the held jobs end so that the queue empties
+    env.cycles(2000);
+    foreach (acc_jobs[j])
+      if (acc_jobs[j].jtype == `FI_JOB_HOLD) fw.wr(R_HOLD_RELEASE, 32'(acc_tags[j]));
+  endtask
+
+  task automatic check_more();
+    longint job_cycle = -1;
+    int job_seen = 0;
+    bit [31:0] drops;
+    fw.rd(R_CNT_MEAS_DROP, drops);
+    fi_log::check(drops == 0, $sformatf("%0d m_meas records dropped", drops));
+
+    // the rule itself for the PDSCH job: nothing of its tag but JOB and the HOLD's own after it
+    foreach (arrived[i]) begin
+      fi_record r = arrived[i];
+      if (r.tag() != acc_tags[0]) continue;
+      if (r.rtype() == `FI_REC_JOB) begin
+        if (job_seen == 0) job_cycle = longint'(r.cycle);
+        job_seen++;
+        continue;
+      end
+      if (r.rtype() inside {`FI_REC_RS, `FI_REC_EQ})
+        fi_log::check(job_seen == 0, $sformatf(
+                      "record type %02h of tag %0d left in cycle %0d, after the PDSCH job's JOB record in cycle %0d",
+                      r.rtype(),
+                      r.tag(),
+                      r.cycle,
+                      job_cycle
+                      ));
+    end
+    fi_log::check(job_seen == 2, $sformatf(
+                  "%0d JOB records of tag %0d, expected the PDSCH job's and the HOLD job's",
+                  job_seen,
+                  acc_tags[0]
+                  ));
+  endtask
+endclass
