@@ -3,7 +3,8 @@
 // flat noiseless channel at the true timing: the lag correlations are one, so the delay
 // spread is zero and the first-path timing equals the mean delay
 class fi_test_spread extends fi_test_pdsch;
-  // largest spread, in Q8.8 samples, that the rounding of the lag sums can leave
+  // Largest spread (Q8.8) left by the page rounding, which makes the unit estimates differ a
+  // little. R a few LSBs below one already gives 10 to 20, because the spread grows as the root.
   localparam int SpreadTolerance = 32;
   int fpt[$];
 
@@ -38,7 +39,9 @@ class fi_test_spread extends fi_test_pdsch;
         // TRS of 8, 13 and 17 PRBs, one job a slot
         int start[3] = '{0, 4, 0};
         int count[3] = '{8, 13, 17};
+        // two symbols of fourteen carry power, so the rms is set lower to keep their peaks unclipped
         nslots = 3;
+        level_db = 24.0;
         for (int sl = 0; sl < 3; sl++) begin
           d = new;
           d.make_trs(14'h0110, start[sl], count[sl]);
@@ -73,6 +76,8 @@ class fi_test_spread extends fi_test_pdsch;
   task automatic check_more();
     int rs = 0;
     int t = 0;
+    fi_log::check(fi_wave_nclip() == 0, $sformatf(
+                  "%0d clipped samples in the waveform of a flat channel", fi_wave_nclip()));
 
     // the rule itself, on the block's own RS records
     foreach (arrived[i]) begin
@@ -120,9 +125,17 @@ class fi_test_spread extends fi_test_pdsch;
         fi_log::error($sformatf("no RS record of the TRS job of slot %0d", acc_jobs[j].slot));
       end else begin
         int mean = int'($signed(arrived[last].word[4][15:0]));
+        int spread = int'($signed(arrived[last].word[4][31:16]));
         fi_log::info($sformatf(
                      "TRS slot %0d: FPT_TIMING %0d, mean delay %0d (Q8.8)", acc_jobs[j].slot, fpt[t], mean));
-        fi_log::check(fpt[t] == mean, $sformatf(
+        fi_log::check(fpt[t] == mean - spread, $sformatf(
+                      "FPT_TIMING %0d after the TRS job of slot %0d, record says mean delay %0d and spread %0d",
+                      fpt[t],
+                      acc_jobs[j].slot,
+                      mean,
+                      spread
+                      ));
+        fi_log::check(mean - fpt[t] >= -SpreadTolerance && mean - fpt[t] <= SpreadTolerance, $sformatf(
                       "flat channel: FPT_TIMING %0d (Q8.8) after the TRS job of slot %0d, mean delay %0d",
                       fpt[t],
                       acc_jobs[j].slot,

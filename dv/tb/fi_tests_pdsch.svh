@@ -205,6 +205,7 @@ class fi_test_pdsch extends fi_reg_test;
   bit [31:0] carrier_step = 0;
   int lead = 600;
   real snr = 30.0;
+  real level_db = 12.0;  // rms below full scale over the slots
   int fading = 1;
   real delay_spread = 0.0;
   real doppler = 0.0;
@@ -536,7 +537,7 @@ class fi_test_pdsch extends fi_reg_test;
   virtual function void build_wave(output int len);
     fi_wave_clear();
     fi_wave_num(log2, scs, n_prb, nslots, 0);
-    fi_wave_chan(fading, 4, 4, delay_spread, doppler, snr, cfo_hz, sco_ppm, delay, 12.0,
+    fi_wave_chan(fading, 4, 4, delay_spread, doppler, snr, cfo_hz, sco_ppm, delay, level_db,
                  int'(carrier_step), lead, int'(seed));
     foreach (bursts[i])
     fi_wave_ssb(bursts[i].slot, bursts[i].first, bursts[i].sc0, bursts[i].nid1, bursts[i].nid2,
