@@ -620,7 +620,7 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
         pos_in_seg[u0 + j] = j;
       }
     }
-    C64s c1, c2;
+    C64s c1, c1s, c2;
     uint64_t p = 0;
     for (int j = 0; j < nu; j++) {
       for (int a = 0; a < 4; a++)
@@ -633,14 +633,19 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
           c1.re += r1 * r0 + i1 * i0;
           c1.im += i1 * r0 - r1 * i0;
         }
+        // c1s takes the lag-1 terms of the units that c2 takes
         if (pos_in_seg[j] >= 2) {
-          int64_t r0 = hr[0][a][j - 2], i0 = hi[0][a][j - 2];
+          int64_t r0 = hr[0][a][j - 1], i0 = hi[0][a][j - 1];
+          c1s.re += r1 * r0 + i1 * i0;
+          c1s.im += i1 * r0 - r1 * i0;
+          r0 = hr[0][a][j - 2];
+          i0 = hi[0][a][j - 2];
           c2.re += r1 * r0 + i1 * i0;
           c2.im += i1 * r0 - r1 * i0;
         }
       }
     }
-    Vec v1 = vectorize(c1), v2 = vectorize(c2);
+    Vec v1 = vectorize(c1), v1s = vectorize(c1s), v2 = vectorize(c2);
     int64_t rd = (int64_t)std::floor(65536.0 / G.span + 0.5);
     int64_t r = (c1.re || c1.im) ? -rnd((int64_t)v1.angle * rd, 12) : 0;
     int32_t next = sext((uint32_t)(sig + rnd(r, 1)), 20);
@@ -703,8 +708,8 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
     uint32_t rsrp = nu ? (uint32_t)((q >> eq) & 0xffff) | ((uint32_t)(sat6(2 * eh + 4 + eq) & 63) << 16) : 0;
     // delay spread
     int64_t spread = 0;
-    if (c1.re || c1.im) {
-      int64_t rr = std::min<int64_t>(65535, div((__int128)v2.mag << (v2.n + 16), (__int128)v1.mag << v1.n));
+    if ((c1s.re || c1s.im) && (c2.re || c2.im)) {
+      int64_t rr = std::min<int64_t>(65535, div((__int128)v2.mag << (v2.n + 16), (__int128)v1s.mag << v1s.n));
       int64_t aa = div(((__int128)4294967296ll - (__int128)rr * rr) << 16, (__int128)4 * rr * rr - 4294967296ll);
       int64_t isq = (int64_t)isqrt((uint64_t)aa << 16);
       static const int kd_of[13] = {0, 0, 5215, 0, 2608, 0, 1738, 0, 0, 0, 0, 0, 869};
