@@ -38,6 +38,7 @@ class fi_stream_mon;
   bit       hold             = 0;  // tready low while set
   fi_beat   beats       [$];
   fi_record records     [$];
+  fi_record arrived     [$];  // every record in arrival order, kept when records are taken
   fi_record partial;
   longint   count            = 0;
   longint   stall_cycles     = 0;
@@ -52,6 +53,7 @@ class fi_stream_mon;
   function void clear();
     beats.delete();
     records.delete();
+    arrived.delete();
     partial = new;
   endfunction
 
@@ -112,10 +114,12 @@ class fi_stream_mon;
                     partial.word.size()
                     ));
       records.push_back(partial);
+      arrived.push_back(partial);
       partial = new;
     end else if (partial.word.size() >= 8) begin
       fi_log::error("m_meas record longer than eight words without tlast");
       records.push_back(partial);
+      arrived.push_back(partial);
       partial = new;
     end
   endfunction

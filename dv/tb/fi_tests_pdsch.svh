@@ -869,11 +869,83 @@ class fi_test_pdsch extends fi_reg_test;
     return k;
   endfunction
 
-  // one RS record per estimate of every job, matched per tag and symbol in order; the entry
-  // field is the block's own choice and is not compared
+  // m_meas records against the model. A JOB record is matched by tag, type and slot, in commit
+  // order among equal ones. Any other record of a tag belongs to the job whose JOB record is the
+  // tag's next one on m_meas, or, where JOB records of that tag were dropped, to one of the jobs
+  // between the tag's JOB records around it. The block decides which records were dropped.
+  fi_record arrived[$];
+  int job_of_rec[int];
+  int rec_of_job[int];
+  int meas_drops = 0;
+  int missing = 0;
+
+  task automatic take_arrived();
+    bit [31:0] v;
+    arrived = env.meas.arrived;
+    fw.rd(R_CNT_MEAS_DROP, v);
+    meas_drops = int'(v);
+    job_of_rec.delete();
+    rec_of_job.delete();
+    foreach (arrived[i]) begin
+      fi_record r = arrived[i];
+      if (r.rtype() != `FI_REC_JOB || r.word.size() != 3) continue;
+      foreach (acc_jobs[j]) begin
+        if (rec_of_job.exists(j) || acc_tags[j] != r.tag() ||
+            int'(r.word[0][18:16]) != int'(acc_jobs[j].jtype) ||
+            int'(r.word[1][15:0]) != int'(acc_jobs[j].slot))
+          continue;
+        rec_of_job[j] = i;
+        job_of_rec[i] = j;
+        break;
+      end
+    end
+  endtask
+
+  // jobs of the record's tag after the job of the tag's previous JOB record, up to and including
+  // the job of its next one, in commit order
+  function void candidates(int i, ref int out[$]);
+    int t = arrived[i].tag();
+    int lo = -1;
+    int hi = acc_jobs.size() - 1;
+    for (int p = i - 1; p >= 0; p--)
+      if (job_of_rec.exists(p) && arrived[p].tag() == t) begin
+        lo = job_of_rec[p];
+        break;
+      end
+    for (int p = i + 1; p < arrived.size(); p++)
+      if (job_of_rec.exists(p) && arrived[p].tag() == t) begin
+        hi = job_of_rec[p];
+        break;
+      end
+    for (int j = lo + 1; j <= hi; j++) if (acc_tags[j] == t) out.push_back(j);
+  endfunction
+
+  function string describe_candidates(int cands[$]);
+    string text = "";
+    foreach (cands[c])
+      text = {text, $sformatf(" %0d (type %0d slot %0d)", cands[c], acc_jobs[cands[c]].jtype,
+                              acc_jobs[cands[c]].slot)};
+    return cands.size() ? text : " none";
+  endfunction
+
+  // an expected record that did not arrive, allowed only as one of the block's dropped records
+  function void expect_missing(string what);
+    missing++;
+    if (meas_drops == 0) fi_log::error(what);
+  endfunction
+
+  function void check_missing();
+    fi_log::check(missing <= meas_drops, $sformatf(
+                  "%0d expected records missing with CNT_MEAS_DROP %0d", missing, meas_drops));
+  endfunction
+
+  // one RS record per estimate of every job; the entry field is the block's own choice and is
+  // not compared
   task automatic check_rs_records();
     fi_record recs[$];
-    int used[int];
+    bit used[int][int];
+    take_arrived();
+    missing = 0;
     fi_rec_check::take(env.meas, `FI_REC_RS, recs);
     if ($test$plusargs("debug_rs"))
       foreach (acc_jobs[j])
@@ -899,101 +971,111 @@ class fi_test_pdsch extends fi_reg_test;
                            model_index(j), i, 5
                        )
                        ));
+    foreach (arrived[r]) begin
+      fi_record rec = arrived[r];
+      int cands[$];
+      int found_job = -1;
+      int found_est = -1;
+      bit ended = 0;
+      if (rec.rtype() != `FI_REC_RS) continue;
+      if (rec.word.size() != 6) begin
+        fi_log::error($sformatf("RS record of %0d words", rec.word.size()));
+        continue;
+      end
+      candidates(r, cands);
+      foreach (cands[c]) begin
+        int j = cands[c];
+        int k = model_index(j);
+        if (found_job >= 0) break;
+        if (acc_jobs[j].jtype > `FI_JOB_TRS) continue;
+        if (acc_outcome[j] != OUT_DONE) begin
+          if (int'(acc_jobs[j].slot) == int'(rec.word[1][15:0])) ended = 1;
+          continue;
+        end
+        for (int i = 0; i < fm_top_nest_of(k) && found_job < 0; i++) begin
+          if (used.exists(j) && used[j].exists(i)) continue;
+          if (fm_top_rs_record(k, i, 0) == -1 || rec.word[0] != 32'(fm_top_rs_record(k, i, 0)) ||
+              rec.word[1][15:0] != 16'(fm_top_rs_record(k, i, 1)))
+            continue;
+          found_job = j;
+          found_est = i;
+        end
+      end
+      if ($test$plusargs("debug_rs"))
+        fi_log::info($sformatf(
+                     "RS record %08h %08h %08h %08h %08h %08h",
+                     rec.word[0],
+                     rec.word[1],
+                     rec.word[2],
+                     rec.word[3],
+                     rec.word[4],
+                     rec.word[5]
+                     ));
+      // records of jobs that a flush or a retirement ended may or may not have left
+      if (found_job < 0) begin
+        if (!ended)
+          fi_log::error($sformatf(
+                        "RS record %08h %08h in cycle %0d not expected of the jobs of its tag:%s",
+                        rec.word[0],
+                        rec.word[1],
+                        rec.cycle,
+                        describe_candidates(
+                            cands
+                        )
+                        ));
+        continue;
+      end
+      used[found_job][found_est] = 1;
+      for (int w = 1; w < 6; w++) begin
+        bit [31:0] mask = w == 1 ? 32'h0000ffff : 32'hffffffff;
+        int k = model_index(found_job);
+        fi_log::check((rec.word[w] & mask) == (32'(fm_top_rs_record(k, found_est, w)) & mask),
+                      $sformatf(
+                      "RS record of tag %0d symbol %0d word %0d: %08h, model %08h",
+                      acc_tags[found_job],
+                      rec.word[0][19:16],
+                      w,
+                      rec.word[w],
+                      fm_top_rs_record(
+                          k, found_est, w
+                      )
+                      ));
+      end
+    end
     foreach (acc_jobs[j]) begin
       int k = model_index(j);
       if (acc_jobs[j].jtype > `FI_JOB_TRS || acc_outcome[j] != OUT_DONE) continue;
-      for (int i = 0; i < fm_top_nest_of(k); i++) begin
-        bit [31:0] w0 = 32'(fm_top_rs_record(k, i, 0));
-        bit [15:0] slot = 16'(fm_top_rs_record(k, i, 1));
-        int found = -1;
-        if (fm_top_rs_record(k, i, 0) == -1) continue;
-        foreach (recs[r]) begin
-          if (found >= 0 || used.exists(r) || recs[r].word.size() != 6 || recs[r].word[0] != w0 ||
-              recs[r].word[1][15:0] != slot)
-            continue;
-          found = r;
-        end
-        if (found < 0) begin
-          fi_log::error($sformatf("no RS record for tag %0d estimate %0d", acc_tags[j], i));
-          continue;
-        end
-        used[found] = 1;
-        if ($test$plusargs("debug_rs"))
-          fi_log::info($sformatf(
-                       "RS record %08h %08h %08h %08h %08h %08h",
-                       recs[found].word[0],
-                       recs[found].word[1],
-                       recs[found].word[2],
-                       recs[found].word[3],
-                       recs[found].word[4],
-                       recs[found].word[5]
-                       ));
-        for (int w = 1; w < 6; w++) begin
-          bit [31:0] mask = w == 1 ? 32'h0000ffff : 32'hffffffff;
-          fi_log::check((recs[found].word[w] & mask) == (32'(fm_top_rs_record(k, i, w)) & mask),
-                        $sformatf(
-                        "RS record of tag %0d symbol %0d word %0d: %08h, model %08h",
-                        acc_tags[j],
-                        w0[19:16],
-                        w,
-                        recs[found].word[w],
-                        fm_top_rs_record(
-                            k, i, w
-                        )
-                        ));
-        end
-      end
-    end
-    // records of jobs that a flush or a retirement ended may or may not have left
-    foreach (recs[r]) begin
-      bit ended = 0;
-      if (used.exists(r)) continue;
-      foreach (acc_jobs[j])
-        if (acc_outcome[j] != OUT_DONE && acc_tags[j] == recs[r].tag() &&
-            int'(acc_jobs[j].slot) == int'(recs[r].word[1][15:0]))
-          ended = 1;
-      if (!ended)
-        fi_log::error($sformatf(
-                      "RS record %08h %08h not expected", recs[r].word[0], recs[r].word[1]));
+      for (int i = 0; i < fm_top_nest_of(k); i++)
+        if (fm_top_rs_record(k, i, 0) != -1 && !(used.exists(j) && used[j].exists(i)))
+          expect_missing($sformatf("no RS record for tag %0d estimate %0d", acc_tags[j], i));
     end
   endtask
 
-  // one status record per accepted job with the outcome it must have, records of a reused tag
-  // in commit order; for jobs that ran, the failed and dropped symbols and the EQ record
+  // one status record per accepted job with the outcome it must have; for jobs that ran, the
+  // failed and dropped symbols and the EQ record
   task automatic check_job_records();
     fi_record recs[$];
-    fi_record eqs[$];
-    int next_job[int];
-    int next_eq[int];
+    bit eq_used[int];
+    take_arrived();
     records(`FI_REC_JOB, recs, 100);
-    fi_rec_check::take(env.meas, `FI_REC_EQ, eqs);
     foreach (acc_tags[j]) begin
       int t = acc_tags[j];
       int k = model_index(j);
-      int n = 0;
-      fi_record r = null;
+      fi_record r;
       bit modeled = acc_jobs[j].jtype != `FI_JOB_HOLD;
-      if (!next_job.exists(t)) next_job[t] = 0;
-      foreach (recs[i]) begin
-        if (recs[i].tag() != t) continue;
-        if (n == next_job[t]) r = recs[i];
-        n++;
-      end
-      next_job[t]++;
-      if (r == null) begin
-        fi_log::error($sformatf("no job record for tag %0d (type %0d)", t, acc_jobs[j].jtype));
+      if (!rec_of_job.exists(j)) begin
+        expect_missing($sformatf("no job record for tag %0d (type %0d slot %0d)", t, acc_jobs[j].jtype,
+                                 acc_jobs[j].slot));
         continue;
       end
-      fi_log::check(
-          int'(r.word[0][18:16]) == int'(acc_jobs[j].jtype) &&
-                    (acc_outcome[j] < 0 || int'(r.word[0][23:20]) == acc_outcome[j]),
-          $sformatf(
-          "job record of tag %0d: %08h, expected type %0d outcome %0d",
-          t,
-          r.word[0],
-          acc_jobs[j].jtype,
-          acc_outcome[j]
-          ));
+      r = arrived[rec_of_job[j]];
+      fi_log::check(acc_outcome[j] < 0 || int'(r.word[0][23:20]) == acc_outcome[j], $sformatf(
+                    "job record of tag %0d: %08h, expected type %0d outcome %0d",
+                    t,
+                    r.word[0],
+                    acc_jobs[j].jtype,
+                    acc_outcome[j]
+                    ));
       if (modeled && acc_outcome[j] == OUT_DONE && acc_jobs[j].jtype != `FI_JOB_SSB)
         fi_log::check(int'(r.word[1][19:16]) == fm_top_job_summary(k, 0
                       ) && int'(r.word[1][23:20]) == fm_top_job_summary(k, 1
@@ -1016,39 +1098,78 @@ class fi_test_pdsch extends fi_reg_test;
                           k, 3
                       )
                       ));
-      // the EQ record of a data job
-      if (modeled && acc_outcome[j] == OUT_DONE && acc_jobs[j].jtype <= `FI_JOB_PDCCH &&
-          fm_top_eq_summary(
-              k, 0
-          ) > 0) begin
-        fi_record e = null;
-        n = 0;
-        if (!next_eq.exists(t)) next_eq[t] = 0;
-        foreach (eqs[i]) begin
-          if (eqs[i].tag() != t) continue;
-          if (n == next_eq[t]) e = eqs[i];
-          n++;
+    end
+    foreach (arrived[i])
+      if (arrived[i].rtype() == `FI_REC_JOB && !job_of_rec.exists(i))
+        fi_log::error($sformatf(
+                      "job record %08h %08h matches no accepted job", arrived[i].word[0],
+                      arrived[i].word.size() > 1 ? arrived[i].word[1] : 0));
+
+    // EQ records: the first candidate whose model record it equals, else the first that expects one
+    foreach (arrived[i]) begin
+      fi_record e = arrived[i];
+      int cands[$];
+      int pick = -1;
+      bit ended = 0;
+      if (e.rtype() != `FI_REC_EQ) continue;
+      candidates(i, cands);
+      foreach (cands[c]) begin
+        int j = cands[c];
+        if (!(acc_jobs[j].jtype inside {`FI_JOB_PDSCH, `FI_JOB_PDCCH})) continue;
+        if (acc_outcome[j] != OUT_DONE) ended = 1;
+        if (eq_used.exists(j) || !expects_eq(j)) continue;
+        if (pick < 0) pick = j;
+        if (eq_equal(e, j)) begin
+          pick = j;
+          break;
         end
-        next_eq[t]++;
-        fi_log::check(e != null && e.word.size() == 5, $sformatf(
-                      "no EQ record of five words for tag %0d", t));
-        if (e != null && e.word.size() == 5)
-          for (int w = 1; w < 5; w++)
-          fi_log::check((w < 4 ? e.word[w] : {16'd0, e.word[w][15:0]}) == 32'(fm_top_eq_summary(
-                        k, w - 1)), $sformatf(
-                        "EQ record of tag %0d word %0d: %08h, model %08h",
-                        t,
-                        w,
-                        e.word[w],
-                        fm_top_eq_summary(
-                            k, w - 1
+      end
+      if (pick < 0) begin
+        if (!ended)
+          fi_log::error($sformatf(
+                        "EQ record of tag %0d in cycle %0d not expected of the jobs of its tag:%s",
+                        e.tag(),
+                        e.cycle,
+                        describe_candidates(
+                            cands
                         )
                         ));
+        continue;
       end
+      eq_used[pick] = 1;
+      fi_log::check(e.word.size() == 5, $sformatf("EQ record of tag %0d with %0d words", e.tag(),
+                                                  e.word.size()));
+      if (e.word.size() == 5)
+        for (int w = 1; w < 5; w++)
+        fi_log::check((w < 4 ? e.word[w] : {16'd0, e.word[w][15:0]}) == 32'(fm_top_eq_summary(
+                      model_index(pick), w - 1)), $sformatf(
+                      "EQ record of tag %0d word %0d: %08h, model %08h",
+                      e.tag(),
+                      w,
+                      e.word[w],
+                      fm_top_eq_summary(
+                          model_index(pick), w - 1
+                      )
+                      ));
     end
-    fi_log::check(recs.size() == acc_tags.size(), $sformatf(
-                  "%0d job records for %0d accepted jobs", recs.size(), acc_tags.size()));
+    foreach (acc_jobs[j])
+      if (expects_eq(j) && !eq_used.exists(j))
+        expect_missing($sformatf("no EQ record of five words for tag %0d", acc_tags[j]));
+    check_missing();
   endtask
+
+  function bit expects_eq(int j);
+    return acc_jobs[j].jtype inside {`FI_JOB_PDSCH, `FI_JOB_PDCCH} && acc_outcome[j] == OUT_DONE &&
+        fm_top_eq_summary(model_index(j), 0) > 0;
+  endfunction
+
+  function bit eq_equal(fi_record e, int j);
+    if (e.word.size() != 5) return 0;
+    for (int w = 1; w < 5; w++)
+      if ((w < 4 ? e.word[w] : {16'd0, e.word[w][15:0]}) != 32'(fm_top_eq_summary(model_index(j), w - 1)))
+        return 0;
+    return 1;
+  endfunction
 
   task run();
     int len;
@@ -1080,7 +1201,7 @@ class fi_test_pdsch extends fi_reg_test;
     wait (actions_done);
     drain();
     model_run(len);
-    arrived = env.meas.records;
+    take_arrived();
     fi_log::info($sformatf(
                  "%0d samples, %0d pages, %0d m_eq beats, %0d SSB jobs, %0d drops",
                  len,
@@ -1105,61 +1226,37 @@ class fi_test_pdsch extends fi_reg_test;
     check_more();
   endtask
 
-  // every m_meas record in arrival order, kept before the checks take them by type
-  fi_record arrived[$];
-
   virtual task automatic check_more();
   endtask
 
-  // A job's RS, EQ and SSB records leave before its JOB record, and its tag can be reused only
-  // once that record is taken. The k-th JOB record of a tag therefore closes the k-th accepted
-  // job of that tag, and any later record of the tag must belong to the job that holds it next.
+  // A job's RS, EQ and SSB records leave before its JOB record, and its tag is reused only once
+  // that record is taken, so every such record must fit one of the jobs that its tag can name
+  // at that point: a data job for EQ, an SSB job for SSB, an RS job of the record's slot for RS.
   function void check_record_order();
-    int closed[int];
-    int owner[int][$];
-    int jobs_seen = 0;
-    foreach (arrived[i]) if (arrived[i].rtype() == `FI_REC_JOB) jobs_seen++;
-    // a dropped job status record leaves the tags without a count to follow
-    if (jobs_seen != acc_tags.size()) return;
-    foreach (acc_tags[j]) owner[acc_tags[j]].push_back(j);
     foreach (arrived[i]) begin
       fi_record r = arrived[i];
-      int t = r.tag();
-      int n;
-      int j;
-      bit fits;
-      if (!closed.exists(t)) closed[t] = 0;
-      if (r.rtype() == `FI_REC_JOB) begin
-        closed[t]++;
-        continue;
-      end
+      int cands[$];
+      bit fits = 0;
       if (!(r.rtype() inside {`FI_REC_RS, `FI_REC_EQ, `FI_REC_SSB})) continue;
-      n = closed[t];
-      if (!owner.exists(t) || n >= owner[t].size()) begin
-        fi_log::error($sformatf(
-                      "record type %02h of tag %0d left in cycle %0d after the JOB record of the tag's last job",
-                      r.rtype(),
-                      t,
-                      r.cycle
-                      ));
-        continue;
+      candidates(i, cands);
+      foreach (cands[c]) begin
+        int j = cands[c];
+        case (r.rtype())
+          `FI_REC_RS:
+          fits |= acc_jobs[j].jtype inside {`FI_JOB_PDSCH, `FI_JOB_PDCCH, `FI_JOB_TRS} &&
+              r.word.size() > 1 && r.word[1][15:0] == acc_jobs[j].slot;
+          `FI_REC_EQ: fits |= acc_jobs[j].jtype inside {`FI_JOB_PDSCH, `FI_JOB_PDCCH};
+          default: fits |= acc_jobs[j].jtype == `FI_JOB_SSB;
+        endcase
       end
-      j = owner[t][n];
-      case (r.rtype())
-        `FI_REC_RS:
-        fits = acc_jobs[j].jtype inside {`FI_JOB_PDSCH, `FI_JOB_PDCCH, `FI_JOB_TRS} &&
-            r.word.size() > 1 && r.word[1][15:0] == acc_jobs[j].slot;
-        `FI_REC_EQ: fits = acc_jobs[j].jtype inside {`FI_JOB_PDSCH, `FI_JOB_PDCCH};
-        default: fits = acc_jobs[j].jtype == `FI_JOB_SSB;
-      endcase
       fi_log::check(fits, $sformatf(
-                    "record type %02h of tag %0d left in cycle %0d, after %0d JOB records of the tag, while the tag names a job of type %0d for slot %0d",
+                    "record type %02h of tag %0d left in cycle %0d where the tag can name only the jobs%s",
                     r.rtype(),
-                    t,
+                    r.tag(),
                     r.cycle,
-                    n,
-                    acc_jobs[j].jtype,
-                    acc_jobs[j].slot
+                    describe_candidates(
+                        cands
+                    )
                     ));
     end
   endfunction
