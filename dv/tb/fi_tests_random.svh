@@ -487,6 +487,7 @@ class fi_test_random extends fi_test_pdsch;
     pre_records = env.meas.records;
     env.eq.beats.delete();
     env.meas.records.delete();
+    env.meas.arrived.delete();
     env.pbch.beats.delete();
     acc_jobs.delete();
     acc_tags.delete();
