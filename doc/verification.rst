@@ -308,6 +308,12 @@ Tests
    * - ``bundle_carrier``
      - Rank 4 with per-pair weights over the whole 17-PRB carrier in 16-PRB bundles, so that the second bundle holds a single PRB
      -
+   * - ``spread_flat_a`` to ``spread_flat_d``
+     - A flat channel without noise at the true timing: type 2 over 15 PRBs in one bundle, type 1 over three PRBs and over one PRB, and TRS jobs of 8, 13 and 17 PRBs in three slots. Every output against the model, and from the rule itself a delay spread within 32 (Q8.8) of zero in every RS record and FPT_TIMING equal to the mean delay less the spread after each TRS job. The page rounding leaves the unit estimates slightly unequal, so R can fall a few LSBs short of one.
+     -
+   * - ``record_order_r1`` to ``record_order_r4``
+     - A PDSCH job of rank 1 to 4 and fifteen HOLD jobs far ahead fill the queue. Once m_eq has started, a HOLD commit is written again after every FULL refusal, so it takes the PDSCH job's tag in the cycle the tag is freed. Every output against the model, and no RS or EQ record of the PDSCH job leaves after its JOB record.
+     -
    * - ``random_numerology``, ``random_flush``, ``random_reset``
      - The same with a narrower carrier armed under traffic, a flush under traffic, a reset under traffic
      - DR5, DR6
