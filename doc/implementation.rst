@@ -319,11 +319,11 @@ The figures below are from the revision of the RTL present when they were measur
 Units
 ~~~~~
 
-Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup slack after buffering. Cells include the macros, and flops are flop cells.
+Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup slack after buffering, and reset slack that of the worst path from aresetn. Cells include the macros, and flops are flop cells.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 12 12 14
+   :widths: 16 14 14 12 10 14 14
 
    * - Unit
      - Cells
@@ -331,123 +331,95 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - Flops
      - Macros
      - Slack (ps)
+     - Reset slack (ps)
    * - fi_ingress
      - 62,094
      - 8,245
      - 4,919
      - 0
      - +1,292.2
+     - +1,478.8
    * - fi_search
      - 154,943
      - 29,903
      - 14,496
      - 29
      - +837.3
+     - +1,659.0
    * - fi_cpml
      - 90,778
      - 17,384
      - 8,315
      - 40
      - +1,263.3
+     - +1,856.9
    * - fi_loops
      - 38,804
      - 5,273
      - 5,521
      - 0
      - +1,116.8
+     - +1,780.7
    * - fi_fft
      - 401,285
      - 421,267
      - 32,058
      - 1,045
      - +1,109.5
+     - +1,301.9
    * - fi_ssb
-     - 118,397
-     - 16,160
+     - 119,084
+     - 16,231
      - 11,249
      - 0
-     - +1,255.2
+     - +1,269.2
+     - +1,641.8
    * - fi_pilot
      - 17,650
      - 2,304
      - 1,017
      - 0
      - +1,321.8
+     - +1,477.9
    * - fi_ls
-     - 419,433
-     - 65,205
-     - 32,683
+     - 421,194
+     - 65,457
+     - 32,975
      - 76
-     - +767.9
+     - +795.5
+     - +1,400.2
    * - fi_finterp
      - 398,090
      - 52,955
      - 20,220
      - 12
      - +951.8
+     - +1,389.4
    * - fi_tinterp
      - 417,943
      - 497,558
      - 17,248
      - 396
      - +1,052.5
+     - +1,458.0
    * - fi_ctrl
-     - 123,889
-     - 16,475
+     - 125,405
+     - 16,609
      - 12,702
      - 12
-     - +349.1
+     - +367.3
+     - +1,141.7
    * - fi_eq
-     - 1,500,030
-     - 223,658
-     - 135,119
+     - 1,492,436
+     - 222,931
+     - 134,786
      - 217
-     - +654.8
+     - +711.1
+     - +809.7
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (349.1 ps, from the input page_drop_slot[2] to the commit amount register of u_jobs, within the input delay of the constraint file). Every line is from the current RTL, each unit synthesized alone with ``make synth UNIT=<unit>``. fi_ingress, fi_search, fi_fft, fi_ssb, fi_pilot, fi_ls, fi_finterp and fi_eq were synthesized on a machine shared with two layout runs (fi_eq with ``SYNTH_JOBS=2``, the others with ``SYNTH_JOBS=1``), and their files have not changed since. Those runs took 3 min (fi_ingress), 6 min (fi_search), 16 min (fi_fft), 5 min (fi_ssb), 1 min (fi_pilot), 24 min (fi_ls), 20 min (fi_finterp) and 44 min (fi_eq with its ten parts).
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (+367.3 ps, from the input page_start_slot[1] to the trigger register of u_jobs, within the input delay of the constraint file). Every line is from one run of the current RTL with ``SYNTH_JOBS=1``, fi_eq with its ten parts three at a time. The runs took 1 to 16 minutes per unit (fi_tinterp and fi_ls the longest) and about 30 minutes for fi_eq with its parts, on a machine shared with other builds and tests. The worst reset path of most units ends at an output port or a flop whose reset gate is fed by the reset tree that repair_design builds, and in fi_eq at fac_inflight_reg of its own logic, whose reset net is not repaired in the run that links the parts.
 
-fi_cpml, fi_ctrl, fi_loops and fi_tinterp were synthesized again with ``SYNTH_JOBS=1`` after the changes below. Their earlier runs, from which the whole design was linked, gave these figures.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 38 12 12 10 14
-
-   * - Unit
-     - Change since the earlier run
-     - Cells
-     - Area (um2)
-     - Flops
-     - Slack (ps)
-   * - fi_cpml
-     - event queue in an fi_fifo, ticket room from the FIFO depth of fi_cpml_final
-     - 91,628
-     - 17,454
-     - 8,313
-     - +1,181.4
-   * - fi_ctrl
-     - refusal of placements 16 N or more in the past (fi_ctrl_regs, fi_ctrl_shadow)
-     - 125,016
-     - 16,583
-     - 12,699
-     - +368.4
-   * - fi_loops
-     - lead rule for the first event of a placement, late estimates discarded at the input and counted
-     - 38,255
-     - 5,207
-     - 5,488
-     - +1,111.3
-   * - fi_tinterp
-     - every store bank behind fi_tinterp_bank, which registers the macro pins
-     - 410,374
-     - 496,585
-     - 16,311
-     - +994.0
-
-The fi_fifo of fi_cpml adds two flops, and the worst path of the unit is now the input path from sv_index[2] to w_late_reg. The worst path of fi_ctrl still starts at page_drop_slot and ends at the commit amount register of u_jobs. The refusal (ERR_STATUS bit 11) compares sv_index with the placement index, and in OpenSTA on the timed netlist of the same run the path from sv_index to the place_valid flop has +1,002 ps and that to the refusal flop +1,054 ps. fi_loops gains 33 flops: the lead flag, the 8-bit late count, and bits 31:24 of the record in its three 256-bit registers. Its worst path runs from cfg_carrier_step[4] to carrier_reg[30].
-
-fi_tinterp took 13 min, beside one layout run and top-level tests. Its netlist was synthesized from the RTL before a comment-only edit of fi_tinterp_bank.v. Its worst path is now c2_recip_reg to ti_rsp_cov in the covariance mean. The write-data registers of the six row banks take the same row every cycle and are merged by Yosys into one, as are those of the six covariance banks, so the unit gains 937 flops and not the 4,884 of twelve separate banks.
-
-fi_fft had 408,351 cells, 421,717 um2 and 31,845 flops with its two-entry event queue, before the placement hold. fi_loops had 37,868 cells, 5,175 um2 and 5,485 flops before its FFT-size shift register was reset. fi_search had 501,338 cells before its redesign, and fi_eq had 1,568,986 cells, 232,805 um2 and 143,881 flops before its once-per-solve stages were folded and the lower triangle of its MSE stage was dropped.
+The ABC mapping is not exactly repeatable under a shared load, so a unit whose RTL has not changed can come out a few hundred cells apart between runs (fi_eq.u_gram had 425,433 cells in one run and 424,381 in the run above).
 
 fi_eq
 ~~~~~
@@ -465,74 +437,72 @@ Measured with ``make synth UNIT=fi_eq``. Flattened, fi_eq stopped twice in the f
      - Macros
      - Slack (ps)
    * - u_gram
-     - 425,433
-     - 57,477
+     - 424,381
+     - 57,416
      - 27,563
      - 0
-     - +1,010.8
+     - +1,036.7
    * - u_wgt
-     - 403,131
-     - 52,878
+     - 398,442
+     - 52,456
      - 28,399
      - 0
-     - +909.7
+     - +805.0
    * - u_apply
-     - 217,817
-     - 28,718
+     - 220,353
+     - 28,913
      - 13,368
      - 0
-     - +959.2
+     - +1,033.2
    * - u_fac
-     - 169,853
-     - 25,025
+     - 167,948
+     - 24,795
      - 25,944
      - 0
-     - +974.3
+     - +953.4
    * - u_load
-     - 157,156
-     - 24,940
+     - 157,920
+     - 25,021
      - 22,868
      - 24
-     - +654.8
+     - +711.1
    * - u_ctl
-     - 44,156
-     - 10,477
+     - 42,984
+     - 10,419
      - 7,367
      - 55
-     - +1,003.2
+     - +1,039.9
    * - u_front
-     - 38,008
-     - 5,063
+     - 37,453
+     - 5,052
      - 3,714
      - 0
-     - +960.2
+     - +987.2
    * - u_out
-     - 24,439
-     - 6,088
-     - 3,770
+     - 22,881
+     - 5,865
+     - 3,437
      - 10
-     - +1,166.6
+     - +1,185.3
    * - u_side
-     - 16,068
+     - 16,071
      - 11,756
      - 1,401
      - 120
-     - +1,674.2
+     - +1,677.3
    * - u_fac_fifo
-     - 3,921
-     - 1,229
+     - 3,955
+     - 1,232
      - 718
      - 8
-     - +1,752.7
+     - +1,740.2
 
-On the RTL before the folding, ``make synth UNIT=fi_eq.u_load`` gave 169,468 cells, 26,635 um2 and 24,985 flops with a slack of +434.0 ps, the figures of the earlier fi_eq run.
-
-The worst slack of fi_eq (+654.8 ps) is the input path of u_load from in_q[143] to u_qnorm.lrs_1_reg[2], timed in the run of u_load with the input delay of the constraint file. In the link the same path starts at u_gram/out_q[143] and has +1,089.0 ps. The worst register-to-register path inside a part has +909.7 ps (u_wgt, u_wsum.second_w to u_wsum.g_wcol[3].g_slot[3].ri_reg[31]), and the worst path between parts +826.9 ps (the fi_eq input flush to fac_inflight_reg[0]). No endpoint of fi_eq violates.
+The worst slack of fi_eq (+711.1 ps) is the input path of u_load from in_q[143] to u_qnorm.lrs_1_reg[2], timed in the run of u_load with the input delay of the constraint file. The worst register-to-register path inside a part has +805.0 ps (u_wgt, second_vn to g_vnorm[0].u_norm.lrs_1_reg[2]), and the worst path between parts +809.7 ps, from the fi_eq input aresetn to fac_inflight_reg[0]. No endpoint of fi_eq violates.
 
 Whole design
 ~~~~~~~~~~~~
 
-Measured with ``make synth UNIT=link`` from the earlier runs of fi_cpml, fi_ctrl, fi_loops and fi_tinterp (Units, second table) and the runs of the other eight units in the Units table. The link was not repeated after the four changes, so these figures, and the paths between units below, are those of the RTL before them. They are not the sum of the current unit lines. The least slack inside a unit is now +349.1 ps, that of the current fi_ctrl run.
+Measured with ``make synth UNIT=link`` from the unit runs of the Units table.
 
 .. list-table::
    :header-rows: 1
@@ -541,21 +511,23 @@ Measured with ``make synth UNIT=link`` from the earlier runs of fi_cpml, fi_ctrl
    * - Figure
      - fi_irx
    * - Cells
-     - 3,737,196
+     - 3,739,707
    * - Area
-     - 1,355,529 um2
+     - 1,356,119 um2
    * - Flops
-     - 294,572
+     - 295,506
    * - Macros
      - 1,827
    * - Worst setup slack
-     - +368.4 ps (inside fi_ctrl)
+     - +367.3 ps (inside fi_ctrl)
    * - Worst setup slack between units
-     - +767.5 ps
+     - +766.4 ps
+   * - Worst reset slack
+     - +809.7 ps (aresetn into fi_eq)
    * - Violating endpoints
      - 0
 
-The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41 fakeram7_256x34, 13 fakeram7_64x25, 5 fakeram7_128x64, 4 fakeram7_64x256, 342 fakeregfile_32x46, 34 fakeregfile_128x64 and 6 fakeregfile_64x64. In this link the worst path inside a unit is that of the earlier fi_ctrl, from page_start_slot[14] to u_jobs.commit_amount_reg[24]. The paths between units with the least slack run from the page_start_slot outputs of fi_fft into fi_ctrl.
+The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41 fakeram7_256x34, 13 fakeram7_64x25, 5 fakeram7_128x64, 4 fakeram7_64x256, 342 fakeregfile_32x46, 34 fakeregfile_128x64 and 6 fakeregfile_64x64. The paths between units with the least slack run from the page_start_slot outputs of fi_fft into fi_ctrl. The reset reaches every unit from the aresetn port through the top-level wiring, and the table below gives its slack where it is the worst path into a unit.
 
 .. list-table::
    :header-rows: 1
@@ -565,40 +537,40 @@ The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41
      - Slack in (ps)
      - Worst path into the unit
    * - fi_ctrl
-     - +767.5
-     - u_fft/page_start_slot[14] to u_ctrl/page_start_slot[14]
-   * - fi_loops
-     - +984.2
-     - u_ctrl/lp_rep_ready to u_loops/rep_ready
+     - +766.4
+     - u_fft/page_start_slot[1] to u_ctrl/page_start_slot[1]
    * - fi_eq
-     - +1,135.9
-     - u_ctrl/eq_rep_ready to u_eq/rep_ready
-   * - fi_finterp
-     - +1,173.7
-     - u_finterp/row_sc[0] to u_finterp/row_ready
+     - +809.7
+     - aresetn to u_eq/aresetn
+   * - fi_loops
+     - +988.1
+     - aresetn to u_loops/rep_ready
    * - fi_ls
-     - +1,187.9
-     - u_finterp/comb_ready to u_ls/comb_ready
+     - +1,141.5
+     - aresetn to u_ls/comb_ready
+   * - fi_finterp
+     - +1,204.4
+     - u_finterp/row_sc[1] to u_finterp/row_ready
    * - fi_search
      - +1,227.0
-     - u_ctrl/srch_rep_ready to u_search/rep_ready
-   * - fi_tinterp
-     - +1,277.8
-     - u_finterp/row_sc[0] to u_tinterp/row_ready
+     - u_ctrl/cfg_fft_log2[1] to u_search/cfg_fft_log2[1]
    * - fi_ssb
-     - +1,328.1
-     - u_ctrl/ssb_rep_ready to u_ssb/rep_ready
+     - +1,229.4
+     - aresetn to u_ssb/rd_ready
    * - fi_fft
-     - +1,535.3
-     - u_ls/rd_page[0] to u_fft/ls_rd_page[0]
-   * - fi_cpml
-     - +1,614.3
-     - u_ctrl/cfg_gate[4] to u_cpml/cfg_gate[4]
+     - +1,287.8
+     - aresetn to u_fft/ls_rd_valid
    * - fi_pilot
-     - +1,621.8
-     - u_ls/pil_ready to u_pilot/pil_ready
+     - +1,351.9
+     - aresetn to u_pilot/pil_ready
+   * - fi_tinterp
+     - +1,424.8
+     - u_finterp/row_sc[1] to u_tinterp/row_ready
+   * - fi_cpml
+     - +1,706.9
+     - u_ingress/sv_index[2] to u_cpml/sv_index[2]
    * - fi_ingress
-     - +1,729.0
+     - +1,729.1
      - u_ctrl/cfg_pwr_log2win[2] to u_ingress/cfg_pwr_log2win[2]
 
 Leaf modules
@@ -798,7 +770,7 @@ The table below names for each block the paths that leave it. The input or outpu
    * - fi_ctrl_commit
      - Every path, from input to output. The constraint file leaves 1,666.8 ps for its logic, while the path of the unit, from the input page_drop_slot to commit_amount_reg, has 2,222.4 ps less the setup time of the flop.
 
-Results of ``make pnr`` follow, two blocks at a time. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. Eleven blocks pass on the current RTL. fi_loops passed on the RTL before its lead rule and the discard of late estimates, and fi_tinterp_bank fails hold in clock-tree synthesis.
+Results of ``make pnr`` follow, two blocks at a time. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. Twelve blocks pass on the current RTL, and fi_tinterp_bank fails hold in clock-tree synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -987,7 +959,7 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - 24 min
      - 2.4 GB
 
-Each block was run from the syn/ files of main at the time it started, with ``make pnr PNR_BLOCKS=<block>`` and at most two blocks at a time. fi_ingress_meas, fi_fft_twmul, fi_ssb_sss, fi_ls_cordic, fi_eq_qnorm and fi_ctrl_commit were laid out on revision 2bc6ff9 with ``NUM_CORES=3``. fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan passed on earlier revisions with ``NUM_CORES=2`` (00a0838 for fi_pilot and fi_search_peak, fc42bc0 for fi_fft_bank, 751138a for fi_finterp_plan). fi_cpml_final was laid out again on revision 99ff752 with ``NUM_CORES=2``, because its file changed when the ticket-room comparison moved into it from fi_cpml (a ticket_room output from the depth of its ticket FIFO in place of ticket_count). It has 7,319 nets. On 2bc6ff9 it had passed with 6,999 cells, +1,546.2 ps setup and +35.3 ps hold slack at WC, in 17 min and 2.8 GB. Since 2bc6ff9 the RTL has changed only in fi_cpml.v, fi_cpml_final.v, fi_ctrl_regs.v, fi_ctrl_shadow.v, fi_loops.v, fi_loops_fuse.v, fi_tinterp.v and fi_tinterp_bank.v, and the files of the blocks laid out on earlier revisions have not changed since their runs apart from one added define, so the results of every block but fi_loops stand for the current RTL. fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
+Each block was run from the syn/ files of main at the time it started, with ``make pnr PNR_BLOCKS=<block>`` and at most two blocks at a time. fi_ingress_meas, fi_fft_twmul, fi_ssb_sss, fi_ls_cordic, fi_eq_qnorm and fi_ctrl_commit were laid out on revision 2bc6ff9 with ``NUM_CORES=3``. fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan passed on earlier revisions with ``NUM_CORES=2`` (00a0838 for fi_pilot and fi_search_peak, fc42bc0 for fi_fft_bank, 751138a for fi_finterp_plan). fi_cpml_final was laid out again on revision 99ff752 with ``NUM_CORES=2``, because its file changed when the ticket-room comparison moved into it from fi_cpml (a ticket_room output from the depth of its ticket FIFO in place of ticket_count). It has 7,319 nets. On 2bc6ff9 it had passed with 6,999 cells, +1,546.2 ps setup and +35.3 ps hold slack at WC, in 17 min and 2.8 GB. No file of a block has changed since its run apart from one added define, and syn/config.mk, syn/constraint.sdc and the layout scripts are those of the runs, so every result stands for the current RTL. The later RTL changes (fi_ctrl_axil, fi_ctrl_meas, fi_ctrl_regs, fi_eq_ctl, fi_eq_out, fi_ls, fi_ls_corr, fi_ls_meas, fi_ls_tail and fi_ssb_out) lie outside every block. fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
 
 The RAM bank blocks were first laid out at the size of the design. The fi_fft page-ring bank at 3,276 words (52 fakeram7_256x32) failed in clock-tree synthesis. Its input ports reach the macro pins with no register, and after the clock tree the hold repair stopped at the flow's buffer limit with -506.8 ps at a macro write-data pin (2,084 endpoints, 1,531 buffers, an average clock sink wire of 334 um). Both banks were then reduced to 512 words. At 40% utilization the eight macros of fi_fft_bank did not tile (MPL-0003), so it is placed at 15%. With the flow's buffer limit it failed hold by -152.5 ps, and with syn/pnr_hold.tcl it passes with 2,002 hold buffers. fi_tinterp_bank, then a bare fi_ram_sp with 4 fakeram7_256x256, failed hold by -370.1 ps at a macro write-enable pin with the flow's limit and by -275.6 ps with syn/pnr_hold.tcl (5,275 buffers), both in clock-tree synthesis. In the unit, both banks are fed from flops on the same clock tree, so these hold paths are those of the block's ports against the 20 ps minimum input delay of the constraint file.
 
@@ -1386,4 +1358,4 @@ The fi_ingress netlist was then simulated beside its RTL in Verilator, unit alon
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement. The link (``make synth UNIT=link``) was not repeated after the changes to fi_cpml, fi_ctrl, fi_loops and fi_tinterp, so the paths between these units and the others are not timed on the current RTL. Eleven of the thirteen layout blocks pass make pnr on the current RTL (see Layout), and the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named there, so the routed timing and the hold slack of most of the design are not known. fi_loops passed on the RTL before its lead rule and the discard of late estimates, and its run on the current RTL is added separately. fi_tinterp_bank fails hold in clock-tree synthesis, so fi_tinterp has no passing layout block. No unit was synthesized with ``EFFORT=full``. The gate-level check from X passes on all twelve unit netlists of the current RTL. The top-level test on unit netlists passes on eleven units of the current RTL with the cell models written from the Liberty functions, fi_eq in four builds of its parts, and has not run on the fi_loops netlist of the current RTL. No build holds the whole fi_eq netlist, and the further tests ran on the earlier netlists of fi_cpml, fi_ctrl, fi_loops and fi_tinterp (Gate-level top-level test).
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement, so the reset net, which spans the die, is timed without its wire. Twelve of the thirteen layout blocks pass make pnr on the current RTL (see Layout), and the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named there, so the routed timing and the hold slack of most of the design are not known. fi_tinterp_bank fails hold in clock-tree synthesis, so fi_tinterp has no passing layout block. No unit was synthesized with ``EFFORT=full``. The gate-level check from X passes on all twelve unit netlists of the current RTL. The top-level test on unit netlists (Gate-level top-level test) was run on the netlists of this synthesis for fi_ctrl, fi_ssb, fi_ls and fi_eq, whose RTL changed, fi_eq in one build with the parts u_ctl, u_fac_fifo, u_front, u_side, u_load and u_out as netlists. The other units and the fi_eq builds with u_gram, u_wgt, u_fac and u_apply ran on the netlists of an earlier synthesis of the same RTL. No build holds the whole fi_eq netlist.
