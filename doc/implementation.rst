@@ -1221,13 +1221,13 @@ Gate-level top-level test
      - 156 s
      - passes, 209 checks
    * - fi_ssb
-     - 118,397
-     - 61 s
+     - 119,084
+     - 33 s
      - 2.12 GB
-     - 727 s
-     - 2.17 GB
-     - 53 s
-     - passes, 209 checks
+     - 466 s
+     - 2.18 GB
+     - 44 s
+     - passes, 214 checks
    * - fi_pilot
      - 17,650
      - 8 s
@@ -1293,13 +1293,13 @@ Gate-level top-level test
      - 107 s
      - passes, 209 checks
    * - fi_ctrl
-     - 123,889
-     - 47 s
-     - 1.98 GB
-     - 332 s
+     - 125,405
+     - 34 s
+     - 1.99 GB
+     - 340 s
      - 1.70 GB
-     - 31 s
-     - passes, 209 checks
+     - 35 s
+     - passes, 214 checks
 
 On their earlier netlists fi_cpml (91,628 cells), fi_loops (38,255), fi_tinterp (410,374) and fi_ctrl (125,016) passed gate_smoke as well.
 

@@ -151,14 +151,14 @@ fi_tinterp_bank is one store bank of fi_tinterp (rtl/tinterp/fi_tinterp_bank.v),
 
 ## Release status
 
-Release 1.0 is not declared, because one layout block fails. The design has every feature of the specification, and the two placement hangs are closed. A placement announces its first event one symbol before its start (the lead rule), so a corrected placement far ahead leaves nothing in fi_fft or fi_cpml, and fi_ctrl refuses a placement 16 N or more samples in the past with `ERR_STATUS.PLACE_PAST`, so every catch-up is bounded. fi_loops discards late estimates at its input and counts them in word 7 of the LOOPS record, so no queue sees an input it cannot take. `place_past` (with the frequency loop on), `place_correct` and the random placement sequences `place_seq_1` to `place_seq_3` pass with their progress bounds from the front-end numerics, and no top-level test is listed as a known failure.
+Release 1.0 is not declared, because one layout block fails. The design has every feature of the specification. Every port valid and both interrupts fall with aresetn, so no handshake completes at an edge in reset, and the top-level checker holds from the first edge in reset. The delay spread is formed from two lag sums over the same units, so a flat channel reports none and first-path timing equals the mean delay. fi_eq pulses the done of a job's last work item only once its EQ record has been taken, so every record of a job that is sent leaves m_meas ahead of its job status record. fi_eq looks up a page header only for a work item that owns its page, and the bound checkers no longer compare across a reset of one edge. The reset input is timed in every synthesis run and across the linked design.
 
 These remain before the release:
 
 - `make pnr` passes on twelve of the thirteen layout blocks. fi_tinterp_bank, the store bank of fi_tinterp with the flops of its macro pins, fails hold in clock-tree synthesis after two attempts, at best by -197.6 ps at the block's input ports (see Layout above and Known issues), so fi_tinterp has no passing layout block.
-- The whole design was not linked again with `make synth UNIT=link` after the changes to fi_cpml, fi_ctrl, fi_loops and fi_tinterp. Each of these units meets timing alone in `make synth UNIT=<unit>`.
+- `clip_late` and `random_reset` are listed as known failing (Known issues).
 
-`make gate_check` passes from X in Icarus on the netlists of all twelve units of the current RTL, and `make gate_top` passes `gate_smoke` on all twelve, fi_eq in four builds of its parts (see Known issues).
+`make gate_check` passes from X in Icarus on the netlists of all twelve units of the current RTL, and fails without reset on fi_ctrl, fi_ssb and fi_ls, whose netlists changed. `make gate_top` passes `gate_smoke` on the new netlists of fi_ctrl and fi_ssb, which also pass `reset_edge_ports` and `reset_edge_one` with `GATE_REUSE=1`. The results of fi_ls and fi_eq are in doc/implementation.rst (Gate-level top-level test). The other units passed `gate_smoke` on netlists of an earlier synthesis of the same RTL, fi_eq in four builds of its parts (see Known issues).
 
 ## Known issues
 
