@@ -248,3 +248,43 @@ The lead rule for the first event of a placement, the refusal of placements 16 N
      - documentation
      - the rule states four cycles, as the writer of fi_cpml spends one cycle each on the hand-over to the reader, the next event and its bounds, and the model follows. The text cited a testbench file for this and now cites this row.
      - None. No test of the suite places a region one vector after an old one.
+
+Review of the delay-spread and record-order rules
+-------------------------------------------------
+
+The delay spread formed from C2 over the lag-1 sum C1s of the same units, and the order of the records of a job on m_meas, were reviewed before the RTL followed them. The spread rule was worked through a flat noiseless channel for type 2 over 15 PRBs, type 1 over three PRBs and over one PRB, TRS over 8 to 17 PRBs, segments of two units and mixed segment sizes, bit for bit through the vectoring, R, A and the square root, and gave a spread of zero and first-path timing equal to the mean delay in every case without a fault. The record-order rule was worked through a PDSCH job whose tag is taken by a waiting HOLD commit in the cycle it is freed, m_meas held off, a dropped EQ record, a flush or reset between the last beat and the record, short work items back to back, records of three units in the same cycles and a job whose last item failed. The faults below were found and the text was mended before the RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RO1
+     - A job status record dropped under ``MEAS_LIMIT`` frees the tag while an EQ record of the job still waits in the m_meas FIFO. A new job takes the tag, and the record leaves after it, so "the tag it carries still belongs to that job" is false.
+     - documentation
+     - the interface and register sections say that a record leaves first only when the job status record is sent, and that after a dropped one a record of the job can leave after its tag has passed to a new job. The known issues list it.
+     - the candidate matching of the scoreboard in ``make test_top``. Whether a test of the suite drops a job status record while a record of its job waits was not measured
+   * - RO2
+     - The argument that an RS record is taken before the job status record rests on how the merge picks ports, which the text did not state. A merge that takes a record every other cycle, or a job status record that keeps the turn while the FIFO is full, takes the job status record first and stalls fi_eq for up to ``MEAS_LIMIT`` cycles.
+     - documentation
+     - the register section states the merge: one record a cycle, none in a flush, the first offering port in a fixed order after the last one taken, and a job status record that is not taken does not hold the turn, so a report record is taken within seven cycles
+     - ``a_job_records_first`` of the fi_ctrl_meas checker in every top-level test, ``record_order_r1`` to ``record_order_r4`` in ``make test_top`` (pass)
+   * - RO3
+     - The EQ record is taken in cycle c and flush rises in c + 1. The text allowed the done pulse of the last item after the flush, a done for a tag that the flush had already ended.
+     - documentation
+     - the done is never in the cycle after a cycle of flush, and fi_ctrl ignores a done in the first cycle of a flush, so the job ends FLUSHED with its EQ record ahead of the job status record
+     - ``random_flush`` and ``flush_streaming`` in ``make test_top`` (pass)
+   * - RO4
+     - A TRS item measures for up to about 480 cycles. A flush of four cycles in between ends its job FLUSHED and frees the tag, and a late RS record of the item would repeat the fault.
+     - documentation
+     - the RS record section states that fi_ls drops every item it holds when flush rises and no done or RS record of those items follows
+     - ``random_flush`` in ``make test_top`` (pass)
+   * - RO5
+     - The verification plan compared records per type and tag in commit order. After a dropped job status record, a record of the next job with the same tag is compared with the record of the earlier job.
+     - documentation
+     - the verification plan states what the model predicts of the order and how a record is matched to a job when a job status record of its tag was dropped
+     - the scoreboard of ``make test_top``, except SSB records, which are still matched per tag in commit order (Known issues of the README)
