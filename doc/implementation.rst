@@ -1285,13 +1285,13 @@ Gate-level top-level test
      - 201 s
      - passes, 209 checks
    * - fi_eq, u_ctl, u_fac_fifo, u_front, u_side, u_load, u_out
-     - 283,796
-     - 272 s
-     - 3.29 GB
-     - 1,121 s
-     - 4.00 GB
-     - 107 s
-     - passes, 209 checks
+     - 281,312
+     - 70 s
+     - 2.86 GB
+     - 823 s
+     - 4.02 GB
+     - 64 s
+     - passes, 214 checks
    * - fi_ctrl
      - 125,405
      - 34 s
