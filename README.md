@@ -92,13 +92,13 @@ Each figure names the make target that measured it.
 
 | check | last result | requirement | measured by |
 | --- | --- | --- | --- |
-| tests | 5,290 checks passed, 0 failed; all 103 top-level tests pass and `dv/tb/KNOWN_FAILING` is empty | every test passes | `make test` |
+| tests | 5,536 checks passed, 0 failed; 115 top-level tests pass, and the two of `dv/tb/KNOWN_FAILING` (`clip_late`, `random_reset`) fail as listed | every test passes | `make test` |
 | RTL line and branch coverage of the unit tests | 98.9% of lines, 98.9% of branches (exclusions with their reasons in `dv/coverage/exclusions.txt`) | 90% | `make coverage` |
 | formal proofs and their SVA builds | 29 passed, 0 failed | | `make formal` |
 | mutants | 27 killed, 2 proved equivalent (M06, M26), 1 waived (M19, proved at a reduced size) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
 | cover points of the test plan | 173 of 173 bins hit | every bin | `make cover_top` |
 
-Every row is from one `.ci/run` on a clean clone of revision a6d3c1f with an empty home folder and an empty compiler cache, which passed in 18 minutes on eight cores with nothing else running. Later revisions change only documentation.
+Every row is from one `.ci/run` on a clean clone of revision 2a15710 with an empty home folder and an empty compiler cache, run with `JOBS=4` beside two gate-level builds, which passed in 22 minutes. Later revisions change only documentation.
 
 ### Synthesis
 
