@@ -1237,13 +1237,13 @@ Gate-level top-level test
      - 35 s
      - passes, 209 checks
    * - fi_ls
-     - 419,433
-     - 202 s
-     - 7.42 GB
-     - 2,131 s
-     - 7.09 GB
-     - 155 s
-     - passes, 209 checks
+     - 421,194
+     - 130 s
+     - 7.44 GB
+     - 2,038 s
+     - 7.11 GB
+     - 129 s
+     - passes, 214 checks
    * - fi_finterp
      - 398,090
      - 204 s

@@ -158,7 +158,7 @@ These remain before the release:
 - `make pnr` passes on twelve of the thirteen layout blocks. fi_tinterp_bank, the store bank of fi_tinterp with the flops of its macro pins, fails hold in clock-tree synthesis after two attempts, at best by -197.6 ps at the block's input ports (see Layout above and Known issues), so fi_tinterp has no passing layout block.
 - `clip_late` and `random_reset` are listed as known failing (Known issues).
 
-`make gate_check` passes from X in Icarus on the netlists of all twelve units of the current RTL, and fails without reset on fi_ctrl, fi_ssb and fi_ls, whose netlists changed. `make gate_top` passes `gate_smoke` on the new netlists of fi_ctrl and fi_ssb, which also pass `reset_edge_ports` and `reset_edge_one` with `GATE_REUSE=1`. The results of fi_ls and fi_eq are in doc/implementation.rst (Gate-level top-level test). The other units passed `gate_smoke` on netlists of an earlier synthesis of the same RTL, fi_eq in four builds of its parts (see Known issues).
+`make gate_check` passes from X in Icarus on the netlists of all twelve units of the current RTL, and fails without reset on fi_ctrl, fi_ssb and fi_ls, whose netlists changed. `make gate_top` passes `gate_smoke` on the new netlists of fi_ctrl and fi_ssb, which also pass `reset_edge_ports` and `reset_edge_one` with `GATE_REUSE=1`. It passes on the new netlist of fi_ls and on the fi_eq build whose netlist parts include u_ctl and u_out, the two changed parts. The other units passed `gate_smoke` on netlists of an earlier synthesis of the same RTL, fi_eq in four builds of its parts (see Known issues).
 
 ## Known issues
 
