@@ -1301,7 +1301,7 @@ Gate-level top-level test
      - 35 s
      - passes, 214 checks
 
-The lines of fi_ctrl, fi_ssb, fi_ls and the fi_eq build with u_ctl and u_out are from the netlists of the Units table and the testbench of the current revision, whose gate_smoke makes 214 checks. On the same builds, fi_ctrl and fi_ssb pass ``reset_edge_ports`` and ``reset_edge_one`` with ``GATE_REUSE=1``, so their gated port valids and interrupts are idle at every edge in reset in the netlists too. The other lines are from netlists of an earlier synthesis of the same RTL. On their earlier netlists fi_cpml (91,628 cells), fi_loops (38,255), fi_tinterp (410,374) and fi_ctrl (125,016) passed gate_smoke as well.
+The lines of fi_ctrl, fi_ssb, fi_ls and the fi_eq build with u_ctl and u_out are from the netlists of the Units table and the testbench of the current revision, whose gate_smoke makes 214 checks. On the same builds, fi_ctrl and fi_ssb pass ``reset_edge_ports`` and ``reset_edge_one`` with ``GATE_REUSE=1``, so their gated port valids and interrupts are idle at every edge in reset in the netlists too. fi_ls passes ``spread_flat_a`` and ``spread_flat_d`` on its build in the same way. The other lines are from netlists of an earlier synthesis of the same RTL. On their earlier netlists fi_cpml (91,628 cells), fi_loops (38,255), fi_tinterp (410,374) and fi_ctrl (125,016) passed gate_smoke as well.
 
 The whole of fi_eq (1,500,030 cells) was not built in one piece. The Verilator front end needed about 7 GB for each 400,000 flattened cells (the build peaks above), so the whole unit would need an estimated 25 GB, more than the machine's 23 GB, and it was not tried.
 
