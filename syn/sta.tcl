@@ -81,7 +81,7 @@ if { [info exists ::env(STA_PIECES)] } {
     close $handle
     foreach key {tns violating_endpoints worst_slack reset} {
       if { ![dict exists $figures $key] } {
-        error "no setup $key in $timing"
+        error "no $key figure in $timing"
       }
     }
     dict set pieces $instance $figures
