@@ -206,7 +206,7 @@ An SSB job delivers its 432 PBCH elements in the order of TS 38.211 clause 7.3.3
 Measurements, m_meas
 --------------------
 
-m_meas carries records of one to eight 32-bit words. TLAST marks the last word of every record. Word 0 of every record holds the record type in bits 7:0, the number of words in bits 11:8, the job tag in bits 15:12 where the record belongs to a job, and type-specific bits in 31:16. Records are never split or interleaved. Every job ends with exactly one job status record, which is sent or dropped. Every other record of a job (RS, EQ, SSB) is taken into the FIFO, or dropped, before the job status record. When both are sent it leaves first, while its tag still belongs to the job. A job status record that is dropped frees the tag at once, so a record of that job still in the FIFO can leave after its tag has passed to a new job. m_meas is a report channel and never stalls the datapath or the job queue. Records wait in a FIFO of eight records. While that FIFO is full, a new report or error record is dropped whole. Job status records wait for room only while they have been waiting for fewer than MEAS_LIMIT consecutive cycles. Once that many cycles have passed with job status records waiting, they are dropped whole too when the FIFO is full, so their jobs still free their tags whether m_meas is held off or drains slowly. Every dropped record increments the dropped-record counter CNT_MEAS_DROP by one. The register section gives the exact count, the limit, its reset value and the record types and their words.
+m_meas carries records of one to eight 32-bit words. TLAST marks the last word of every record. Word 0 of every record holds the record type in bits 7:0, the number of words in bits 11:8, the job tag in bits 15:12 where the record belongs to a job, and type-specific bits in 31:16. Records are never split or interleaved. Every job ends with exactly one job status record, which is sent or dropped. Every other record of a job (RS, EQ, SSB) is taken into the FIFO, or dropped, before the job status record. When both are sent it leaves first. A commit can take the tag once the merge has taken the job status record, before these records leave m_meas, so a record that leaves before the job status record of its tag belongs to that job. A job status record that is dropped frees the tag at once, so a record of that job still in the FIFO can leave after its tag has passed to a new job. m_meas is a report channel and never stalls the datapath or the job queue. Records wait in a FIFO of eight records. While that FIFO is full, a new report or error record is dropped whole. Job status records wait for room only while they have been waiting for fewer than MEAS_LIMIT consecutive cycles. Once that many cycles have passed with job status records waiting, they are dropped whole too when the FIFO is full, so their jobs still free their tags whether m_meas is held off or drains slowly. Every dropped record increments the dropped-record counter CNT_MEAS_DROP by one. The register section gives the exact count, the limit, its reset value and the record types and their words.
 
 Receiver operation
 ------------------

@@ -20,8 +20,8 @@ response before it reads a value that the write changes.
 Responses are OKAY (2'b00) or SLVERR (2'b10). SLVERR is returned for a read
 or a write of an unmapped address (reads then return zero), for a write with
 any strobe other than 4'b1111 (the write has no effect), for a refused job
-commit, for a refused arm and for a HOLD release of a tag that is not an
-active HOLD job. Every SLVERR sets one bit of ``ERR_STATUS``. AWPROT and
+commit, for a refused arm and for a HOLD release of a tag that is not a HOLD
+job that holds a tag (QUEUED or ACTIVE). Every SLVERR sets one bit of ``ERR_STATUS``. AWPROT and
 ARPROT are ignored.
 
 No address, data or read-address handshake is accepted while ``aresetn`` is
@@ -918,8 +918,10 @@ the same: its tag is freed and ``EVT_STATUS.JOB_END`` is set.
 Every RS, EQ and SSB record of a job is taken by the merge before the job's
 status record, so it enters the record FIFO ahead of that record or is
 dropped. When the job status record is sent, every sent record of the job
-therefore leaves m_meas before it, while the tag still belongs to the job. A
-job status record that is dropped frees the tag at once, and a record of
+therefore leaves m_meas before it. A commit can take the tag once the merge
+has taken the job status record, before these records leave m_meas, so a
+record that leaves before the job status record of its tag belongs to that
+job. A job status record that is dropped frees the tag at once, and a record of
 that job still in the FIFO can then leave after its tag has passed to a new
 job. fi_ssb and fi_eq pulse the done of a job's last work item only once its
 record has been taken, and the job ends after that pulse. fi_ls offers the
