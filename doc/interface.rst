@@ -213,7 +213,7 @@ Receiver operation
 
 Acquisition is led by firmware. Firmware programs the configuration set (numerology, FFT size, PRB count, SSB mixer word) and arms it, starts the search over a window, and reads the ranked list of up to eight peaks, each with its sample index, N_ID2, frequency hypothesis and normalized metric. It then loads the NCO with the coarse frequency of the best peak, reads the multi-symbol CP-correlation accumulator to refine the fractional frequency, places the timeline so that the peak starts a symbol, and queues an SSB job. The SSB result (cell identity, SSB index, half-frame where known) arrives as an SSB record and on m_pbch. Firmware renumbers slots through the renumbering register.
 
-Once the timeline is placed, the block announces every symbol internally, estimates timing and fractional frequency on every cyclic prefix, transforms each symbol of each antenna into a page of the 18-page ring and tracks frequency and timing with its loops. The NCO frequency changes only at slot boundaries. A sample slip or insert happens only at the first sample of a cyclic prefix and at most once per symbol. Inside a slot the block compensates the refined frequency, slips, window backoff and the NR per-symbol carrier phase (set by the carrier phase step register) by rotating the FFT output, so every symbol of a slot shares one timing and phase reference.
+Once the timeline is placed, the block announces every symbol internally, estimates timing and fractional frequency on every cyclic prefix, transforms each symbol of each antenna into a page of the 18-page ring and tracks frequency and timing with its loops. The NCO frequency changes only at slot boundaries. A sample slip or insert happens only at the first sample of a cyclic prefix and at most once per symbol. Inside a slot the block compensates the refined frequency, slips, window backoff and the NR per-symbol carrier phase (set by the carrier phase step register) by rotating the FFT output, so every symbol of a slot shares one timing and phase reference. A symbol's page is handed to the jobs that read it once its FFT output is stored and the last of its cp + N samples has been received, because the clip flag of a symbol counts the samples after its FFT window as well. Every output of a symbol therefore waits for its last sample.
 
 Jobs
 ----
