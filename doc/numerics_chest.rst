@@ -189,14 +189,14 @@ The record value is ``field * 2^exponent`` and approximates ``(p/64)^2 S 2^(2Eh+
 Measurements
 ~~~~~~~~~~~~
 
-Besides C1, C1s and C2, the front end sums the power ``P`` of every layer-0 unit (sum over antennas of I^2 + Q^2) and counts the layer-0 units K. Each layer-0 unit is also rotated back into the page's own phase with the conjugate phasor of its last pilot's subcarrier, ``o = (sat16(rnd(hr cos + hi sin, 14)), sat16(rnd(hi cos - hr sin, 14)))``, and the first 1024 of these are kept for the next RS symbol together with the symbol's estimate exponent, called Eh_prev when the next symbol uses them. The kept units are dropped by a place_valid that starts their placement epoch again, four placements after theirs. When the previous kept symbol has the same job tag, slot and placement epoch (page header bits 65:64), the same number of kept units and an earlier symbol number (distance d = l - l_prev), the unit is correlated with the kept ones: ``X0 += sum of o(j) conj(o_prev(j))`` for every kept j, and ``X1 += sum of o(j) conj(o_prev(j-1))`` for every kept j that is not the first of its segment. Divisions below are floor divisions saturated at 2^32 - 1, done by a sequential divider, and square roots are floors, done by a sequential square root.
+Besides C1, C1s and C2, the front end sums the power ``P`` of every layer-0 unit (sum over antennas of I^2 + Q^2) and counts the layer-0 units K. Each layer-0 unit is also rotated back into the page's own phase with the conjugate phasor of its last pilot's subcarrier, ``o = (sat16(rnd(hr cos + hi sin, 14)), sat16(rnd(hi cos - hr sin, 14)))``, and the first 1024 of these are kept for the next RS symbol together with the estimate exponent Eh of the symbol, called Eh_prev when the next symbol uses them. The kept units are dropped by a place_valid that starts their placement epoch again, four placements after theirs. When the previous kept symbol has the same job tag, slot and placement epoch (page header bits 65:64), the same number of kept units and an earlier symbol number (distance d = l - l_prev), the unit is correlated with the kept ones: ``X0 += sum of o(j) conj(o_prev(j))`` for every kept j, and ``X1 += sum of o(j) conj(o_prev(j-1))`` for every kept j that is not the first of its segment. Divisions below are floor divisions saturated at 2^32 - 1, done by a sequential divider, and square roots are floors, done by a sequential square root.
 
 * Mean delay (samples, Q8.8): ``sat16((sigma + r) / 2^(12 - fft_log2))`` with an arithmetic shift.
 * RSRP: ``q = P / (4 K)``, ``e = max(0, bitlen(q) - 16)``, mantissa ``q >> e`` and exponent ``sat6(2 Eh + 4 + e)``. The mean power of a layer-0 link is mantissa times 2^exponent in page units. It is zero when K is zero.
 * Delay spread (samples, Q8.8), for an exponential power-delay profile, where the lag correlations fall as ``1 / sqrt(1 + (2 pi tau D f_scs)^2)`` and are free of noise: ``R = min(65535, (m2 2^(n2+16)) / (m1s 2^n1s))`` with m2, n2 of C2 and m1s, n1s of C1s, then ``A = (2^32 - R^2) 2^16 / (4 R^2 - 2^32)`` (2^32 - 1 when the divisor is not positive), ``a = isqrt(A 2^16)`` and the spread is ``sat16(rnd(a * KD, 24 - fft_log2))`` with ``KD = round(2^16 / (2 pi D))`` (5215, 2608, 1738, 869 for D = 2, 4, 6, 12). It is zero when C1s or C2 is zero, which is always the case when no segment holds three or more layer-0 units. Equal unit estimates give C1s = C2, so R = 65535, A = 0 and the spread is zero.
 * First-path timing (samples, Q8.8): ``sat16(mean delay - delay spread)``.
 * Residual CFO (SCS x 2^-16, signed): ``sat16(rnd(angle(X0) * CS[d], 16))`` with ``CS[d] = round(2^16 128 / (137 d))``, the symbol spacing with the normal cyclic prefix. A positive value means the received carrier is above the receiver's.
-* Doppler (Hz): with ``rho = min(65535, (mX1 2^(nX1+16+Eh_prev)) / (m1 2^(n1+Eh)))``, the time correlation over d symbols (X1 pairs units of two pages, each in the scale of its own page, while C1 pairs units of this page only, and the power of two of the ratio multiplies the numerator when it is positive and the denominator otherwise, so the floor division is exact), ``u = 65536 - rho``, ``v = u + rnd(u^2, 18)``, ``x = 2 isqrt(v 2^16)`` (the inverse of J0 to second order) and the Doppler is ``min(65535, rnd(x * KF[d], 32))`` with ``KF[d] = round(2^16 f_scs 128 / (2 pi 137 d))``. It is zero when C1 or X1 is zero.
+* Doppler (Hz): with ``k = nX1 + 16 + Eh_prev - n1 - Eh``, the time correlation over d symbols is ``rho = min(65535, floor(mX1 2^k / m1))`` when k is at least 0 and ``rho = min(65535, floor(mX1 / (m1 2^-k)))`` otherwise. X1 pairs units of two estimates, each in the scale ``2^(Eh+2)`` of its own estimate, while C1 pairs units of this estimate only. Then ``u = 65536 - rho``, ``v = u + rnd(u^2, 18)``, ``x = 2 isqrt(v 2^16)`` (the inverse of J0 to second order) and the Doppler is ``min(65535, rnd(x * KF[d], 32))`` with ``KF[d] = round(2^16 f_scs 128 / (2 pi 137 d))``. It is zero when C1 or X1 is zero.
 
 The scale tables are generated by ``scripts/gen_chest_tables.py``. After a symbol with a valid CFO, pil_cfo_valid pulses with the CFO, and after every TRS symbol fpt_valid pulses with the first-path timing. Units beyond the first 1024 of layer 0 (possible with a unit span of 2 and more than 170 PRBs) take part in P but not in C1, C1s, C2, X0 and X1.
 

@@ -266,7 +266,7 @@ The last page word is written within N + 80 cycles of the last window vector (N 
 Page events
 ~~~~~~~~~~~
 
-The unit queues up to four announced events in the order announced and shows events_room to fi_loops (front-end numerics, Event queues). In the cycle after the first vector of the window at the head arrives, the lowest-numbered page that page_free shows free and that the unit is not still writing is claimed, and page_start_valid pulses in the cycle after that with the page, slot and symbol. If no page is free, page_drop_valid pulses instead and the symbol is not transformed. A window whose first index has passed before its event reaches the head of the queue also gives page_drop_valid, with no page. A page is complete once its last word is written and its clip flags are final. The last vector of its symbol has sv_index ``s + cp + N - 1``, and the clip flags are final three cycles after that vector leaves sv, or after any later vector by the sign of the 32-bit difference, because fi_ingress reports a clip two cycles after the vector and the header takes the report one cycle later. The valid bit is set when the page is complete, one page a cycle, the lowest page number first where several complete in one cycle, and page_written_valid pulses in the first cycle in which the header shows the exponents and the valid bit. When the clip flags are final first, the last word was written two cycles earlier. At N = 256 and the real sample rate the last vector of the symbol comes after the last word, so the page waits for the backoff samples, and a page whose last vector has not arrived waits for it however long the sample input pauses. A clip report never changes the header of a complete page.
+The unit queues up to four announced events in the order announced and shows events_room to fi_loops (front-end numerics, Event queues). In the cycle after the first vector of the window at the head arrives, the lowest-numbered page that page_free shows free and that the unit is not still writing is claimed, and page_start_valid pulses in the cycle after that with the page, slot and symbol. If no page is free, page_drop_valid pulses instead and the symbol is not transformed. A window whose first index has passed before its event reaches the head of the queue also gives page_drop_valid, with no page. A page is complete once its last word is written and its clip flags are final. The last vector of its symbol has sv_index ``s + cp + N - 1``. fi_ingress reports a clip two cycles after its vector leaves sv and the header shows the report one cycle later, so with t the cycle in which that last vector, or any later one by the sign of the 32-bit difference, is on sv, the clip flags are final from cycle t + 3. With W the cycle in which the last word is written, page_written_valid pulses in cycle max(W + 2, t + 3), the first cycle in which the header shows the exponents and the valid bit. The valid bit is set for one page a cycle, so where several pages are complete and not yet valid, the lowest-numbered one goes first and the others follow in later cycles. At N = 256 and the real sample rate a backoff of 8 or more puts the last vector of the symbol after the last word, so the page waits for the backoff samples, and a page whose last vector has not arrived waits for it however long the sample input pauses. A clip report never changes the header of a complete page.
 
 .. list-table:: Page header
    :header-rows: 1
@@ -290,7 +290,7 @@ The unit queues up to four announced events in the order announced and shows eve
      - cleared at claim, set when complete
      - 1 when the page holds a complete symbol
 
-Flush discards every event, window and transform in progress and clears every valid bit. A page being written when flush rises gets no page_written_valid.
+Flush discards every event, window and transform in progress and clears every valid bit. A page being written when flush rises gets no page_written_valid, and neither does a written page that is not yet complete, whose wait the flush ends.
 
 Read ports
 ~~~~~~~~~~

@@ -731,7 +731,8 @@ Page ownership
 --------------
 
 ``page_free`` is registered. Page p is free when it has no readers and it is
-not being written. It becomes busy in the cycle after fi_fft starts it and
+not between its page start and its ``page_written_valid``, which comes once
+the page is written and its clip flags are final. It becomes busy in the cycle after fi_fft starts it and
 can be free again from the cycle after its ``page_written_valid`` when no
 reader counts it. A page started for a symbol no job needs, or started
 with an earlier epoch, is therefore free again once written. A reader release reaches the counts one cycle late, so a
