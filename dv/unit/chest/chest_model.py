@@ -861,13 +861,24 @@ class MeasState:
         self.tag = 0
         self.slot = 0
         self.symbol = 0
+        self.exp = 0
         self.units = []
 
 
-def ratio16(top, bottom):
-    """|top| / |bottom| of two vectored sums, unsigned Q0.16, saturated"""
-    numerator = top[1] << (top[2] + 16)
-    denominator = bottom[1] << bottom[2]
+def ratio_shift(top, bottom, exp_top=0, exp_bottom=0):
+    """power of two of the ratio of two vectored sums"""
+    return top[2] + 16 + exp_top - bottom[2] - exp_bottom
+
+
+def ratio16(top, bottom, exp_top=0, exp_bottom=0):
+    """|top| 2^exp_top / |bottom| 2^exp_bottom of two vectored sums, unsigned Q0.16, saturated"""
+    shift = ratio_shift(top, bottom, exp_top, exp_bottom)
+    if shift >= 0:
+        numerator = top[1] << shift
+        denominator = bottom[1]
+    else:
+        numerator = top[1]
+        denominator = bottom[1] << -shift
     return min(65535, div_sat(numerator, denominator))
 
 
@@ -902,6 +913,8 @@ def meas_symbol(front, resid, state):
     # rotation against the previous rs symbol of the same job and slot
     cfo = None
     doppler = 0
+    rho = None
+    rho_shift = None
     stored = min(count, MAX_STORED)
     distance = front["symbol"] - state.symbol
     if (state.valid and state.tag == front["tag"] and state.slot == front["slot"] and
@@ -927,7 +940,9 @@ def meas_symbol(front, resid, state):
         x1 = vector(cross1)
         cfo = sat(rnd(x0[0] * cfo_scale(distance), 16), 16)
         if front["mag1"][1] != 0 and x1[1] != 0:
-            rho = ratio16(x1, front["mag1"])
+            # X1 pairs units of two pages, each in the scale of its own page
+            rho = ratio16(x1, front["mag1"], state.exp, front["common"])
+            rho_shift = ratio_shift(x1, front["mag1"], state.exp, front["common"])
             u = 65536 - rho
             v = u + rnd(u * u, 18)
             x = 2 * math.isqrt(v << 16)
@@ -936,6 +951,7 @@ def meas_symbol(front, resid, state):
     state.tag = front["tag"]
     state.slot = front["slot"]
     state.symbol = front["symbol"]
+    state.exp = front["common"]
     state.units = front["layer0_units"][:MAX_STORED]
     fields, rexp, nv = decode_cov(resid["total"])
     words = [
@@ -946,4 +962,5 @@ def meas_symbol(front, resid, state):
         (mean & 0xffff) | (spread & 0xffff) << 16,
         ((cfo or 0) & 0xffff) | doppler << 16,
     ]
-    return dict(words=words, cfo=cfo, fpt=first_path if front["trs"] else None)
+    return dict(words=words, cfo=cfo, fpt=first_path if front["trs"] else None,
+                rho=rho, rho_shift=rho_shift)
