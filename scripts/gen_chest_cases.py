@@ -34,6 +34,10 @@ IDLE_SHORT_ITEMS = 480
 # units are equal and the spread must be exactly zero.
 FLAT_SPREAD_LIMIT = 0
 
+# Largest Doppler (Hz) on a static channel without noise. The rounding of the kept units leaves
+# rho a little below one, which reads as up to about 30 Hz at the symbol distances used here.
+STATIC_DOPPLER_LIMIT = 50
+
 
 def pattern_word(pair, spacing, offset, gstep, ngroup, double, fcc, nodata):
     return (pair | spacing << 1 | offset << 4 | gstep << 7 | ngroup << 9 |
@@ -242,6 +246,8 @@ def run_case(writer, rng, name, spec, checks):
     writer.line("case %s" % name)
     if spec.get("flat") is not None:
         writer.line("flat %d" % spec["flat"])
+    if spec.get("static") is not None:
+        writer.line("static %d" % spec["static"])
     pat_word = spec["pattern"]
     pat = cm.Pattern(pat_word, spec["ports"])
     n_prb_carrier = spec.get("carrier", 64)
@@ -300,10 +306,11 @@ def run_case(writer, rng, name, spec, checks):
         page_ids = []
         for s, sym in enumerate(syms):
             y, h = rs_page(rng, job, channel, est, sym, s, noise_var, n_prb_carrier)
-            y *= 2.0 ** spec.get("gain_log2", 0)
+            y *= 2.0 ** spec.get("gains", [spec.get("gain_log2", 0)] * len(rs_syms))[est]
             if truth is None:
                 truth = h
-            words, exps = quantize(y, spec.get("level", 13), spec.get("exp_spread", False))
+            level = spec.get("levels", [spec.get("level", 13)] * len(rs_syms))[est]
+            words, exps = quantize(y, level, spec.get("exp_spread", False))
             tref = spec.get("tref", [0] * 8)[est]
             hdr = header_word(spec.get("slot", 7), sym, exps, tref=tref, fft_log2=spec.get("fft_log2", 12),
                               scs=spec.get("scs", 1))
@@ -351,6 +358,19 @@ def run_case(writer, rng, name, spec, checks):
             if meas["fpt"] is not None:
                 text += ", first-path timing %d" % meas["fpt"]
             checks.append(("%s_est%d_flat" % (name, est), ok, text))
+        if spec.get("static") is not None and meas["cfo"] is not None:
+            doppler = meas["words"][5] >> 16
+            checks.append(("%s_est%d_static" % (name, est), doppler <= spec["static"],
+                           "doppler %d Hz, limit %d Hz" % (doppler, spec["static"])))
+        # a gain step between two RS symbols of a static channel scales the time correlation
+        if spec.get("gains") is not None and meas["rho"] is not None:
+            ideal = min(65535.0, 2.0 ** (16 + spec["gains"][est - 1] - spec["gains"][est]))
+            ok = abs(meas["rho"] - ideal) <= max(2.0, ideal / 64)
+            checks.append(("%s_est%d_rho" % (name, est), ok, "rho %d, %.1f from the gain step" %
+                           (meas["rho"], ideal)))
+        if spec.get("shifts") is not None and spec["shifts"][est] is not None:
+            checks.append(("%s_est%d_shift" % (name, est), meas["rho_shift"] == spec["shifts"][est],
+                           "ratio shift %s, intended %d" % (meas["rho_shift"], spec["shifts"][est])))
         entries.append(dict(entry=entry, symbol=symbol, rows=frows["rows"] if frows else None,
                             exps=[front["row_exp"]] * 4, cov=resid["cov"], front=front))
 
@@ -670,8 +690,10 @@ def table_cases():
             carrier=8, rs=rs, kernel=cm.KERN_LINEAR, bundle=0, scs=scs,
             tmodes=[(TIME_HOLD, 0, 0), (TIME_LINEAR, 0, 0), (TIME_LINEAR, 1, 0)], data=data)))
 
-    # flat channel without noise at N = 256: no delay spread, first-path timing at the mean delay
-    flat = dict(delay_spread=0.0, snr=math.inf, fft_log2=8, carrier=20, flat=FLAT_SPREAD_LIMIT)
+    # flat static channel without noise at N = 256: no delay spread, first-path timing at the
+    # mean delay and no Doppler
+    flat = dict(delay_spread=0.0, snr=math.inf, fft_log2=8, carrier=20, flat=FLAT_SPREAD_LIMIT,
+                static=STATIC_DOPPLER_LIMIT)
     trs = pat(dict(pair=0, spacing=4, offset=0, gstep=0, ngroup=1, fcc=0), nodata=1)
     for name, pattern, start, count, bundle, kind, rs in (
             ("flat_type2_15prb", pat(T2, nodata=0b111), 0, 15, 4, 0, [2]),
@@ -684,6 +706,25 @@ def table_cases():
             flat, pattern=pattern, ports=ports_word([(0, 0, 0)]), prb_start=start,
             prb_count=count, rs=rs, kernel=cm.KERN_LINEAR if kind == 0 else 0, bundle=bundle,
             type=kind)))
+
+    # RS symbols whose pages have different exponents. The input level sets the exponent of a
+    # page without changing the channel, and a gain changes both.
+    one_prb = dict(flat, pattern=pat(T1), ports=ports_word([(0, 0, 0)]), prb_start=9, prb_count=1,
+                   kernel=cm.KERN_LINEAR, bundle=1)
+    result.append(("flat_exponent_steps", dict(
+        one_prb, rs=[2, 9, 12], levels=[12, 13, 11], gains=[0, 0, 0])))
+    # A gain step can leave the antennas of a page with different exponents, and the rounding of
+    # the alignment then makes the units differ, so these cases do not check the spread.
+    gain_step = dict(one_prb, rs=[1, 4, 7, 10], static=None, flat=None)
+    result.append(("exponent_gap_half", dict(
+        gain_step, rs=[1, 4, 7], levels=[13, 15, 13], gains=[0, 1, 2])))
+    # ratio shifts at both sides of the saturation and zero bounds, and beyond 64 bits
+    result.append(("exponent_gap_bounds_high", dict(
+        gain_step, gains=[0, -17, 1, -17], shifts=[None, 33, -1, 34])))
+    result.append(("exponent_gap_bounds_low", dict(
+        gain_step, gains=[0, 33, 0, 34], shifts=[None, -17, 49, -18])))
+    result.append(("exponent_gap_extreme", dict(
+        gain_step, rs=[1, 4, 7], gains=[-19, 41, -19], shifts=[None, -44, 76])))
     return result
 
 

@@ -56,6 +56,7 @@ class chest_case;
   string name;
   int stream_bound = -1;
   int flat_limit = -1;
+  int static_limit = -1;
   int unsigned page_id[$];
   int unsigned page_len[$];
   logic [127:0] page_words[$];
@@ -104,6 +105,9 @@ class case_reader;
         end
         "flat": begin
           void'($sscanf(line, "flat %d", current.flat_limit));
+        end
+        "static": begin
+          void'($sscanf(line, "static %d", current.static_limit));
         end
         "page": begin
           void'($sscanf(line, "page %d %d", a, count));
@@ -434,6 +438,9 @@ module tb_chest;
   // itself, so a fault that the model shares with the RTL still fails.
   int flat_limit = -1;
 
+  // On a static channel without noise the Doppler must stay within the case's limit (Hz).
+  int static_limit = -1;
+
   task automatic fail(string text);
     case_errors++;
     if (case_errors <= max_print) $display("  error: %s", text);
@@ -518,6 +525,7 @@ module tb_chest;
     if (aresetn && !flush && !ignore_outputs && rep_valid && rep_ready) begin
       ls_item item;
       int spread;
+      int doppler;
       item = report_owner();
       reports++;
       if (item != null) begin
@@ -528,6 +536,10 @@ module tb_chest;
         spread = int'($signed(rep_data[159:144]));
         if (flat_limit >= 0 && (spread < 0 || spread > flat_limit)) begin
           fail($sformatf("delay spread %0d on a flat channel", spread));
+        end
+        doppler = int'(rep_data[191:176]);
+        if (static_limit >= 0 && doppler > static_limit) begin
+          fail($sformatf("doppler %0d Hz on a static channel", doppler));
         end
       end
     end
@@ -792,6 +804,7 @@ module tb_chest;
     case_errors = 0;
     case_note = "";
     flat_limit = c.flat_limit;
+    static_limit = c.static_limit;
     if (with_reset) reset_block();
     load_case(c);
     if (c.stream_bound >= 0) begin
