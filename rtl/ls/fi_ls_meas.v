@@ -23,6 +23,7 @@ module fi_ls_meas (
     input  wire [           47:0] power,
     input  wire [           11:0] count,
     input  wire                   cross_valid,
+    input  wire [  `FI_EXP_W-1:0] kept_exp,
     input  wire [            3:0] distance,
     output wire                   done,
     output wire                   slope_valid,
@@ -45,6 +46,10 @@ module fi_ls_meas (
   localparam HALF_W = SUM_W / 2;
   localparam PREP = 6;
   localparam SETTLE = 3'd6;
+  localparam SHIFT_W = 8;
+  localparam [SHIFT_W-1:0] RATIO_FRAC = 8'd16;
+  localparam signed [SHIFT_W-1:0] SHIFT_FULL = 8'sd34;
+  localparam signed [SHIFT_W-1:0] SHIFT_ZERO = -8'sd18;
 
   localparam [4:0] ST_IDLE = 5'd0;
   localparam [4:0] ST_C1 = 5'd1;
@@ -96,7 +101,14 @@ module fi_ls_meas (
   reg  [           47:0] power_reg;
   reg  [           11:0] count_reg;
   reg                    cross_valid_reg;
+  reg  [    SHIFT_W-1:0] rho_base_reg;
   reg  [            3:0] distance_reg;
+  wire [    SHIFT_W-1:0] rho_base;
+
+  // power of two of the doppler ratio before the vectorings, as the kept units are in the scale
+  // of their own estimate
+  assign rho_base = RATIO_FRAC + {{(SHIFT_W - `FI_EXP_W) {kept_exp[`FI_EXP_W-1]}}, kept_exp} -
+      {{(SHIFT_W - `FI_EXP_W) {common_exp[`FI_EXP_W-1]}}, common_exp};
 
   always @(posedge aclk) begin
     if (start && (state_reg == ST_IDLE)) begin
@@ -116,6 +128,7 @@ module fi_ls_meas (
       power_reg       <= power;
       count_reg       <= count;
       cross_valid_reg <= cross_valid;
+      rho_base_reg    <= rho_base;
       distance_reg    <= distance;
     end
   end
@@ -273,35 +286,34 @@ module fi_ls_meas (
   reg [CORDIC_W-1:0] mag1_reg;
   reg [         5:0] norm1_reg;
   reg [CORDIC_W-1:0] mag1s_reg;
-  reg [         5:0] norm1s_reg;
   reg [ ANGLE_W-1:0] angle_x0_reg;
   reg [CORDIC_W-1:0] top_mag_reg;
   reg [         5:0] top_norm_reg;
 
-  // ratio of two vectored magnitudes, |top| / |bottom| in Q0.16
+  // ratio of two vectored magnitudes, |top| 2^shift / |bottom| in Q0.16
+  reg [ SHIFT_W-1:0] ratio_shift_reg;
   reg [        63:0] ratio_num;
   reg [        63:0] ratio_den;
   reg                ratio_full;
+  reg                ratio_zero;
   reg [CORDIC_W-1:0] bottom_mag;
-  reg [         5:0] bottom_norm;
-  reg [         6:0] norm_gap;
+  reg [         4:0] ratio_right;
 
+  // The divider only takes shifts from -17 to 33, so its inputs stay below 2^51. The bounds
+  // hold for any nonzero 18-bit magnitudes.
+  // s >= 34 saturates: top >= 1 and bottom < 2^18 give top 2^s / bottom > 2^(s-18) >= 2^16
+  // s <= -18 gives zero: top < 2^18 <= bottom 2^-s
   always @(*) begin
-    if (state_reg == ST_RATIO) begin
-      bottom_mag  = mag1s_reg;
-      bottom_norm = norm1s_reg;
-    end else begin
-      bottom_mag  = mag1_reg;
-      bottom_norm = norm1_reg;
-    end
-    norm_gap   = {1'b0, top_norm_reg} - {1'b0, bottom_norm};
-    ratio_full = !norm_gap[6] && (norm_gap > 7'd16);
-    if (!norm_gap[6]) begin
-      ratio_num = {{(64 - CORDIC_W) {1'b0}}, top_mag_reg} << (7'd16 + norm_gap);
+    bottom_mag  = (state_reg == ST_RATIO) ? mag1s_reg : mag1_reg;
+    ratio_right = 5'd0 - ratio_shift_reg[4:0];
+    ratio_full  = $signed(ratio_shift_reg) >= SHIFT_FULL;
+    ratio_zero  = $signed(ratio_shift_reg) <= SHIFT_ZERO;
+    if (!ratio_shift_reg[SHIFT_W-1]) begin
+      ratio_num = {{(64 - CORDIC_W) {1'b0}}, top_mag_reg} << ratio_shift_reg[5:0];
       ratio_den = {{(64 - CORDIC_W) {1'b0}}, bottom_mag};
     end else begin
-      ratio_num = {{(64 - CORDIC_W) {1'b0}}, top_mag_reg} << 16;
-      ratio_den = {{(64 - CORDIC_W) {1'b0}}, bottom_mag} << (-norm_gap);
+      ratio_num = {{(64 - CORDIC_W) {1'b0}}, top_mag_reg};
+      ratio_den = {{(64 - CORDIC_W) {1'b0}}, bottom_mag} << ratio_right;
     end
   end
 
@@ -527,17 +539,17 @@ module fi_ls_meas (
         end
         ST_C1S_WAIT: begin
           if (cordic_valid) begin
-            mag1s_reg  <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
-            norm1s_reg <= vec_norm_reg;
-            state_reg  <= ST_RATIO;
+            mag1s_reg       <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
+            ratio_shift_reg <= RATIO_FRAC + {2'b00, top_norm_reg} - {2'b00, vec_norm_reg};
+            state_reg       <= ST_RATIO;
           end
         end
         ST_RATIO: begin
           if ((mag1s_reg == {CORDIC_W{1'b0}}) || (top_mag_reg == {CORDIC_W{1'b0}})) begin
             spread_reg <= 16'd0;
             state_reg  <= ST_RSRP;
-          end else if (ratio_full) begin
-            ratio_reg <= 16'hffff;
+          end else if (ratio_full || ratio_zero) begin
+            ratio_reg <= {16{ratio_full}};
             state_reg <= ST_SPREAD;
           end else begin
             div_num_reg   <= ratio_num;
@@ -627,18 +639,18 @@ module fi_ls_meas (
         end
         ST_X1_WAIT: begin
           if (cordic_valid) begin
-            top_mag_reg   <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
-            top_norm_reg  <= vec_norm_reg;
-            cfo_valid_reg <= 1'b1;
-            cfo_reg       <= cfo_next_reg;
-            state_reg     <= ST_RHO;
+            top_mag_reg     <= zero_reg ? {CORDIC_W{1'b0}} : cordic_mag;
+            ratio_shift_reg <= rho_base_reg + {2'b00, vec_norm_reg} - {2'b00, norm1_reg};
+            cfo_valid_reg   <= 1'b1;
+            cfo_reg         <= cfo_next_reg;
+            state_reg       <= ST_RHO;
           end
         end
         ST_RHO: begin
           if ((mag1_reg == {CORDIC_W{1'b0}}) || (top_mag_reg == {CORDIC_W{1'b0}})) begin
             state_reg <= ST_DONE;
-          end else if (ratio_full) begin
-            ratio_reg  <= 16'hffff;
+          end else if (ratio_full || ratio_zero) begin
+            ratio_reg  <= {16{ratio_full}};
             settle_reg <= 3'd0;
             state_reg  <= ST_TIME_ROOT;
           end else begin

@@ -62,6 +62,7 @@ module fi_ls_tail (
   reg  [`FI_HDR_TREF_W-1:0] tail_tref_reg;
   reg                       tail_trs_reg;
   reg  [              10:0] tail_count_reg;
+  reg  [     `FI_EXP_W-1:0] tail_exp_reg;
   reg                       meas_seen_reg;
   reg                       done_reg;
   reg                       rep_valid_reg;
@@ -104,6 +105,7 @@ module fi_ls_tail (
   reg  [  `FI_SYM_W-1:0] kept_first_reg;
   reg  [  `FI_SYM_W-1:0] kept_symbol_reg;
   reg  [           10:0] kept_count_reg;
+  reg  [  `FI_EXP_W-1:0] kept_exp_reg;
   wire [           10:0] stored_count;
   wire [  `FI_SYM_W-1:0] distance;
   wire                   cross_valid;
@@ -146,6 +148,7 @@ module fi_ls_tail (
       .power      (power),
       .count      (unit_count),
       .cross_valid(cross_valid),
+      .kept_exp   (kept_exp_reg),
       .distance   (distance),
       .done       (meas_done),
       .slope_valid(slope_valid),
@@ -173,6 +176,7 @@ module fi_ls_tail (
       tail_tref_reg   <= tref;
       tail_trs_reg    <= trs;
       tail_count_reg  <= stored_count;
+      tail_exp_reg    <= common_exp;
     end
     if (meas_done) begin
       cfo_out_reg <= cfo;
@@ -232,6 +236,7 @@ module fi_ls_tail (
         kept_first_reg  <= kept_symbol_reg;
         kept_symbol_reg <= tail_symbol_reg;
         kept_count_reg  <= tail_count_reg;
+        kept_exp_reg    <= tail_exp_reg;
         cfo_pulse_reg   <= cfo_valid;
         fpt_pulse_reg   <= tail_trs_reg;
       end else if (place_valid && (kept_epoch_reg == place_epoch)) begin
