@@ -940,7 +940,7 @@ def meas_symbol(front, resid, state):
         x1 = vector(cross1)
         cfo = sat(rnd(x0[0] * cfo_scale(distance), 16), 16)
         if front["mag1"][1] != 0 and x1[1] != 0:
-            # X1 pairs units of two pages, each in the scale of its own page
+            # X1 pairs units of two estimates, each in the scale of its own estimate
             rho = ratio16(x1, front["mag1"], state.exp, front["common"])
             rho_shift = ratio_shift(x1, front["mag1"], state.exp, front["common"])
             u = 65536 - rho
