@@ -20,6 +20,10 @@ package fft_tb_pkg;
   localparam int ACT_FLUSH = 1;
   localparam int ACT_RESET = 2;
   localparam int GAP_FAST = 1;
+  localparam int GAP_REAL = 2;
+  localparam int CLIPS_MAX = 3;
+  // the clip flags of a page are final three cycles after the last vector of its symbol
+  localparam int CLIP_FINAL_CYCLES = 3;
 
   typedef enum int {
     SYM_PENDING,
@@ -88,7 +92,15 @@ package fft_tb_pkg;
     int action;
     int gap;
     int place;
+    int lag;
     int syms[$];
+  endclass
+
+  class ClipReport;
+    longint due;
+    int flags;
+    int slot;
+    int sym;
   endclass
 
   class SymbolRec;
@@ -107,13 +119,13 @@ package fft_tb_pkg;
     int exps[4];
     int word_offset;
     int nclip;
-    int unsigned clip_at[2];
-    int clip_flags[2];
+    int unsigned clip_at[CLIPS_MAX];
+    int clip_flags[CLIPS_MAX];
     bit late;
     sym_state_e state;
     int page;
-    int clip_sent;
     longint last_sample_cycle;
+    longint end_cycle;
     int jobs_left;
 
     function int unsigned window();
@@ -126,6 +138,17 @@ package fft_tb_pkg;
 
     function int words();
       return 12 * n_prb;
+    endfunction
+
+    function int unsigned last_index();
+      return start + cp + nfft() - 1;
+    endfunction
+
+    // OR of every clip report of the symbol
+    function int clip_all();
+      int flags = 0;
+      for (int c = 0; c < nclip; c++) flags |= clip_flags[c];
+      return flags;
     endfunction
   endclass
 
@@ -174,6 +197,11 @@ package fft_tb_pkg;
     int inflight[NREADER][$];
     int last_winner;
 
+    // clip reports on their way, and each valid header as page_written_valid showed it
+    ClipReport clips_due[$];
+    logic [`FI_HDR_W-1:0] hdr_seen[NPAGE];
+    bit hdr_kept[NPAGE];
+
     localparam int PH_SEGMENT = 0;
     localparam int PH_ACTION = 1;
     localparam int PH_HOLD_WAIT = 2;
@@ -200,9 +228,19 @@ package fft_tb_pkg;
       code = $fscanf(fd, "%d", n);
       for (int i = 0; i < n; i++) begin
         Segment seg = new();
-        code = $fscanf(fd, "%d %d %d %d %d %d %d", seg.first, seg.count, seg.offset, seg.mode,
-                       seg.action, seg.gap, seg.place);
-        if (code != 7) $fatal(1, "bad segment line %0d", i);
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d",
+            seg.first,
+            seg.count,
+            seg.offset,
+            seg.mode,
+            seg.action,
+            seg.gap,
+            seg.place,
+            seg.lag
+        );
+        if (code != 8) $fatal(1, "bad segment line %0d", i);
         segs.push_back(seg);
       end
       $fclose(fd);
@@ -215,7 +253,7 @@ package fft_tb_pkg;
         int late;
         code = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
             s.seg,
             s.log2,
             s.scs,
@@ -237,13 +275,16 @@ package fft_tb_pkg;
             s.clip_flags[0],
             s.clip_at[1],
             s.clip_flags[1],
+            s.clip_at[2],
+            s.clip_flags[2],
             late
         );
-        if (code != 22) $fatal(1, "bad symbol line %0d", i);
+        if (code != 24) $fatal(1, "bad symbol line %0d", i);
         s.id = i;
         s.late = late[0];
         s.state = SYM_PENDING;
         s.page = -1;
+        s.end_cycle = -1;
         syms.push_back(s);
         segs[s.seg].syms.push_back(i);
       end
@@ -343,6 +384,7 @@ package fft_tb_pkg;
         end
         default: ;
       endcase
+      drive_late_clips();
       for (int p = 0; p < NPAGE; p++) free_now[p] = (held[p] == 0) && !hold_page[p];
       vif.page_free = free_now;
       drive_readers();
@@ -393,9 +435,15 @@ package fft_tb_pkg;
       foreach (seg.syms[k]) begin
         SymbolRec s = syms[seg.syms[k]];
         if (cur_index == s.window() + s.nfft() - 1) s.last_sample_cycle = cycle;
+        if (cur_index == s.last_index()) s.end_cycle = cycle;
       end
       cur_index++;
-      gap_left = (seg.gap == GAP_FAST) ? 1 : 1 + ($urandom % 2);
+      case (seg.gap)
+        GAP_FAST: gap_left = 1;
+        // 7.68 Msps at 360 MHz, a vector every 46.875 cycles
+        GAP_REAL: gap_left = (cur_index % 8 == 0) ? 45 : 46;
+        default:  gap_left = 1 + ($urandom % 2);
+      endcase
     endfunction
 
     // The event of symbol n+1 goes out with the vector at the start of symbol n. The first
@@ -435,13 +483,28 @@ package fft_tb_pkg;
         SymbolRec s = syms[seg.syms[k]];
         for (int c = 0; c < s.nclip; c++) begin
           if (cur_index == s.clip_at[c]) begin
-            vif.clip_valid = 1'b1;
-            vif.clip_flags = s.clip_flags[c][3:0];
-            vif.clip_sym   = s.sym[`FI_SYM_W-1:0];
-            vif.clip_slot  = s.slot[`FI_SLOT_W-1:0];
-            s.clip_sent |= s.clip_flags[c];
+            ClipReport report = new();
+            report.due   = cycle + seg.lag;
+            report.flags = s.clip_flags[c];
+            report.slot  = s.slot;
+            report.sym   = s.sym;
+            clips_due.push_back(report);
           end
         end
+      end
+    endfunction
+
+    // a report leaves with its vector, or seg.lag cycles later as from fi_ingress
+    function void drive_late_clips();
+      for (int k = clips_due.size() - 1; k >= 0; k--) begin
+        ClipReport report = clips_due[k];
+        if (report.due != cycle) continue;
+        if (vif.clip_valid) $fatal(1, "two clip reports in cycle %0d", cycle);
+        vif.clip_valid = 1'b1;
+        vif.clip_flags = report.flags[3:0];
+        vif.clip_sym   = report.sym[`FI_SYM_W-1:0];
+        vif.clip_slot  = report.slot[`FI_SLOT_W-1:0];
+        clips_due.delete(k);
       end
     endfunction
 
@@ -531,10 +594,12 @@ package fft_tb_pkg;
         jobs[r].delete();
         inflight[r].delete();
       end
+      clips_due.delete();
       for (int p = 0; p < NPAGE; p++) begin
         held[p] = 0;
         hold_page[p] = 1'b0;
         busy[p] = 1'b0;
+        hdr_kept[p] = 1'b0;
       end
       ev_next = 1 << 20;
     endfunction
@@ -570,6 +635,7 @@ package fft_tb_pkg;
       end
       sample_arbitration();
       sample_events();
+      sample_headers();
       sample_readers();
       if (phase == PH_SETTLE) begin
         bit clean = 1'b1;
@@ -594,6 +660,21 @@ package fft_tb_pkg;
           return s.id;
       end
       return -1;
+    endfunction
+
+    // a valid header keeps every field until its page is claimed again
+    function void sample_headers();
+      for (int p = 0; p < NPAGE; p++) begin
+        logic [`FI_HDR_W-1:0] hdr;
+        string what;
+        hdr = vif.page_hdr[p*`FI_HDR_W+:`FI_HDR_W];
+        if (hdr[`FI_HDR_VALID_LSB]) begin
+          what = $sformatf("page %0d header %h, at page_written_valid %h", p, hdr, hdr_seen[p]);
+          if (!hdr_kept[p]) what = $sformatf("page %0d valid without page_written_valid", p);
+          rep.check("header_stable", hdr_kept[p] && (hdr === hdr_seen[p]), what);
+        end
+        if (vif.page_start_valid && (vif.page_start_page == p)) hdr_kept[p] = 1'b0;
+      end
     endfunction
 
     function int lowest_free();
@@ -668,9 +749,13 @@ package fft_tb_pkg;
       logic [`FI_HDR_W-1:0] hdr;
       bit ok;
       longint latency;
+      int clip_expected;
+      string what;
       s.state = SYM_WRITTEN;
       busy[s.page] = 1'b0;
       hdr = vif.page_hdr[s.page*`FI_HDR_W+:`FI_HDR_W];
+      hdr_seen[s.page] = hdr;
+      hdr_kept[s.page] = 1'b1;
       ok = hdr[`FI_HDR_VALID_LSB] && (hdr[`FI_HDR_SLOT_LSB+:`FI_SLOT_W] == s.slot[`FI_SLOT_W-1:0]) &&
           (hdr[`FI_HDR_SYM_LSB+:`FI_SYM_W] == s.sym[`FI_SYM_W-1:0]) && (hdr[`FI_HDR_SCS_LSB] == s.scs[0]) &&
           (hdr[`FI_HDR_LOG2_LSB+:`FI_FFT_LOG2_W] == s.log2[`FI_FFT_LOG2_W-1:0]) &&
@@ -680,27 +765,48 @@ package fft_tb_pkg;
       for (int a = 0; a < 4; a++) if (hdr[`FI_HDR_EXP_LSB+6*a+:6] != s.exps[a][5:0]) ok = 1'b0;
       rep.check("block_exponent", ok, $sformatf(
                 "symbol %0d exponents %h", s.id, hdr[`FI_HDR_EXP_LSB+:24]));
+      clip_expected = s.clip_all();
       rep.check(s.nclip > 0 ? "clip_flags" : "header_fields",
-                hdr[`FI_HDR_CLIP_LSB+:4] == s.clip_sent[3:0], $sformatf(
-                "symbol %0d clip %b expected %b", s.id, hdr[`FI_HDR_CLIP_LSB+:4], s.clip_sent[3:0]
+                hdr[`FI_HDR_CLIP_LSB+:4] == clip_expected[3:0], $sformatf(
+                "symbol %0d clip %b expected %b", s.id, hdr[`FI_HDR_CLIP_LSB+:4], clip_expected[3:0]
                 ));
+      // the page waits for the clip flags of its last vector
+      what = $sformatf("symbol %0d written in cycle %0d, its last vector in cycle %0d", s.id, cycle,
+                       s.end_cycle);
+      if (s.end_cycle < 0) what = $sformatf("symbol %0d written before its last vector", s.id);
+      rep.check("page_after_symbol_end",
+                (s.end_cycle >= 0) && (cycle >= s.end_cycle + CLIP_FINAL_CYCLES), what);
+      if ((s.end_cycle >= 0) &&
+          (s.end_cycle + CLIP_FINAL_CYCLES > s.last_sample_cycle + s.nfft() + LATENCY_MARGIN + 2)) begin
+        rep.check("page_at_symbol_end", cycle == s.end_cycle + CLIP_FINAL_CYCLES, what);
+      end
       latency = cycle - s.last_sample_cycle;
       $display("latency symbol %0d size %0d: %0d cycles", s.id, s.nfft(), latency);
       if (s.log2 == 12) begin
-        rep.check("latency_4096", latency <= s.nfft() + LATENCY_MARGIN, $sformatf(
+        rep.check("latency_4096", cycle <= due(s, s.nfft() + LATENCY_MARGIN), $sformatf(
                   "symbol %0d took %0d cycles", s.id, latency));
       end
       // after a change of size the first windows wait for the drain of the
       // last transform of the old size
       if (size_changed(s)) begin
-        rep.check("latency_size_change", latency <= 4096 + 100 + s.nfft() + LATENCY_MARGIN,
+        rep.check("latency_size_change", cycle <= due(s, 4096 + 100 + s.nfft() + LATENCY_MARGIN),
                   $sformatf("symbol %0d took %0d cycles", s.id, latency));
       end else begin
-        rep.check("latency_all_sizes", latency <= s.nfft() + LATENCY_MARGIN, $sformatf(
+        rep.check("latency_all_sizes", cycle <= due(s, s.nfft() + LATENCY_MARGIN), $sformatf(
                   "symbol %0d took %0d cycles", s.id, latency));
       end
       $fdisplay(dump_fd, "H %0d %h", s.id, hdr[`FI_HDR_EXP_LSB+:24]);
       launch_reads(s);
+    endfunction
+
+    // latest cycle of page_written_valid: the transform bound from the last window vector, or
+    // the end of the symbol when that comes later
+    function longint due(SymbolRec s, int transform);
+      longint by_words;
+      longint by_clips;
+      by_words = s.last_sample_cycle + transform;
+      by_clips = s.end_cycle + CLIP_FINAL_CYCLES;
+      return (by_clips > by_words) ? by_clips : by_words;
     endfunction
 
     function bit size_changed(SymbolRec s);
@@ -867,7 +973,10 @@ package fft_tb_pkg;
       rep.expect_seen("late_window_drop", 2);
       rep.expect_seen("arbitration_round_robin", 500);
       rep.expect_seen("arbitration_other_page", 1000);
-      rep.expect_seen("clip_flags", 6);
+      rep.expect_seen("clip_flags", 9);
+      rep.expect_seen("page_after_symbol_end", 40);
+      rep.expect_seen("page_at_symbol_end", 3);
+      rep.expect_seen("header_stable", 10000);
       rep.expect_seen("latency_4096", 3);
       rep.expect_seen("latency_size_change", 10);
       rep.expect_seen("flush_clears_headers", 1);

@@ -25,6 +25,11 @@ ACT_RESET = 2
 # sample pacing
 GAP_RANDOM = 0
 GAP_FAST = 1
+GAP_REAL = 2
+
+# clip reports per symbol, and the lag of a report behind its vector in fi_ingress
+CLIPS_MAX = 3
+CLIP_LAG_INGRESS = 2
 
 KINDS = ["ofdm12", "tone", "uniform", "corner", "zero", "ofdm24", "signs", "ofdm0"]
 
@@ -95,7 +100,8 @@ class Case:
         self.samples.extend(pack(v) for v in vectors)
 
     def segment(self, log2, kinds, mode=MODE_NORMAL, gap=GAP_RANDOM, action=ACT_NONE, action_symbol=-1,
-                late_first=False, scs=1, first_sym=0, clip=False, backoff_max=None, place=-1):
+                late_first=False, scs=1, first_sym=0, clip=False, backoff_max=None, place=-1, backoff_min=0,
+                tail_clips=False):
         n_fft = 1 << log2
         seg_id = len(self.segments)
         lead = 6
@@ -111,7 +117,7 @@ class Case:
         for number, kind in enumerate(kinds):
             cp = cp_length(log2, sym, scs)
             limit = cp // 2 if backoff_max is None else min(backoff_max, cp)
-            backoff = int(self.rng.integers(0, limit + 1))
+            backoff = int(self.rng.integers(backoff_min, limit + 1))
             n_max = min(273, n_fft // 12)
             n_prb = n_max if (number == 0 or kind == "ofdm12") else int(self.rng.integers(1, n_max + 1))
             ramp = int(self.rng.integers(0, 1 << 20))
@@ -132,6 +138,12 @@ class Case:
                 flags_a = int(self.rng.integers(1, 16))
                 flags_b = int(self.rng.integers(1, 16))
                 clips = [(start + 1, flags_a), (window + n_fft // 2, flags_b)]
+            if tail_clips:
+                # one antenna each in the cp, after the window and at the last vector of the symbol
+                ants = self.rng.permutation(4)[:3]
+                last = start + cp + n_fft - 1
+                clips = [(start + 1, 1 << int(ants[0])), (window + n_fft, 1 << int(ants[1])),
+                         (last, 1 << int(ants[2]))]
             if number == action_symbol:
                 action_index = window + n_fft // 3
             ids.append(len(self.symbols))
@@ -150,7 +162,8 @@ class Case:
         if action_index >= 0:
             count = action_index - first_index
         self.segments.append(dict(first=first_index, count=count, offset=sample_offset, mode=mode,
-                                  action=action, gap=gap, place=place))
+                                  action=action, gap=gap, place=place,
+                                  lag=CLIP_LAG_INGRESS if tail_clips else 0))
         self.index = first_index + count
         # samples past a cut are dropped
         del self.samples[sample_offset + count:]
@@ -165,18 +178,18 @@ class Case:
         with open(os.path.join(self.out_dir, "segments.txt"), "w") as handle:
             handle.write("%d\n" % len(self.segments))
             for seg in self.segments:
-                handle.write("%d %d %d %d %d %d %d\n" % (seg["first"], seg["count"], seg["offset"], seg["mode"],
-                                                         seg["action"], seg["gap"], seg["place"]))
+                handle.write("%d %d %d %d %d %d %d %d\n" % (seg["first"], seg["count"], seg["offset"], seg["mode"],
+                                                            seg["action"], seg["gap"], seg["place"], seg["lag"]))
         with open(os.path.join(self.out_dir, "symbols.txt"), "w") as handle:
             handle.write("%d\n" % len(self.symbols))
             for sym in self.symbols:
-                clips = sym["clips"] + [(0, 0)] * (2 - len(sym["clips"]))
-                handle.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+                clips = sym["clips"] + [(0, 0)] * (CLIPS_MAX - len(sym["clips"]))
+                handle.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                     sym["seg"], sym["log2"], sym["scs"], sym["cp"], sym["backoff"], sym["n_prb"], sym["ramp"],
                     sym["cpe"], sym["slot"], sym["sym"], sym["start"] & 0xFFFFFFFF,
                     sym["exps"][0] & 63, sym["exps"][1] & 63, sym["exps"][2] & 63, sym["exps"][3] & 63,
                     sym["word_offset"], len(sym["clips"]), clips[0][0], clips[0][1], clips[1][0], clips[1][1],
-                    sym["late"]))
+                    clips[2][0], clips[2][1], sym["late"]))
         # samples of each window for the accuracy check
         np.savez_compressed(os.path.join(self.out_dir, "windows.npz"),
                             **{"s%d" % i: s["samples"] for i, s in enumerate(self.symbols)})
@@ -209,6 +222,9 @@ def main():
     # a placement whose first event comes 7 samples into the cp of a symbol while the
     # next one is announced, so three events wait
     case.segment(8, ["signs"] * 5, backoff_max=2, place=2)
+    # the real sample rate of N = 256, where the page is written before the backoff samples arrive,
+    # with clip reports after the window and at the last vector, as late as fi_ingress sends them
+    case.segment(8, ["ofdm12"] * 3, gap=GAP_REAL, backoff_min=12, backoff_max=16, tail_clips=True)
     case.write()
     print("cases: %d segments, %d symbols, %d vectors, %d words" % (
         len(case.segments), len(case.symbols), len(case.samples), len(case.words)))
