@@ -65,6 +65,9 @@ module fi_fft (
   wire [   `FI_FFT_LOG2_W-1:0] claim_log2;
   wire [   `FI_HDR_TREF_W-1:0] claim_tref;
   wire [      `FI_EPOCH_W-1:0] claim_epoch;
+  wire [    `FI_FFT_END_W-1:0] claim_end;
+  wire                         sample_valid;
+  wire [    `FI_FFT_END_W-1:0] sample_index;
   wire                         window_valid;
   wire [        `FI_VEC_W-1:0] window_data;
   wire                         frame_valid;
@@ -96,11 +99,14 @@ module fi_fft (
       .claim_log2   (claim_log2),
       .claim_tref   (claim_tref),
       .claim_epoch  (claim_epoch),
+      .claim_end    (claim_end),
       .drop_valid   (page_drop_valid),
       .drop_slot    (page_drop_slot),
       .drop_sym     (page_drop_sym),
       .drop_epoch   (page_drop_epoch),
       .events_room  (events_room),
+      .sample_valid (sample_valid),
+      .sample_index (sample_index),
       .wr_valid     (window_valid),
       .wr_data      (window_data),
       .frame_valid  (frame_valid),
@@ -228,27 +234,35 @@ module fi_fft (
   assign eq_rd_rdata   = rd_rdata[`FI_RD_EQ*WORD_W+:WORD_W];
 
   // headers
+  wire              complete_valid;
+  wire [PAGE_W-1:0] complete_page;
+
   fi_fft_hdr u_hdr (
-      .aclk         (aclk),
-      .aresetn      (aresetn),
-      .flush        (flush),
-      .busy         (busy),
-      .claim_valid  (claim_valid),
-      .claim_page   (claim_page),
-      .claim_slot   (claim_slot),
-      .claim_sym    (claim_sym),
-      .claim_scs    (claim_scs),
-      .claim_log2   (claim_log2),
-      .claim_tref   (claim_tref),
-      .claim_epoch  (claim_epoch),
-      .clip_valid   (clip_valid),
-      .clip_flags   (clip_flags),
-      .clip_sym     (clip_sym),
-      .clip_slot    (clip_slot),
-      .written_valid(written_valid),
-      .written_page (written_page),
-      .written_exps (written_exps),
-      .page_hdr     (page_hdr)
+      .aclk          (aclk),
+      .aresetn       (aresetn),
+      .flush         (flush),
+      .busy          (busy),
+      .claim_valid   (claim_valid),
+      .claim_page    (claim_page),
+      .claim_slot    (claim_slot),
+      .claim_sym     (claim_sym),
+      .claim_scs     (claim_scs),
+      .claim_log2    (claim_log2),
+      .claim_tref    (claim_tref),
+      .claim_epoch   (claim_epoch),
+      .claim_end     (claim_end),
+      .sample_valid  (sample_valid),
+      .sample_index  (sample_index),
+      .clip_valid    (clip_valid),
+      .clip_flags    (clip_flags),
+      .clip_sym      (clip_sym),
+      .clip_slot     (clip_slot),
+      .written_valid (written_valid),
+      .written_page  (written_page),
+      .written_exps  (written_exps),
+      .complete_valid(complete_valid),
+      .complete_page (complete_page),
+      .page_hdr      (page_hdr)
   );
 
   // the event follows the header update, so the header is final when it pulses
@@ -259,13 +273,13 @@ module fi_fft (
     if (!aresetn || flush) begin
       page_written_valid_reg <= 1'b0;
     end else begin
-      page_written_valid_reg <= written_valid;
+      page_written_valid_reg <= complete_valid;
     end
   end
 
   always @(posedge aclk) begin
-    if (written_valid) begin
-      page_written_page_reg <= written_page;
+    if (complete_valid) begin
+      page_written_page_reg <= complete_page;
     end
   end
 

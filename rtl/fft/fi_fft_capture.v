@@ -22,11 +22,14 @@ module fi_fft_capture (
     output wire [   `FI_FFT_LOG2_W-1:0] claim_log2,
     output wire [   `FI_HDR_TREF_W-1:0] claim_tref,
     output wire [      `FI_EPOCH_W-1:0] claim_epoch,
+    output wire [    `FI_FFT_END_W-1:0] claim_end,
     output wire                         drop_valid,
     output wire [       `FI_SLOT_W-1:0] drop_slot,
     output wire [        `FI_SYM_W-1:0] drop_sym,
     output wire [      `FI_EPOCH_W-1:0] drop_epoch,
     output wire                         events_room,
+    output wire                         sample_valid,
+    output wire [    `FI_FFT_END_W-1:0] sample_index,
     output wire                         wr_valid,
     output wire [        `FI_VEC_W-1:0] wr_data,
     output wire                         frame_valid,
@@ -50,6 +53,7 @@ module fi_fft_capture (
   localparam NPAGE = `FI_NPAGE;
   localparam TREF_W = `FI_HDR_TREF_W;
   localparam COUNT_W = 12;
+  localparam END_W = `FI_FFT_END_W;
 
   // queued event: window start, then the fields kept from the announcement
   localparam EV_START_LSB = 0;
@@ -61,7 +65,8 @@ module fi_fft_capture (
   localparam EV_CPE_LSB = EV_RAMP_LSB + RAMP_W;
   localparam EV_NPRB_LSB = EV_CPE_LSB + CPE_W;
   localparam EV_EPOCH_LSB = EV_NPRB_LSB + PRB_W;
-  localparam EV_W = EV_EPOCH_LSB + EPOCH_W;
+  localparam EV_BACKOFF_LSB = EV_EPOCH_LSB + EPOCH_W;
+  localparam EV_W = EV_BACKOFF_LSB + BACKOFF_W;
 
   wire clear_n;
 
@@ -88,6 +93,7 @@ module fi_fft_capture (
     if (tl_valid) begin
       ann_start_reg <= tl_event[`FI_TL_START_LSB+:IDX_W];
       ann_fields_reg <= {
+        tl_event[`FI_TL_BACKOFF_LSB+:BACKOFF_W],
         tl_event[`FI_TL_EPOCH_LSB+:EPOCH_W],
         tl_event[`FI_TL_NPRB_LSB+:PRB_W],
         tl_event[`FI_TL_CPE_LSB+:CPE_W],
@@ -187,6 +193,7 @@ module fi_fft_capture (
   reg     [ PAGE_W-1:0] lowest;
   wire                  any_free;
   wire    [ LOG2_W-1:0] head_log2;
+  wire    [  END_W-1:0] head_end;
   wire                  take;
   wire                  last;
 
@@ -194,6 +201,8 @@ module fi_fft_capture (
 
   assign head_start = head[EV_START_LSB+:IDX_W];
   assign head_log2 = head[EV_LOG2_LSB+:LOG2_W];
+  assign head_end = head_start[END_W-1:0] + ({{(END_W - 1) {1'b0}}, 1'b1} << head_log2) +
+      {{(END_W - BACKOFF_W) {1'b0}}, head[EV_BACKOFF_LSB+:BACKOFF_W]} - 1'b1;
   assign distance = in_index_reg - head_start;
   assign at_start = (distance == {IDX_W{1'b0}});
   assign passed = !distance[IDX_W-1] && !at_start;
@@ -250,6 +259,7 @@ module fi_fft_capture (
   reg                 drop_valid_reg;
   reg [   PAGE_W-1:0] claim_page_reg;
   reg [     EV_W-1:0] event_reg;
+  reg [    END_W-1:0] end_reg;
   reg                 wr_valid_reg;
   reg                 wr_first_reg;
   reg                 wr_last_reg;
@@ -275,6 +285,7 @@ module fi_fft_capture (
     if (head_pop) begin
       event_reg      <= head;
       claim_page_reg <= lowest;
+      end_reg        <= head_end;
     end
     if (take) begin
       wr_data_reg <= in_data_reg;
@@ -282,6 +293,8 @@ module fi_fft_capture (
   end
 
   assign busy = busy_reg;
+  assign sample_valid = in_valid_reg;
+  assign sample_index = in_index_reg[END_W-1:0];
   assign claim_valid = claim_valid_reg;
   assign claim_page = claim_page_reg;
   assign claim_slot = event_reg[EV_SLOT_LSB+:SLOT_W];
@@ -290,6 +303,7 @@ module fi_fft_capture (
   assign claim_log2 = event_reg[EV_LOG2_LSB+:LOG2_W];
   assign claim_tref = event_reg[EV_RAMP_LSB+RAMP_W-TREF_W+:TREF_W];
   assign claim_epoch = event_reg[EV_EPOCH_LSB+:EPOCH_W];
+  assign claim_end = end_reg;
   assign drop_valid = drop_valid_reg;
   assign drop_slot = event_reg[EV_SLOT_LSB+:SLOT_W];
   assign drop_sym = event_reg[EV_SYM_LSB+:SYM_W];

@@ -18,4 +18,7 @@
 `define FI_FFT_S_EXP_LSB 5
 `define FI_FFT_SCALE_W 11
 
+// low bits of the index of a symbol's last vector, compared by the sign of their difference
+`define FI_FFT_END_W 14
+
 `endif
