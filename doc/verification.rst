@@ -270,7 +270,7 @@ Tests
      - A clipping burst above the threshold and the clip flag of m_eq
      -
    * - ``clip_late``
-     - A clip in the window backoff of a data symbol at N = 256 and the real sample rate, reported after the page is written (known failing)
+     - A clip in the window backoff of a data symbol at N = 256 and the real sample rate, reported after the page is written, must reach the m_eq clip flag of that symbol
      -
    * - ``sib1_coreset0``
      - A DMRS sequence counted from a reference PRB other than carrier PRB 0
@@ -353,6 +353,7 @@ Every test checks these properties with the model or with assertions:
 - AXI4-Stream outputs hold TVALID and their payload until the handshake, the AXI4-Lite responses likewise. Every ready, valid and interrupt output is low at each edge in reset, the first one included, and the stream monitors and the AXI4-Lite agent report a handshake at an edge in reset as an error.
 - No event, page or fi_ls output is in flight with the epoch that a placement reuses when fi_loops takes it, every estimate, pilot CFO and first-path timing that fi_loops holds, queued or served, has the bit of its epoch set in the fi_loops report, neither fi_ctrl nor fi_loops takes a placement whose epoch that report or the fi_loops ports carry, no page start, page drop or estimate reaches its consumer four or more placements after its event, and the epoch copy of fi_ctrl equals that of fi_loops whenever fi_loops holds no placement (bound checker of fi_irx).
 - An event at the head of the fi_fft event queue leaves with a page start or a page drop within Hv = 2 N + 2 cpx + 4 vectors of the cycle in which it was pushed, with N and cpx as given in the front-end numerics (Lead and queue bounds) and raised to the Hv of any event ahead of it or in capture at its push. This holds for every event announced under the lead rule, and an event announced further ahead is reported in the log and not checked, nor are the events queued behind it (bound checker of fi_fft_capture).
+- A page header of fi_fft becomes valid with page_written_valid, at most one a cycle, and only from the third cycle after a vector at or after the last index of its symbol has left sv. From then on no field of the header changes until the page is claimed again, and a clip report reaches a page only while it waits for that vector. The header compares the last index in 14 bits, and the checker holds every sv_index within 2^13 of the last index of each waiting page in 32 bits (bound checkers of fi_fft and fi_fft_hdr).
 - fi_ctrl never pulses a placement whose index lies 16 N or more behind the sv_index of the cycle in which it decides, and refuses no other. A refused placement is no longer pending, sets ERR_STATUS.PLACE_PAST and leaves the epoch copy and the started-symbol record unchanged (placement checker of fi_ctrl).
 
 The bound checkers of dv/sva hold through a reset of any length, including a reset of one clock edge, which the specification allows. ``disable iff (!aresetn)`` covers only the cycles in which aresetn is sampled low, and Verilator abandons an attempt of ``|=>`` or ``##N`` that meets such a cycle. ``$past``, ``$rose``, ``$fell`` and ``$stable`` still reach into the reset cycle from the first cycle after it, so a property that the clearing of a signal by reset would fail there leaves that cycle out with a flag registered from aresetn (``live``). The fi_ctrl unit test (``t_reset_one_edge``) resets fi_ctrl for one edge with jobs in use and a record on m_meas. Verilator 5.052 never fails a consequent joined with ``||`` behind an antecedent of more than one cycle, so such consequents are written with ``|``.

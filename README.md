@@ -88,7 +88,7 @@ Each figure names the make target that measured it.
 | the same on the RTL under the scoreboard, N = 4096, 273 PRBs, rank 4, MMSE-IRC, the double model's EVM waveform | -53.85 dB, every output equal to the bit-true model | at most -40 dB | `make test_top` (`loss_evm_4096`) |
 | fi_loops residual CFO after convergence, 0 dB SNR, 300 ns exponential profile, 100 Hz Doppler | at most 130 Hz (0.43% of the spacing), rms 62 Hz | under 2% of the spacing | `make test_top` (`loops_fading`) |
 
-`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. The list holds `clip_late` and `random_reset`.
+`make test` runs the unit tests (`test_lib`, `test_front`, `test_fft`, `test_ssb`, `test_chest`, `test_eq`, `test_ctrl`), the double-model self-check (`test_pymodel`) and the top-level tests (`test_top`). The top-level tests compare every m_eq, m_pbch and m_meas output and register read with the bit-true C++ model in `dv/model`. A top-level test that fails and is listed in `dv/tb/KNOWN_FAILING` is reported as a known failure and does not fail the run. The list holds `random_reset`.
 
 | check | last result | requirement | measured by |
 | --- | --- | --- | --- |
@@ -156,7 +156,7 @@ Release 1.0 is not declared, because one layout block fails. The design has ever
 These remain before the release:
 
 - `make pnr` passes on twelve of the thirteen layout blocks. fi_tinterp_bank, the store bank of fi_tinterp with the flops of its macro pins, fails hold in clock-tree synthesis after two attempts, at best by -197.6 ps at the block's input ports (see Layout above and Known issues), so fi_tinterp has no passing layout block.
-- `clip_late` and `random_reset` are listed as known failing (Known issues).
+- `random_reset` is listed as known failing (Known issues).
 
 `make gate_check` passes from X in Icarus on the netlists of all twelve units of the current RTL, and fails without reset on fi_ctrl, fi_ssb and fi_ls, whose netlists changed. `make gate_top` passes `gate_smoke` on the new netlists of fi_ctrl and fi_ssb, which also pass `reset_edge_ports` and `reset_edge_one` with `GATE_REUSE=1`. It passes on the new netlist of fi_ls and on the fi_eq build whose netlist parts include u_ctl and u_out, the two changed parts. The other units passed `gate_smoke` on netlists of an earlier synthesis of the same RTL, fi_eq in four builds of its parts (see Known issues).
 
@@ -200,5 +200,4 @@ Features, targets and tests that are not finished, each with its reason.
 - fi_ssb averages the PBCH channel over the DMRS of symbols 1 and 3 only and assumes the residual CFO was removed before the job.
 - fi_fft needs up to 3,813 cycles to drain after a change from 4096 to 256 points.
 - The unit models in `dv/unit` follow the numerics document of their unit and are not independent of its design, so the independent check is the top-level C++ model.
-- fi_eq takes the clip flags of a page header when a work item enters it. A clip in the last `BACKOFF` samples of a symbol, after its FFT window, is reported when those samples leave fi_ingress, which at N = 256 and the real sample rate (about 44 cycles a vector) can be after the page is written and its work item has taken the header. The m_eq clip flag of that symbol is then clear, while the model ORs every clip report of the symbol (`clip_late`, known failing). At the 2.9-cycle pace of the other tests, and at N = 4096 at the real rate, the page is written later than the last clip report. A work item that waits in front of the header slice while such a report arrives would also fire `a_s_stable`.
 - Comb spacing 4 with frequency cover codes is refused at commit, and double-symbol DMRS is limited to two estimates, because the descriptor holds four RS symbols of c_init.
