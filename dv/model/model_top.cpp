@@ -356,15 +356,30 @@ void Top::run(int vectors) {
     return epoch;
   };
 
-  // page of an event whose vectors are all in, clip flags from the symbol's own vectors. A page
-  // that starts after the timeline was placed again belongs to no job.
+  // A vector counts for the latest announced symbol whose start is at or before it, and only
+  // while that symbol is one of the last two announced. Events are announced in order, so the
+  // search stops at the first one announced after the vector.
+  std::vector<uint32_t> first_after;  // first vector index after each announcement
+  auto counts_for = [&](size_t k, uint32_t i) {
+    if ((int32_t)(i - first_after[k]) < 0) return false;
+    int later = 0;
+    for (size_t m = k + 1; m < events.size(); m++) {
+      if ((int32_t)(i - first_after[m]) < 0) break;
+      if ((int32_t)(i - events[m].start) >= 0 || ++later == 2) return false;
+    }
+    return true;
+  };
+
+  // Page of an event once the last of its cp + N vectors is in, because its clip flags are final
+  // only then, even where the samples stop after its FFT window. A page that starts after the
+  // timeline was placed again belongs to no job.
   size_t next_page = 0;
-  auto make_pages = [&](uint32_t end, bool final_pass) {
+  auto make_pages = [&](uint32_t end) {
     while (next_page < events.size()) {
       const TlEvent& e = events[next_page];
       uint32_t w0 = e.start + (uint32_t)e.cp - (uint32_t)e.backoff;
       int n = 1 << e.log2;
-      uint32_t need = final_pass ? w0 + (uint32_t)n : e.start + (uint32_t)(e.cp + n);
+      uint32_t need = e.start + (uint32_t)(e.cp + n);
       if ((int32_t)(end - need) < 0) break;
       if (e.epoch != epoch_at(w0)) {
         stale_pages++;
@@ -383,9 +398,9 @@ void Top::run(int vectors) {
       int thr = front_clip_thr(e.slot);
       if (thr > 0) {
         int count[4] = {0, 0, 0, 0};
-        for (uint32_t i = e.start; i != e.start + (uint32_t)(e.cp + n) && i < end; i++)
+        for (uint32_t i = e.start; i != need; i++)
           for (int a = 0; a < 4; a++)
-            if (!vec[i].quiet && ((vec[i].clip >> a) & 1)) count[a]++;
+            if (!vec[i].quiet && ((vec[i].clip >> a) & 1) && counts_for(next_page, i)) count[a]++;
         for (int a = 0; a < 4; a++)
           if (count[a] >= thr) p.clip |= 1 << a;
       }
@@ -470,6 +485,7 @@ void Top::run(int vectors) {
     }
     events.push_back(e);
     announced.push_back(due);
+    first_after.push_back(ingress.out_index);
     if (e.sym == 13) armed = false;
     int n = 1 << e.log2;
     int64_t start = rel(e.start);
@@ -725,7 +741,7 @@ void Top::run(int vectors) {
       estimates.push_back(est);
       next_est++;
     }
-    if (!seen.empty()) make_pages(last + 1, false);
+    if (!seen.empty()) make_pages(last + 1);
   }
   uint32_t end = vec.empty() ? 0 : vec.back().index + 1;
   if (pending) untaken++;
@@ -739,7 +755,7 @@ void Top::run(int vectors) {
   // pilot inputs reach the loops only through the order that the test recorded
   unordered = 0;
   if (seen.empty() && (cfg.loop_en & 3)) unordered = (int)pilots.size();
-  make_pages(end, true);
+  make_pages(end);
   for (size_t k = 0; k < events.size(); k++) check_fit(events[k]);
   for (size_t j = 0; j < jobs.size(); j++)
     if (!fits[j]) unfit.push_back(jobs[j].tag);
