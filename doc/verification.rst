@@ -272,6 +272,12 @@ Tests
    * - ``clip_late``
      - A clip in the window backoff of a data symbol at N = 256 and the real sample rate, reported after the page is written, must reach the m_eq clip flag of that symbol
      -
+   * - ``clip_stall_a`` .. ``clip_stall_c``
+     - N = 256 at the real sample rate of 30 kHz with BACKOFF 14, CLIP_THR 2 or 3 and bursts of 2 to 4 samples with I at full scale on all antennas, ending 0 to 2 samples before the last sample of most data symbols. m_eq is held off from its first beat for 6, 8 or 10 symbols. The clip flag of every element is compared with the model and with the clipped samples of its symbol counted from the waveform, and at least one symbol must get its flag only from samples after its FFT window
+     -
+   * - ``clip_ready_a``, ``clip_ready_b``
+     - The same bursts with m_eq always ready, so the first data symbol after the RS symbol enters fi_eq as soon as its page is complete. ``clip_ready_b`` uses BACKOFF 10 and places the other bursts anywhere in the backoff samples
+     -
    * - ``sib1_coreset0``
      - A DMRS sequence counted from a reference PRB other than carrier PRB 0
      -

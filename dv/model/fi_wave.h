@@ -4,6 +4,7 @@
 #include <complex>
 #include <cstdint>
 #include <string>
+#include <utility>
 #include <vector>
 
 namespace fiw {
@@ -115,6 +116,7 @@ struct Channel {
   int clip_start = -1;
   int clip_len = 0;
   double clip_gain_db = 0;
+  std::vector<std::pair<int, int>> full_scale;  // first sample and length, I at +full scale
   int lead = 0;  // samples of silence before slot 0
   int null_col = -1;  // tx port whose column is nearly zero
   uint64_t seed = 1;

@@ -329,6 +329,8 @@ void Wave::build() {
       if (chan.clip_start >= 0 && n >= chan.clip_start && n < chan.clip_start + chan.clip_len)
         g *= burst;
       cd v = rx[r][n] * g;
+      for (const auto& f : chan.full_scale)
+        if (n >= f.first && n < f.first + f.second) v = cd(65536.0, v.imag());
       int i = q16(v.real());
       int q = q16(v.imag());
       samples[r][n] = (int32_t)(((uint32_t)(q & 0xffff) << 16) | (uint32_t)(i & 0xffff));

@@ -49,6 +49,9 @@ void fi_wave_clip(int start, int len, double gain_db) {
   wave->chan.clip_gain_db = gain_db;
 }
 
+// I of every antenna at +full scale for len samples from start, on top of any clip burst
+void fi_wave_full_scale(int start, int len) { wave->chan.full_scale.push_back({start, len}); }
+
 // a frequency and a delay step from one sample on
 void fi_wave_step(int at, double cfo_hz, double delay) {
   wave->chan.step_at = at;

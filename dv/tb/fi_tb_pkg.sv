@@ -29,6 +29,10 @@ package fi_tb_pkg;
     int  len,
     real gain_db
   );
+  import "DPI-C" function void fi_wave_full_scale(
+    int start,
+    int len
+  );
   import "DPI-C" function void fi_wave_null_col(int col);
   import "DPI-C" function void fi_wave_step(
     int  at,
@@ -302,6 +306,7 @@ package fi_tb_pkg;
   `include "fi_tests_reg.svh"
   `include "fi_tests_front.svh"
   `include "fi_tests_pdsch.svh"
+  `include "fi_tests_clip.svh"
   `include "fi_tests_loss.svh"
   `include "fi_tests_dr.svh"
   `include "fi_tests_random.svh"
