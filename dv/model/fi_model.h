@@ -126,6 +126,7 @@ class Chest {
   std::vector<Kept> kept;  // layer-0 units of the last rs symbol in the page's phase
   bool kept_valid = false;
   int kept_tag = 0, kept_slot = 0, kept_sym = 0, kept_epoch = 0;
+  int kept_eh = 0;  // estimate exponent of the kept symbol
 
   void reset();
   void coef(int addr, uint32_t data);  // finterp part of the coefficient window

@@ -675,6 +675,7 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
     int d = 0;
     bool compare = kept_valid && kept_tag == job.tag && kept_slot == job.slot &&
                    kept_epoch == p0.epoch && kept.size() == o.size() && kept_sym < ent.sym;
+    int eh_prev = kept_eh;
     ent.cfo_first = kept_sym;
     if (compare) {
       d = ent.sym - kept_sym;
@@ -694,6 +695,7 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
     kept_slot = job.slot;
     kept_sym = ent.sym;
     kept_epoch = p0.epoch;
+    kept_eh = eh;
 
     auto div = [](__int128 num, __int128 den) -> int64_t {
       if (den <= 0) return 0xffffffffll;
@@ -724,7 +726,13 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
     }
     if (compare && (c1.re || c1.im) && (x1.re || x1.im)) {
       Vec vx1 = vectorize(x1);
-      int64_t rho = std::min<int64_t>(65535, div((__int128)vx1.mag << (vx1.n + 16), (__int128)v1.mag << v1.n));
+      // x1 pairs units of two pages, each in its own page's scale, so the exponents enter the ratio
+      int k = vx1.n + 16 + eh_prev - v1.n - eh;
+      // magnitudes are below 2^18, so a shift past 100 bits gives the same floor as 100 bits
+      int shift = std::min(100, std::abs(k));
+      int64_t ratio = k >= 0 ? div((__int128)vx1.mag << shift, (__int128)v1.mag)
+                             : div((__int128)vx1.mag, (__int128)v1.mag << shift);
+      int64_t rho = std::min<int64_t>(65535, ratio);
       int64_t u = 65536 - rho;
       int64_t vv = u + rnd(u * u, 18);
       int64_t x = 2 * (int64_t)isqrt((uint64_t)vv << 16);
