@@ -399,6 +399,24 @@ int fm_top_entry_nv(int job, int est) {
   return e.cov.empty() ? -1 : (int)e.cov[0].nv;
 }
 
+// estimate est of the k-th job: 0 symbol, 1 row exponent, 2 compared with the kept units of an
+// earlier rs symbol, 3 that symbol
+int fm_top_entry_info(int job, int est, int what) {
+  if (job < 0 || job >= (int)top.entries.size() || est < 0 || est >= (int)top.entries[job].size())
+    return -1;
+  const fim::Entry& e = top.entries[job][est];
+  switch (what) {
+    case 0:
+      return e.sym;
+    case 1:
+      return e.exp[0];
+    case 2:
+      return e.cfo_valid ? 1 : 0;
+    default:
+      return e.cfo_first;
+  }
+}
+
 int fm_top_nloops() { return (int)top.front.loops_records.size(); }
 
 // word w (1 to 7) of the k-th loops record, 8 gives its slot

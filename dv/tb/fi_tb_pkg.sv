@@ -243,6 +243,11 @@ package fi_tb_pkg;
     int job,
     int est
   );
+  import "DPI-C" function int fm_top_entry_info(
+    int job,
+    int est,
+    int what
+  );
   import "DPI-C" function int fm_top_nloops();
   import "DPI-C" function int fm_top_loops_word(
     int k,

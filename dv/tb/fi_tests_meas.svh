@@ -266,3 +266,190 @@ class fi_test_record_order extends fi_test_pdsch;
                   ));
   endtask
 endclass
+
+// flat noiseless channel at the true timing, PDSCH RS in symbols 2 and 9 whose pages take
+// different block exponents, so the Doppler of symbol 9 stays near zero only when the time
+// correlation takes both exponents
+class fi_test_doppler_exp extends fi_test_pdsch;
+  localparam bit [13:0] RsSymbols = 14'h0204;
+  localparam bit [13:0] FilledSymbol = 14'h0004;
+  localparam int LaterSymbol = 9;
+  // a static channel leaves only the page rounding, a few Hz
+  localparam int DopplerLimit = 30;
+
+  function new(vif_t vif, string name);
+    super.new(vif, name);
+  endfunction
+
+  function void add(int slot, int dmrs_type, int rank, int count);
+    fi_desc d = pdsch(dmrs_type, rank, 0, RsSymbols, rng.range(0, n_prb - count), count);
+    d.slot = 16'(slot);
+    jobs.push_back(d);
+    qm.push_back(4);
+  endfunction
+
+  virtual function void configure();
+    snr = 300.0;
+    fading = 0;
+    nslots = name == "doppler_exp_d" ? 4 : 2;
+    // symbol 2 holds far more power than the rest, so the rms is set lower to keep it unclipped
+    if (name != "doppler_exp_d") level_db = 24.0;
+    case (name)
+      "doppler_exp_a": begin
+        n_prb = 17;
+        add(0, 1, 1, 2);
+        add(1, 2, 1, 4);
+      end
+      "doppler_exp_b": begin
+        n_prb = 14;
+        add(0, 1, 2, 3);
+        add(1, 2, 2, 2);
+      end
+      "doppler_exp_c": begin
+        n_prb = 15;
+        add(0, 2, 2, 4);
+        add(1, 1, 1, 3);
+      end
+      default: begin
+        // one PRB with data in the free CDM group of the RS symbols, whose energy then varies
+        // around the exponent step of the default level
+        n_prb = 17;
+        for (int sl = 0; sl < nslots; sl++) add(sl, 1, 1, 1);
+        foreach (jobs[j]) begin
+          jobs[j].bundle = 3'd1;
+          jobs[j].data_mask |= 16'(RsSymbols);
+        end
+      end
+    endcase
+    super.configure();
+  endfunction
+
+  // another user's QPSK below and above the job's PRBs, in symbol 2 only
+  virtual function void build_extra();
+    if (name == "doppler_exp_d") return;
+    foreach (jobs[j]) begin
+      fi_desc d = jobs[j];
+      int lmap = 0;
+      int lo[2] = '{0, int'(d.prb_start) + int'(d.prb_count)};
+      int hi[2] = '{int'(d.prb_start), n_prb};
+      for (int y = 0; y < 4; y++) lmap |= int'(d.lmap[y]) << (4 * y);
+      for (int part = 0; part < 2; part++) begin
+        if (hi[part] <= lo[part]) continue;
+        void'(fi_wave_occ(
+            int'(`FI_JOB_PDSCH),
+            int'(d.slot),
+            0,
+            int'(FilledSymbol),
+            int'(d.pat),
+            int'(d.spacing),
+            int'(d.offset),
+            int'(d.gstep),
+            int'(d.ngroup),
+            0,
+            int'(d.fcc),
+            0,
+            int'(d.rank),
+            lmap,
+            lo[part],
+            hi[part] - lo[part],
+            0,
+            1.0,
+            2,
+            int'(seed) + 50 + 2 * j + part
+        ));
+      end
+    end
+  endfunction
+
+  task automatic check_more();
+    int later = 0;
+    int pairs = 0;
+    int falling = 0;
+    foreach (acc_jobs[j])
+      fi_log::info($sformatf("job of tag %0d: %s", acc_tags[j], acc_jobs[j].describe()));
+    fi_log::check(fi_wave_nclip() == 0, $sformatf(
+                  "%0d clipped samples in the waveform of a flat channel", fi_wave_nclip()));
+
+    // the rule itself, on the block's own RS records
+    foreach (arrived[i]) begin
+      fi_record r = arrived[i];
+      int doppler;
+      if (r.rtype() != `FI_REC_RS || r.word.size() != 6 || int'(r.word[0][19:16]) != LaterSymbol)
+        continue;
+      later++;
+      doppler = int'(r.word[5][31:16]);
+      fi_log::info($sformatf(
+                   "RS record of tag %0d slot %0d symbol %0d: Doppler %0d Hz",
+                   r.tag(),
+                   r.word[1][15:0],
+                   LaterSymbol,
+                   doppler
+                   ));
+      fi_log::check(doppler <= DopplerLimit, $sformatf(
+                    "static channel: Doppler %0d Hz in the RS record of tag %0d slot %0d symbol %0d",
+                    doppler,
+                    r.tag(),
+                    r.word[1][15:0],
+                    LaterSymbol
+                    ));
+    end
+    fi_log::check(later == acc_jobs.size(), $sformatf(
+                  "%0d RS records of symbol %0d for %0d jobs", later, LaterSymbol, acc_jobs.size()
+                  ));
+
+    // the model's estimate exponents of the two RS pages of every correlated pair
+    foreach (acc_jobs[j]) begin
+      int k = model_index(j);
+      for (int e = 0; e < fm_top_nest_of(k); e++) begin
+        int exp_now;
+        int exp_prev;
+        int prev = -1;
+        int doppler;
+        if (fm_top_entry_info(k, e, 2) != 1) continue;
+        pairs++;
+        for (int p = 0; p < fm_top_nest_of(k); p++)
+        if (fm_top_entry_info(k, p, 0) == fm_top_entry_info(k, e, 3)) prev = p;
+        exp_now  = fm_top_entry_info(k, e, 1);
+        exp_prev = fm_top_entry_info(k, prev, 1);
+        doppler = (fm_top_rs_record(k, e, 5) >> 16) & 16'hffff;
+        fi_log::info($sformatf(
+                     "model slot %0d: rows of symbol %0d exponent %0d, of symbol %0d exponent %0d, Doppler %0d Hz",
+                     acc_jobs[j].slot,
+                     fm_top_entry_info(
+                         k, e, 3
+                     ),
+                     exp_prev,
+                     fm_top_entry_info(
+                         k, e, 0
+                     ),
+                     exp_now,
+                     doppler
+                     ));
+        fi_log::check(prev >= 0, $sformatf(
+                      "model slot %0d: no estimate of symbol %0d",
+                      acc_jobs[j].slot,
+                      fm_top_entry_info(
+                          k, e, 3
+                      )
+                      ));
+        fi_log::check(doppler <= DopplerLimit, $sformatf(
+                      "static channel: model Doppler %0d Hz for slot %0d symbol %0d",
+                      doppler,
+                      acc_jobs[j].slot,
+                      fm_top_entry_info(
+                          k, e, 0
+                      )
+                      ));
+        if (prev >= 0 && exp_prev > exp_now) falling++;
+      end
+    end
+    fi_log::check(pairs == acc_jobs.size(), $sformatf(
+                  "%0d correlated RS pairs in the model for %0d jobs", pairs, acc_jobs.size()));
+    // Only an earlier page with the higher exponent lowers the uncorrected ratio. The other
+    // way round the ratio rises above one, where it saturates and the Doppler stays at zero.
+    fi_log::check(falling > 0, $sformatf(
+                  "no pair of the %0d has an earlier RS page with the higher exponent, so the test misses its case",
+                  pairs
+                  ));
+  endtask
+endclass
