@@ -9,6 +9,8 @@ package fft_tb_pkg;
   localparam int DRAIN_CYCLES = 60000;
   localparam int LATENCY_MARGIN = 80;
   localparam int FLUSH_CYCLES = 8;
+  // one cycle, so a page that the flush fails to discard cannot complete unseen inside it
+  localparam int FLUSH_WAIT_CYCLES = 1;
   localparam int RESET_CYCLES = 6;
   localparam int PLACE_DELAY = 7;
 
@@ -19,6 +21,7 @@ package fft_tb_pkg;
   localparam int ACT_NONE = 0;
   localparam int ACT_FLUSH = 1;
   localparam int ACT_RESET = 2;
+  localparam int ACT_FLUSH_WAIT = 3;
   localparam int GAP_FAST = 1;
   localparam int GAP_REAL = 2;
   localparam int CLIPS_MAX = 3;
@@ -127,6 +130,7 @@ package fft_tb_pkg;
     longint last_sample_cycle;
     longint end_cycle;
     int jobs_left;
+    logic [4*6-1:0] start_exps;
 
     function int unsigned window();
       return start + cp - backoff;
@@ -179,6 +183,7 @@ package fft_tb_pkg;
     int gap_left;
     int ev_next;
     int action_left;
+    int action_start;
     int settle_left;
     longint probe_cycle;
     bit in_reset;
@@ -201,6 +206,12 @@ package fft_tb_pkg;
     ClipReport clips_due[$];
     logic [`FI_HDR_W-1:0] hdr_seen[NPAGE];
     bit hdr_kept[NPAGE];
+
+    // a page left waiting for its last vector by a flush, watched until it is claimed again
+    SymbolRec waiting;
+    int waiting_page;
+    longint waiting_end;
+    bit waiting_covered;
 
     localparam int PH_SEGMENT = 0;
     localparam int PH_ACTION = 1;
@@ -437,6 +448,7 @@ package fft_tb_pkg;
         if (cur_index == s.window() + s.nfft() - 1) s.last_sample_cycle = cycle;
         if (cur_index == s.last_index()) s.end_cycle = cycle;
       end
+      if (waiting != null && cur_index == waiting.last_index()) waiting_end = cycle;
       cur_index++;
       case (seg.gap)
         GAP_FAST: gap_left = 1;
@@ -512,9 +524,11 @@ package fft_tb_pkg;
       Segment seg;
       seg = segs[seg_index];
       case (seg.action)
-        ACT_FLUSH: begin
+        ACT_FLUSH, ACT_FLUSH_WAIT: begin
+          if (seg.action == ACT_FLUSH_WAIT) flush_waiting(seg);
           phase = PH_ACTION;
-          action_left = FLUSH_CYCLES;
+          action_left = (seg.action == ACT_FLUSH_WAIT) ? FLUSH_WAIT_CYCLES - 1 : FLUSH_CYCLES;
+          action_start = action_left;
           vif.flush = 1'b1;
           in_flush = 1'b1;
           abort_all();
@@ -522,6 +536,7 @@ package fft_tb_pkg;
         ACT_RESET: begin
           phase = PH_ACTION;
           action_left = RESET_CYCLES;
+          action_start = action_left;
           vif.aresetn = 1'b0;
           in_reset = 1'b1;
           abort_all();
@@ -566,6 +581,58 @@ package fft_tb_pkg;
         end
         next_segment();
       end
+    endfunction
+
+    // The page of the last symbol must be waiting for backoff vectors that only follow the flush.
+    // Its last word is shown written by header exponents that differ from those at the claim.
+    function void flush_waiting(Segment seg);
+      SymbolRec s;
+      logic [`FI_HDR_W-1:0] hdr;
+      logic [4*6-1:0] exps;
+      bit ok;
+      string what;
+      s = syms[seg.syms[seg.syms.size()-1]];
+      for (int a = 0; a < 4; a++) exps[6*a+:6] = s.exps[a][5:0];
+      ok   = (s.state == SYM_STARTED) && (s.end_cycle < 0);
+      what = $sformatf("symbol %0d not claimed, already handed over or at its end", s.id);
+      if (ok) begin
+        hdr = vif.page_hdr[s.page*`FI_HDR_W+:`FI_HDR_W];
+        ok = !hdr[`FI_HDR_VALID_LSB] && (hdr[`FI_HDR_SLOT_LSB+:`FI_SLOT_W] == s.slot[`FI_SLOT_W-1:0]) &&
+            (hdr[`FI_HDR_SYM_LSB+:`FI_SYM_W] == s.sym[`FI_SYM_W-1:0]) &&
+            (hdr[`FI_HDR_EXP_LSB+:24] == exps) && (s.start_exps != exps);
+        what = $sformatf(
+            "symbol %0d page %0d header %h, exponents %h at the start, %h expected",
+            s.id,
+            s.page,
+            hdr,
+            s.start_exps,
+            exps
+        );
+      end
+      rep.check("flush_wait_setup", ok, what);
+      if (!ok) return;
+      waiting = s;
+      waiting_page = s.page;
+      waiting_end = -1;
+    endfunction
+
+    // from the cycle flush rises, including the flush itself
+    function void sample_waiting();
+      bit quiet;
+      string what;
+      if (waiting == null) return;
+      quiet = !(vif.page_written_valid && (vif.page_written_page == waiting_page)) &&
+          !vif.page_hdr[waiting_page*`FI_HDR_W+`FI_HDR_VALID_LSB];
+      what = $sformatf(
+          "page %0d of symbol %0d handed over in cycle %0d after the flush",
+          waiting_page,
+          waiting.id,
+          cycle
+      );
+      if (waiting_end >= 0) what = $sformatf("%s, its last vector in cycle %0d", what, waiting_end);
+      rep.check("flush_wait_discarded", quiet, what);
+      if ((waiting_end >= 0) && (cycle >= waiting_end + CLIP_FINAL_CYCLES)) waiting_covered = 1'b1;
+      if (vif.page_start_valid && (vif.page_start_page == waiting_page)) waiting = null;
     endfunction
 
     function void drive_hold_wait();
@@ -628,8 +695,9 @@ package fft_tb_pkg;
     // sample
 
     function void sample ();
+      sample_waiting();
       if (in_reset || in_flush) begin
-        if (action_left < (in_reset ? RESET_CYCLES : FLUSH_CYCLES)) check_quiet();
+        if (action_left < action_start) check_quiet();
         if (in_reset) rep.check("reset_no_accept", vif.rd_ready == '0, "read accepted in reset");
         return;
       end
@@ -711,6 +779,7 @@ package fft_tb_pkg;
                     "symbol %0d started with epoch %0d", id, vif.page_start_epoch));
           s.state = SYM_STARTED;
           s.page = vif.page_start_page;
+          s.start_exps = vif.page_hdr[s.page*`FI_HDR_W+`FI_HDR_EXP_LSB+:24];
           busy[s.page] = 1'b1;
           s.jobs_left = (segs[s.seg].mode == MODE_ARB) ? 3 : 1;
           held[s.page] = s.jobs_left;
@@ -984,6 +1053,10 @@ package fft_tb_pkg;
       rep.expect_seen("reset_first_cycle_access", 2);
       rep.expect_seen("events_complete", 40);
       rep.expect_seen("place_in_cp", 1);
+      rep.expect_seen("flush_wait_setup", 1);
+      rep.expect_seen("flush_wait_discarded", 100);
+      rep.check("flush_wait_covered", waiting_covered,
+                "the waiting page was claimed again before its last vector and three cycles");
       $fclose(dump_fd);
       rep.summary();
     endtask

@@ -21,6 +21,10 @@ MODE_HOLD = 2
 ACT_NONE = 0
 ACT_FLUSH = 1
 ACT_RESET = 2
+ACT_FLUSH_WAIT = 3
+
+# backoff vectors of the last symbol sent before a flush that finds its page waiting
+WAIT_CUT = 10
 
 # sample pacing
 GAP_RANDOM = 0
@@ -94,6 +98,7 @@ class Case:
         self.symbols = []
         self.index = 1000
         self.slot = 100
+        self.carry = []
 
     def junk(self, count):
         vectors = self.rng.integers(-6000, 6000, (count, 4, 2))
@@ -107,8 +112,12 @@ class Case:
         lead = 6
         first_index = self.index
         sample_offset = len(self.samples)
+        # vectors cut off by the flush of the last segment come first
+        self.samples.extend(self.carry)
+        carried = len(self.carry)
+        self.carry = []
         self.junk(lead)
-        start = first_index + lead
+        start = first_index + carried + lead
         sym = first_sym
         slot = self.slot
         self.slot += 3
@@ -146,6 +155,11 @@ class Case:
                          (last, 1 << int(ants[2]))]
             if number == action_symbol:
                 action_index = window + n_fft // 3
+                if action == ACT_FLUSH_WAIT:
+                    # the page is written after 8 backoff vectors at the real rate of N = 256
+                    assert gap == GAP_REAL and log2 == 8 and backoff > WAIT_CUT
+                    assert number == len(kinds) - 1
+                    action_index = window + n_fft + WAIT_CUT
             ids.append(len(self.symbols))
             self.symbols.append(dict(
                 seg=seg_id, log2=log2, scs=scs, cp=cp, backoff=backoff, n_prb=n_prb, ramp=ramp, cpe=cpe,
@@ -165,7 +179,9 @@ class Case:
                                   action=action, gap=gap, place=place,
                                   lag=CLIP_LAG_INGRESS if tail_clips else 0))
         self.index = first_index + count
-        # samples past a cut are dropped
+        # samples past a cut are dropped, or sent after the flush
+        if action == ACT_FLUSH_WAIT:
+            self.carry = self.samples[sample_offset + count:]
         del self.samples[sample_offset + count:]
         return ids
 
@@ -224,6 +240,11 @@ def main():
     case.segment(8, ["signs"] * 5, backoff_max=2, place=2)
     # the real sample rate of N = 256, where the page is written before the backoff samples arrive,
     # with clip reports after the window and at the last vector, as late as fi_ingress sends them
+    case.segment(8, ["ofdm12"] * 3, gap=GAP_REAL, backoff_min=12, backoff_max=16, tail_clips=True)
+    # a flush while the page of the last symbol waits for its backoff vectors, which arrive after
+    # the flush, and then symbols announced after it
+    case.segment(8, ["ofdm12", "uniform"], gap=GAP_REAL, backoff_min=12, backoff_max=16, tail_clips=True,
+                 action=ACT_FLUSH_WAIT, action_symbol=1)
     case.segment(8, ["ofdm12"] * 3, gap=GAP_REAL, backoff_min=12, backoff_max=16, tail_clips=True)
     case.write()
     print("cases: %d segments, %d symbols, %d vectors, %d words" % (
