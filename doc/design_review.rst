@@ -288,3 +288,48 @@ The delay spread formed from C2 over the lag-1 sum C1s of the same units, and th
      - documentation
      - the verification plan states what the model predicts of the order and how a record is matched to a job when a job status record of its tag was dropped
      - the scoreboard of ``make test_top``, except SSB records, which are still matched per tag in commit order (Known issues of the README)
+
+Review of the page hand-over and the Doppler exponents
+------------------------------------------------------
+
+Two rules were reviewed before the RTL followed them: a page of the ring is handed to its readers only once its clip flags are final, after the last vector of its symbol, and the Doppler ratio takes the estimate exponents of both RS symbols. The hand-over was worked through clip bursts in the backoff samples at N = 256 and the real sample rate with m_eq held off and always ready, a burst on the last sample, clips in the cyclic prefix before the claim, paused and stopped samples, reset, placements into the past and repeated slot and symbol numbers, HOLD and late jobs, SSB jobs, dropped pages, the order of estimate-entry reservation and the 120 us latency at N = 4096. The Doppler rule was worked through a static channel with exponent differences of one, two and more, X1 or C1 zero, double-symbol pairs and kept units dropped by a placement. The faults below were found and the text was mended before the RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PH1
+     - N = 256 at the real rate, backoff 14. Flush rises after the last word of a page and before the last vector of its symbol. The text cleared valid bits and dropped pages being written, but said nothing of a written page still waiting, which could later pulse page_written_valid for a flushed page or stay busy and hold its epoch.
+     - hang or stray event
+     - a flush ends the wait of a written page that is not yet complete, which gets no page_written_valid, and page ownership counts a page as busy until its page_written_valid
+     - the flush case of ``make test_fft``, a one-cycle flush while a written page at N = 256 and the real rate waits for its last vector, whose tail and later vectors still arrive
+   * - PH2
+     - The cycle of page_written_valid was not given when the clip flags complete a page, and "the last word was written two cycles earlier" was false for a page whose valid bit waits behind another.
+     - unclear text
+     - page_written_valid pulses in cycle max(W + 2, t + 3), one page a cycle, the lowest-numbered complete page first
+     - the real-rate segment of ``make test_fft``, which checks each page_written_valid against the last vector of its symbol, and the bound checkers of fi_fft and fi_fft_hdr in every test
+   * - PH3
+     - "At N = 256 and the real sample rate the last vector comes after the last word" is false for a backoff of 0 to 6, because the last word can come 336 cycles after the window.
+     - wrong figure
+     - the text says a backoff of 8 or more
+     - documentation
+   * - PH4
+     - The placement settle bound freed the last page of an epoch by its last word, which no longer holds at backoff 14 and the real rate.
+     - wrong figure
+     - the derivation takes the later of the last word and the last vector of the symbol, which lies inside the bound, so Sv is unchanged
+     - the placement tests of ``make test_top``
+   * - DE1
+     - With ``k = -1`` the first wording of the ratio multiplied the denominator by 2^-1 instead of 2.
+     - unclear text
+     - rho is given as two integer floor divisions, one for k of at least 0 and one for negative k
+     - the exponent-gap cases of ``make test_chest`` (k from -44 to 76) and ``doppler_exp_a`` to ``doppler_exp_d`` in ``make test_top``
+   * - DE2
+     - The text called the scale of a unit that of its page, while Eh is the exponent of the estimate, shared by both pages of a double-symbol pair and lowered by the gain G.
+     - unclear text
+     - the text names the estimate exponent and its scale 2^(Eh+2)
+     - ``doppler_exp_a`` to ``doppler_exp_d`` in ``make test_top``

@@ -151,7 +151,7 @@ fi_tinterp_bank is one store bank of fi_tinterp (rtl/tinterp/fi_tinterp_bank.v),
 
 ## Release status
 
-Release 1.0 is not declared, because one layout block fails. The design has every feature of the specification. Every port valid and both interrupts fall with aresetn, so no handshake completes at an edge in reset, and the top-level checker holds from the first edge in reset. The delay spread is formed from two lag sums over the same units, so a flat channel reports none and first-path timing equals the mean delay. fi_eq pulses the done of a job's last work item only once its EQ record has been taken, so every record of a job that is sent leaves m_meas ahead of its job status record. fi_eq looks up a page header only for a work item that owns its page, and the bound checkers no longer compare across a reset of one edge. The reset input is timed in every synthesis run and across the linked design.
+Release 1.0 is not declared, because one layout block fails. The design has every feature of the specification. Every port valid and both interrupts fall with aresetn, so no handshake completes at an edge in reset, and the top-level checker holds from the first edge in reset. The delay spread is formed from two lag sums over the same units, so a flat channel reports none and first-path timing equals the mean delay. fi_eq pulses the done of a job's last work item only once its EQ record has been taken, so every record of a job that is sent leaves m_meas ahead of its job status record. fi_eq looks up a page header only for a work item that owns its page, and fi_fft hands a page to its readers only once the last sample of its symbol has been received, so its clip flags are final and no header field changes under a reader. The Doppler takes the exponents of both RS estimates, so a static channel reads near zero whatever the exponents of the two pages. The bound checkers no longer compare across a reset of one edge. The reset input is timed in every synthesis run and across the linked design.
 
 These remain before the release:
 
@@ -193,11 +193,12 @@ Features, targets and tests that are not finished, each with its reason.
 - fi_ingress does not reset its `pwr` output register. PWR0 to PWR3 read zero after reset because fi_ctrl captures the value with `pwr_valid`.
 - The page-release check of fi_ctrl (`dv/sva/fi_ctrl_reader_sva.sv`) runs in simulation only, not in a formal task. The fi_ctrl proofs are bounded except for the invariants and the dispatch progress, on two jobs (doc/formal.rst).
 - A job status record that is dropped under `MEAS_LIMIT` frees its tag at once, so a record of that job still in the m_meas FIFO can leave after the tag has passed to a new job. The register section states this. The scoreboard matches such records to the candidate jobs of their tag as the verification plan describes, except SSB records, which it still matches per tag in commit order.
-- The delay spread is zero on a flat channel only where the unit estimates of a segment are exactly equal. Where page rounding leaves them a few LSBs apart, R falls short of one and a small spread remains (up to 14 in Q8.8 in `spread_flat_b`). The spread tests allow 32.
+- The delay spread is zero on a flat channel only where the unit estimates of a segment are exactly equal. Where page rounding leaves them a few LSBs apart, R falls short of one and a small spread remains (up to 14 in Q8.8 in `spread_flat_b`, and 23 in an exponent-step case of `make test_chest` whose antennas have different page exponents, where the alignment rounds negative values differently). The spread tests allow 32.
 - Two questions on the specification are open in dv/tb/FAILURES.md besides entry 5: the sign of the CORDIC angle in the mean-delay rule (entry 2, model and RTL agree on signed) and whether reserved descriptor bits read back (entry 4). The tests compare only what the specification states.
 - The formal harnesses leave out slot renumbering that repeats a slot number while its jobs are active, placement with jobs queued and the fi_ctrl register path. The remaining fi_fft paths, the arithmetic units and the queues of fi_eq and fi_tinterp are covered by simulation only (doc/formal.rst).
 - No unit was synthesized with `EFFORT=full`.
 - fi_ssb averages the PBCH channel over the DMRS of symbols 1 and 3 only and assumes the residual CFO was removed before the job.
 - fi_fft needs up to 3,813 cycles to drain after a change from 4096 to 256 points.
 - The unit models in `dv/unit` follow the numerics document of their unit and are not independent of its design, so the independent check is the top-level C++ model.
+- The bit-true model gives a clipped vector only to the latest announced symbol whose start is at or before it while that symbol is one of the last two announced, as the front-end numerics state, but no test clips across a placement, so that part of the rule is not exercised. The model also still counts vectors that leave after a flush for symbols announced before it, which affects only pages of flushed jobs, which are never compared.
 - Comb spacing 4 with frequency cover codes is refused at commit, and double-symbol DMRS is limited to two estimates, because the descriptor holds four RS symbols of c_init.
