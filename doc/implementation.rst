@@ -158,7 +158,7 @@ Gate-level check
 
 ``make gate_check`` simulates the netlist of each unit from make synth with the ASAP7 standard-cell models and the project's macro models in Icarus. Every flop starts at X and the data inputs stay X throughout. Valid inputs are low, ready inputs are high, and the configuration inputs (cfg_*) hold the reset values of their registers. Each testbench (dv/gate/tb_gate_<unit>.v) applies reset for 16 cycles and checks that the top-level ports the unit drives are idle. It then requires every watched output to be 0 or 1 in that reset cycle and in the 64 cycles after reset. The watched outputs are the valid and ready of every port, the interrupts and flags, and the state that fi_ctrl reads back through a register at any time or that another unit uses as control (cfg_*, page_free, events_room, idle and busy). Data words and fields qualified by a valid are not watched. The target is outside CI.
 
-Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (407,638 cells) does not build within 4 GB. Each netlist is therefore cut in Yosys (dv/gate/gate_cone.tcl) to the fan-in cone of the watched outputs. Yosys reads the slow-corner Liberty files of the cells and macros as boxes, for their pin directions, and for the own netlist of fi_eq also the part wrappers of dv/gate/fi_eq_parts.v. It then reads the unit netlist, selects the watched output ports, expands that selection with ``%ci*`` through cells, flops, macros and parts back to the unit's inputs, deletes every other cell and writes the netlist again with all its declarations. Yosys selects whole wires, so the cone is found on a copy with every port split into bits (splitnets -ports). Otherwise an output bus that the unit also reads would pull the drivers of all its bits into the cone. The cells in the cone are unchanged, and a cell outside it cannot reach a watched output, so the check gives the result of the whole netlist. The watched ports are listed once, in dv/gate/<testbench>.ports (tb_gate_cpml.ports for fi_cpml), one unit port a line and separated by commas. The testbench includes that file as the body of its ``watched`` concatenation, the cut reads the same file, and the ports of ``low_in_reset`` are among them. Reading a netlist of 400,000 cells takes Yosys about 3.5 GB, so the cut runs under a memory cap of its own.
+Icarus takes about 10 KB for each cell instance, so the whole fi_fft netlist (409,606 cells) does not build within 4 GB. Each netlist is therefore cut in Yosys (dv/gate/gate_cone.tcl) to the fan-in cone of the watched outputs. Yosys reads the slow-corner Liberty files of the cells and macros as boxes, for their pin directions, and for the own netlist of fi_eq also the part wrappers of dv/gate/fi_eq_parts.v. It then reads the unit netlist, selects the watched output ports, expands that selection with ``%ci*`` through cells, flops, macros and parts back to the unit's inputs, deletes every other cell and writes the netlist again with all its declarations. Yosys selects whole wires, so the cone is found on a copy with every port split into bits (splitnets -ports). Otherwise an output bus that the unit also reads would pull the drivers of all its bits into the cone. The cells in the cone are unchanged, and a cell outside it cannot reach a watched output, so the check gives the result of the whole netlist. The watched ports are listed once, in dv/gate/<testbench>.ports (tb_gate_cpml.ports for fi_cpml), one unit port a line and separated by commas. The testbench includes that file as the body of its ``watched`` concatenation, the cut reads the same file, and the ports of ``low_in_reset`` are among them. Reading a netlist of 400,000 cells takes Yosys about 3.5 GB, so the cut runs under a memory cap of its own.
 
 The cut was compared cell by cell with the netlist walk that it replaced, which in addition stopped at flops more than 82 stages from the watched outputs (the cut has no such limit). On the netlists of ``make synth UNIT=<unit>`` both keep the same watched ports and the same cells of fi_pilot (799 of 17,650), fi_ingress (9,583 of 62,094), fi_ctrl (91,226 of 125,016) and fi_fft (4,016 of 407,638, the netlist and testbench from before the event queues). Yosys took 6 s, 20 s, 59 s and 220 s for them and at most 4.0 GB. On fi_ssb the cut keeps 85,311 of 118,397 cells and the walk kept 84,960. The 351 cells more are all more than 82 flop stages from the watched outputs, so they cannot change the result of a run, and without its stage limit the walk keeps the same 85,311 cells.
 
@@ -361,12 +361,12 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - +1,116.8
      - +1,780.7
    * - fi_fft
-     - 401,285
-     - 421,267
-     - 32,058
+     - 409,606
+     - 421,854
+     - 32,212
      - 1,045
-     - +1,109.5
-     - +1,301.9
+     - +1,098.0
+     - +1,226.8
    * - fi_ssb
      - 119,084
      - 16,231
@@ -382,12 +382,12 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - +1,321.8
      - +1,477.9
    * - fi_ls
-     - 421,194
-     - 65,457
-     - 32,975
+     - 420,024
+     - 65,387
+     - 32,967
      - 76
-     - +795.5
-     - +1,400.2
+     - +785.5
+     - +1,325.1
    * - fi_finterp
      - 398,090
      - 52,955
@@ -511,17 +511,17 @@ Measured with ``make synth UNIT=link`` from the unit runs of the Units table.
    * - Figure
      - fi_irx
    * - Cells
-     - 3,739,707
+     - 3,746,858
    * - Area
-     - 1,356,119 um2
+     - 1,356,635 um2
    * - Flops
-     - 295,506
+     - 295,652
    * - Macros
      - 1,827
    * - Worst setup slack
      - +367.3 ps (inside fi_ctrl)
    * - Worst setup slack between units
-     - +766.4 ps
+     - +765.2 ps
    * - Worst reset slack
      - +809.7 ps (aresetn into fi_eq)
    * - Violating endpoints
@@ -537,35 +537,35 @@ The macros are 954 fakeram7_256x32, 164 fakeram7_256x256, 264 fakeram7_64x28, 41
      - Slack in (ps)
      - Worst path into the unit
    * - fi_ctrl
-     - +766.4
+     - +765.2
      - u_fft/page_start_slot[1] to u_ctrl/page_start_slot[1]
    * - fi_eq
      - +809.7
      - aresetn to u_eq/aresetn
    * - fi_loops
-     - +988.1
+     - +923.7
      - aresetn to u_loops/rep_ready
    * - fi_ls
-     - +1,141.5
+     - +972.1
      - aresetn to u_ls/comb_ready
+   * - fi_ssb
+     - +1,140.5
+     - aresetn to u_ssb/rd_ready
    * - fi_finterp
-     - +1,204.4
-     - u_finterp/row_sc[1] to u_finterp/row_ready
+     - +1,194.5
+     - u_finterp/row_sc[2] to u_finterp/row_ready
    * - fi_search
      - +1,227.0
      - u_ctrl/cfg_fft_log2[1] to u_search/cfg_fft_log2[1]
-   * - fi_ssb
-     - +1,229.4
-     - aresetn to u_ssb/rd_ready
    * - fi_fft
-     - +1,287.8
+     - +1,285.0
      - aresetn to u_fft/ls_rd_valid
    * - fi_pilot
-     - +1,351.9
+     - +1,338.6
      - aresetn to u_pilot/pil_ready
    * - fi_tinterp
-     - +1,424.8
-     - u_finterp/row_sc[1] to u_tinterp/row_ready
+     - +1,428.7
+     - u_finterp/row_sc[2] to u_tinterp/row_ready
    * - fi_cpml
      - +1,706.9
      - u_ingress/sv_index[2] to u_cpml/sv_index[2]
@@ -1016,7 +1016,7 @@ Which parts of each unit are not laid out:
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current RTL. fi_cpml, fi_ctrl, fi_loops and fi_tinterp were checked on the netlists of their runs in the Units table, in one run of ``make gate_check`` with ``GATE_UNITS`` set to them and a second with ``GATE_NO_RESET=1``. The other units were checked in one earlier run of ``make gate_check GATE_NETLISTS=<folder>``, the runs without reset in a second one with ``GATE_NO_RESET=1`` beside it, and their netlists have not changed since. When the idle set-up shared by the testbenches moved into dv/gate/fi_gate_idle.vh, every unit was run with the testbenches from before and after that change, one unit at a time, with and without reset, on the netlists of a second make synth run of the same RTL (same cell counts). The results are those of the table and the paragraph below it in both, and the logs are identical apart from times and memory. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps. The log of the fi_tinterp run keeps the time of the cut (92 s in Yosys) and the peak memory of each step, but not the Icarus build and run times, and the cone of the fi_loops run was not recorded. The cut of fi_ctrl keeps 40 watched ports. The Icarus builds of fi_cpml, fi_ctrl and fi_tinterp peaked at 849 MB, 889 MB and 452 MB. The earlier netlists of these four units passed as well, fi_cpml with 80,547 of 91,628 cells in the cone, fi_loops with 29,947 of 38,255, fi_ctrl with 91,226 of 125,016 and fi_tinterp with 46 of 410,374.
+Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current RTL. fi_cpml, fi_ctrl, fi_loops and fi_tinterp were checked on the netlists of their runs in the Units table, in one run of ``make gate_check`` with ``GATE_UNITS`` set to them and a second with ``GATE_NO_RESET=1``. fi_fft and fi_ls were checked in the same way on the netlists of their runs in the Units table, after the change of the page hand-over and of the Doppler. The other units were checked in one earlier run of ``make gate_check GATE_NETLISTS=<folder>``, the runs without reset in a second one with ``GATE_NO_RESET=1`` beside it, and their netlists have not changed since. When the idle set-up shared by the testbenches moved into dv/gate/fi_gate_idle.vh, every unit was run with the testbenches from before and after that change, one unit at a time, with and without reset, on the netlists of a second make synth run of the same RTL (same cell counts). The results are those of the table and the paragraph below it in both, and the logs are identical apart from times and memory. A unit passes when every watched output was known in all 65 checked cycles and every port that must be idle in reset was low. Build is the cut and the Icarus build together, and memory is the largest of the three steps. The log of the fi_tinterp run keeps the time of the cut (92 s in Yosys) and the peak memory of each step, but not the Icarus build and run times, and the cone of the fi_loops run was not recorded. The cut of fi_ctrl keeps 40 watched ports. The Icarus builds of fi_cpml, fi_ctrl and fi_tinterp peaked at 849 MB, 889 MB and 452 MB. The earlier netlists of these four units passed as well, fi_cpml with 80,547 of 91,628 cells in the cone, fi_loops with 29,947 of 38,255, fi_ctrl with 91,226 of 125,016 and fi_tinterp with 46 of 410,374.
 
 .. list-table::
    :header-rows: 1
@@ -1053,11 +1053,11 @@ Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current 
      - failed
      - 9 s, 2 s, 406 MB (cut)
    * - fi_fft
-     - 401,285
-     - 4,353
+     - 409,606
+     - 5,221
      - passed
      - failed
-     - 159 s, 0 s, 3,906 MB
+     - 101 s, 0 s, 3,970 MB
    * - fi_ssb
      - 118,397
      - 85,311
@@ -1071,11 +1071,11 @@ Every line was run on the netlists of ``make synth UNIT=<unit>`` of the current 
      - failed
      - 4 s, 0 s, 192 MB
    * - fi_ls
-     - 419,433
-     - 239,612
+     - 420,024
+     - 241,089
      - passed
      - failed
-     - 240 s, 23 s, 3,916 MB
+     - 157 s, 14 s, 3,899 MB
    * - fi_finterp
      - 398,090
      - 3,852

@@ -110,17 +110,17 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_search | 154,943 | 29,903 | 14,496 | 29 | +837.3 | +1,659.0 |
 | fi_cpml | 90,778 | 17,384 | 8,315 | 40 | +1,263.3 | +1,856.9 |
 | fi_loops | 38,804 | 5,273 | 5,521 | 0 | +1,116.8 | +1,780.7 |
-| fi_fft | 401,285 | 421,267 | 32,058 | 1,045 | +1,109.5 | +1,301.9 |
+| fi_fft | 409,606 | 421,854 | 32,212 | 1,045 | +1,098.0 | +1,226.8 |
 | fi_ssb | 119,084 | 16,231 | 11,249 | 0 | +1,269.2 | +1,641.8 |
 | fi_pilot | 17,650 | 2,304 | 1,017 | 0 | +1,321.8 | +1,477.9 |
-| fi_ls | 421,194 | 65,457 | 32,975 | 76 | +795.5 | +1,400.2 |
+| fi_ls | 420,024 | 65,387 | 32,967 | 76 | +785.5 | +1,325.1 |
 | fi_finterp | 398,090 | 52,955 | 20,220 | 12 | +951.8 | +1,389.4 |
 | fi_tinterp | 417,943 | 497,558 | 17,248 | 396 | +1,052.5 | +1,458.0 |
 | fi_eq | 1,492,436 | 222,931 | 134,786 | 217 | +711.1 | +809.7 |
 | fi_ctrl | 125,405 | 16,609 | 12,702 | 12 | +367.3 | +1,141.7 |
-| fi_irx, linked | 3,739,707 | 1,356,119 | 295,506 | 1,827 | +367.3 (+766.4 between units) | +809.7 |
+| fi_irx, linked | 3,746,858 | 1,356,635 | 295,652 | 1,827 | +367.3 (+765.2 between units) | +809.7 |
 
-Every line is from one synthesis of the current RTL on this flow, each unit alone with `make synth UNIT=<unit>` and `SYNTH_JOBS=1` (fi_eq with its ten parts three at a time), then `make synth UNIT=link`. The least setup margin is inside fi_ctrl (+367.3 ps, from the input page_start_slot[1] to the trigger register of u_jobs, within the input delay of the constraint file), and the worst path between units feeds the same input from fi_fft (+766.4 ps). The worst reset path of the linked design runs from the aresetn port into fi_eq, whose own top level drives the reset of its ten parts and of its own flops without a buffer tree because a linked run does not repair. Synthesis has no wire load, so these reset figures do not include the wire of a net that spans the die, and no layout of the whole block exists to show it (see Known issues).
+Every line is from one synthesis of the current RTL on this flow, each unit alone with `make synth UNIT=<unit>` and `SYNTH_JOBS=1` (fi_eq with its ten parts three at a time), then `make synth UNIT=link`. The least setup margin is inside fi_ctrl (+367.3 ps, from the input page_start_slot[1] to the trigger register of u_jobs, within the input delay of the constraint file), and the worst path between units feeds the same input from fi_fft (+765.2 ps). The worst reset path of the linked design runs from the aresetn port into fi_eq, whose own top level drives the reset of its ten parts and of its own flops without a buffer tree because a linked run does not repair. Synthesis has no wire load, so these reset figures do not include the wire of a net that spans the die, and no layout of the whole block exists to show it (see Known issues).
 
 ### Layout
 
