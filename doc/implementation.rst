@@ -1213,13 +1213,13 @@ Gate-level top-level test
      - 24 s
      - passes, 212 checks
    * - fi_fft
-     - 401,285
-     - 214 s
-     - 7.02 GB
-     - 1,833 s
-     - 6.58 GB
-     - 156 s
-     - passes, 209 checks
+     - 409,606
+     - 180 s
+     - 7.18 GB
+     - 1,562 s
+     - 6.70 GB
+     - 127 s
+     - passes, 214 checks
    * - fi_ssb
      - 119,084
      - 33 s
@@ -1237,12 +1237,12 @@ Gate-level top-level test
      - 35 s
      - passes, 209 checks
    * - fi_ls
-     - 421,194
-     - 130 s
+     - 420,024
+     - 176 s
      - 7.44 GB
-     - 2,038 s
+     - 1,990 s
      - 7.11 GB
-     - 129 s
+     - 141 s
      - passes, 214 checks
    * - fi_finterp
      - 398,090
@@ -1301,7 +1301,7 @@ Gate-level top-level test
      - 35 s
      - passes, 214 checks
 
-The lines of fi_ctrl, fi_ssb, fi_ls and the fi_eq build with u_ctl and u_out are from the netlists of the Units table and the testbench of the current revision, whose gate_smoke makes 214 checks. On the same builds, fi_ctrl and fi_ssb pass ``reset_edge_ports`` and ``reset_edge_one`` with ``GATE_REUSE=1``, so their gated port valids and interrupts are idle at every edge in reset in the netlists too. fi_ls passes ``spread_flat_a`` and ``spread_flat_d`` on its build in the same way. The other lines are from netlists of an earlier synthesis of the same RTL. On their earlier netlists fi_cpml (91,628 cells), fi_loops (38,255), fi_tinterp (410,374) and fi_ctrl (125,016) passed gate_smoke as well.
+The lines of fi_fft and fi_ls are from the netlists of the Units table and the testbench of the current revision, whose gate_smoke makes 214 checks, built two at a time beside the synthesis of the other units. On the same builds with ``GATE_REUSE=1``, fi_fft passes ``clip_ready_a`` and ``clip_stall_a`` (241 s and 242 s), the clip bursts after the FFT window at the real sample rate of N = 256, and fi_ls passes ``doppler_exp_a``, ``doppler_exp_d``, ``spread_flat_a`` and ``spread_flat_d`` (34 s, 35 s, 13 s and 27 s), the Doppler of RS pages with different exponents and the flat-channel spread. The lines of fi_ctrl, fi_ssb and the fi_eq build with u_ctl and u_out are from the netlists of the Units table and the testbench of an earlier revision with the same gate_smoke. On the same builds, fi_ctrl and fi_ssb pass ``reset_edge_ports`` and ``reset_edge_one`` with ``GATE_REUSE=1``, so their gated port valids and interrupts are idle at every edge in reset in the netlists too. The other lines are from netlists of an earlier synthesis of the same RTL. On their earlier netlists fi_cpml (91,628 cells), fi_loops (38,255), fi_tinterp (410,374) and fi_ctrl (125,016) passed gate_smoke as well.
 
 The whole of fi_eq (1,500,030 cells) was not built in one piece. The Verilator front end needed about 7 GB for each 400,000 flattened cells (the build peaks above), so the whole unit would need an estimated 25 GB, more than the machine's 23 GB, and it was not tried.
 

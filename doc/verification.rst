@@ -329,6 +329,9 @@ Tests
    * - ``spread_flat_a`` to ``spread_flat_d``
      - A flat channel without noise at the true timing: type 2 over 15 PRBs in one bundle, type 1 over three PRBs and over one PRB, and TRS jobs of 8, 13 and 17 PRBs in three slots. Every output against the model, and from the rule itself a delay spread within 32 (Q8.8) of zero in every RS record and FPT_TIMING equal to the mean delay less the spread after each TRS job. The page rounding leaves the unit estimates slightly unequal, so R can fall a few LSBs short of one.
      -
+   * - ``doppler_exp_a`` to ``doppler_exp_d``
+     - A static flat channel without noise at N = 256, RS symbols 2 and 9: type 1 and type 2, ranks 1 and 2 on 2 to 4 PRBs of 14 to 17 PRB carriers with QPSK on the other PRBs of symbol 2 (a to c), and type 1 on one PRB with bundle code 1 and data in the free CDM group (d), so the two RS pages get different exponents with the earlier one higher. Every output against the model, and from the rule itself a Doppler of at most 30 Hz in the record of symbol 9 and at least one correlated pair whose earlier page has the higher exponent.
+     -
    * - ``record_order_r1`` to ``record_order_r4``
      - A PDSCH job of rank 1 to 4 and fifteen HOLD jobs far ahead fill the queue. Once m_eq has started, a HOLD commit is written again after every FULL refusal, so it takes the PDSCH job's tag in the cycle the tag is freed. Every output against the model, and no RS or EQ record of the PDSCH job leaves after its JOB record.
      -

@@ -92,13 +92,13 @@ Each figure names the make target that measured it.
 
 | check | last result | requirement | measured by |
 | --- | --- | --- | --- |
-| tests | 5,536 checks passed, 0 failed; 115 top-level tests pass, and the two of `dv/tb/KNOWN_FAILING` (`clip_late`, `random_reset`) fail as listed | every test passes | `make test` |
-| RTL line and branch coverage of the unit tests | 98.9% of lines, 98.9% of branches (exclusions with their reasons in `dv/coverage/exclusions.txt`) | 90% | `make coverage` |
+| tests | 5,584 checks passed, 0 failed; 125 top-level tests pass, and the one of `dv/tb/KNOWN_FAILING` (`random_reset`) fails as listed | every test passes | `make test` |
+| RTL line and branch coverage of the unit tests | 98.9% of lines, 99.0% of branches (exclusions with their reasons in `dv/coverage/exclusions.txt`) | 90% | `make coverage` |
 | formal proofs and their SVA builds | 29 passed, 0 failed | | `make formal` |
 | mutants | 27 killed, 2 proved equivalent (M06, M26), 1 waived (M19, proved at a reduced size) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
 | cover points of the test plan | 173 of 173 bins hit | every bin | `make cover_top` |
 
-Every row is from one `.ci/run` on a clean clone of revision 2a15710 with an empty home folder and an empty compiler cache, run with `JOBS=4` beside two gate-level builds, which passed in 22 minutes. Later revisions change only documentation.
+Every row is from one `.ci/run` on a clean clone of revision 6d204fa with an empty home folder and an empty compiler cache, run with `JOBS=3` beside two gate-level builds, which passed in 29 minutes. Later revisions change only documentation.
 
 ### Synthesis
 
@@ -158,7 +158,7 @@ These remain before the release:
 - `make pnr` passes on twelve of the thirteen layout blocks. fi_tinterp_bank, the store bank of fi_tinterp with the flops of its macro pins, fails hold in clock-tree synthesis after two attempts, at best by -197.6 ps at the block's input ports (see Layout above and Known issues), so fi_tinterp has no passing layout block.
 - `random_reset` is listed as known failing (Known issues).
 
-`make gate_check` passes from X in Icarus on the netlists of all twelve units of the current RTL, and fails without reset on fi_ctrl, fi_ssb and fi_ls, whose netlists changed. `make gate_top` passes `gate_smoke` on the new netlists of fi_ctrl and fi_ssb, which also pass `reset_edge_ports` and `reset_edge_one` with `GATE_REUSE=1`. It passes on the new netlist of fi_ls and on the fi_eq build whose netlist parts include u_ctl and u_out, the two changed parts. The other units passed `gate_smoke` on netlists of an earlier synthesis of the same RTL, fi_eq in four builds of its parts (see Known issues).
+`make gate_check` passes from X in Icarus on the netlists of all twelve units of the current RTL, and fails without reset on fi_fft and fi_ls, whose netlists changed. `make gate_top` passes `gate_smoke` on the new netlists of fi_fft and fi_ls. With `GATE_REUSE=1` the fi_fft build also passes `clip_ready_a` and `clip_stall_a` and the fi_ls build `doppler_exp_a`, `doppler_exp_d`, `spread_flat_a` and `spread_flat_d`. The other units passed `gate_smoke` on netlists of the same RTL from earlier synthesis runs, fi_eq in four builds of its parts (see Known issues).
 
 ## Known issues
 
