@@ -24,7 +24,7 @@ First review
      - First DMRS in symbol 3 with data in symbols 0 to 2 at rank 4 and 273 PRBs: the last m_eq beat leaves about 17 us after the 120 us bound even with no processing time, because m_eq carries one layer a beat.
      - target missed
      - None at the specified port width and clock. The bound is met and tested with the DMRS in symbol 2. The symbol-3 case and time filters that wait for a later DMRS are measured and listed as known issues.
-     - ``throughput_4096`` in ``make test_top`` (passes: 38,720 cycles from the slot's last sample to the last beat, every beat equal to the model); ``latency_dmrs3`` in ``make test_top`` (passes on every value and records 51,434 cycles, listed in the README)
+     - ``throughput_4096`` in ``make test_top`` (passes: 38,747 cycles from the slot's last sample to the last beat, every beat equal to the model); ``latency_dmrs3`` in ``make test_top`` (passes on every value and records 51,461 cycles, listed in the README)
    * - DR3
      - A job committed after its first page has started but before it is written is accepted, the page's reader count misses it, the page is reused under it and a later release underflows the count.
      - corruption, hang

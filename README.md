@@ -71,8 +71,8 @@ Each figure names the make target that measured it.
 | --- | --- | --- | --- |
 | implementation loss: slot-average post-equalization SINR of the bit-true model against the double-precision model on the same waveforms and settings, SNR -5 to 30 dB, ranks 1 to 4, 300 ns exponential profile, 10 and 975 Hz, N = 1024 (three seeds) and N = 4096 with 273 PRBs (one seed), 320 points | every point passes, loss -0.01 to 0.05 dB per point, at most 0.07 dB in one slot | within 0.25 dB | `make impl_loss` |
 | the same on the RTL under the scoreboard, five points (ranks 1, 3 and 4, -5 to 30 dB, N = 1024 and 4096) | at most 0.01 dB per slot, every output equal to the bit-true model | within 0.25 dB | `make test_top` (`loss_*`) |
-| last m_eq beat after the slot's last sample, 4096 points, rank 4, 273 PRBs, DMRS in symbol 2 | 38,720 cycles (107.6 us), every m_eq beat equal to the model | 120 us | `make test_top` (`throughput_4096`) |
-| the same with the first DMRS in symbol 3 | 51,434 cycles (142.9 us) | 120 us | `make test_top` (`latency_dmrs3` records it, known issue, design review DR2) |
+| last m_eq beat after the slot's last sample, 4096 points, rank 4, 273 PRBs, DMRS in symbol 2 | 38,747 cycles (107.6 us), every m_eq beat equal to the model | 120 us | `make test_top` (`throughput_4096`) |
+| the same with the first DMRS in symbol 3 | 51,461 cycles (143.0 us) | 120 us | `make test_top` (`latency_dmrs3` records it, known issue, design review DR2) |
 | fi_eq output rate, m_eq always ready | rank 1 0.9997, rank 2 1.0, ranks 3 and 4 per element 1.0, rank 4 per pair 1.0 beats a cycle | one beat a cycle | `make test_eq` |
 | fi_eq loss against a double-precision solver on the same quantized inputs | at most 0.006 dB | | `make test_eq` |
 | fi_ls idle cycles between work items, PDSCH, PDCCH and TRS on one RS symbol at 273 PRBs | at most 53 at a boundary | | `make test_chest` |
@@ -168,7 +168,7 @@ Features, targets and tests that are not finished, each with its reason.
 - The reset aresetn reaches every reset flop of the block in one cycle. `make synth` times that path in every unit and across the linked design with +809.7 ps at worst, but without wire load, and `make pnr` lays out only blocks of at most about 44,000 cells. Whether the buffered net across the whole die still closes in one cycle is therefore not shown by any run. A reset registered at the edge of every unit would bound the net to one unit, at the cost of one more cycle of reset behind the ports.
 - A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, a placement within two symbols of a boundary at which the FFT size shrank, or a stop followed by a smaller FFT size and a placement while old windows are still captured (design review CR12). No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
 - A stop, a change to a smaller FFT size and a placement while the old windows are still captured make fi_loops wait for room for thousands of cycles (design review CR12). After the wait fi_loops catches up at up to one event a vector, so symbols whose windows start during the catch-up are announced after their windows and get page drops and late estimates, as do those whose windows passed during the wait. The behaviour is specified in the interface and front-end numerics documents and remains a limitation of the design, and no test of the suite covers it.
-- With the first DMRS in symbol 3, the last m_eq beat leaves 51,434 cycles (142.9 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
+- With the first DMRS in symbol 3, the last m_eq beat leaves 51,461 cycles (143.0 us) after the slot's last sample, against 120 us (`latency_dmrs3`). m_eq carries one layer a beat, so this case cannot meet the bound at the specified port width and clock (design review DR2).
 - `make gate_top` (the top-level test `gate_smoke` with one unit netlist in place of its RTL) uses cell models that Yosys writes from the Liberty functions, not the platform's ASAP7 Verilog models. With the platform's models it failed on the fi_ingress netlist with 120 of 206 checks wrong and on the fi_cpml netlist with 102 wrong. The fi_ingress netlist is proved equal to its RTL on the sample index and its valid (syn/equiv.tcl), and beside its RTL in Verilator it differs in 19,986 of 20,000 cycles with the platform's models and in none with the Liberty ones. The sample data of fi_ingress and the whole of fi_cpml were not proved (the proofs did not finish).
 - `make gate_top` runs fi_eq in four builds, each with the netlist of fi_eq's own logic and some of its ten parts (`GATE_PARTS`) and the other parts as RTL, so no build holds the whole fi_eq netlist of 1,500,030 cells. The Verilator front end needed about 7 GB for each 400,000 flattened cells in these builds, so the whole unit would need an estimated 25 GB, more than the machine's 23 GB. It was not tried. Each part was a netlist in one of the four builds, and all four pass gate_smoke and the further tests (doc/implementation.rst, Gate-level top-level test).
 - `make gate_check` passes on the netlists of all twelve units of the current RTL, fi_eq part by part because its linked netlists do not build in Icarus within 4 GB. Run without reset it fails on every unit and part but fi_eq.u_apply, whose watched outputs come from a valid pipeline that the low input valid fills within the reset cycles, so that one check does not show that reset is needed.
