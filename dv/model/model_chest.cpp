@@ -726,7 +726,7 @@ Entry Chest::estimate(const Job& job, int rs_index, const Page& p0, const Page* 
     }
     if (compare && (c1.re || c1.im) && (x1.re || x1.im)) {
       Vec vx1 = vectorize(x1);
-      // x1 pairs units of two pages, each in its own page's scale, so the exponents enter the ratio
+      // x1 pairs units of two estimates, each in its own scale, so both exponents enter the ratio
       int k = vx1.n + 16 + eh_prev - v1.n - eh;
       // magnitudes are below 2^18, so a shift past 100 bits gives the same floor as 100 bits
       int shift = std::min(100, std::abs(k));

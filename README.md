@@ -98,7 +98,7 @@ Each figure names the make target that measured it.
 | mutants | 27 killed, 2 proved equivalent (M06, M26), 1 waived (M19, proved at a reduced size) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
 | cover points of the test plan | 173 of 173 bins hit | every bin | `make cover_top` |
 
-Every row is from one `.ci/run` on a clean clone of revision 6d204fa with an empty home folder and an empty compiler cache, run with `JOBS=3` beside two gate-level builds, which passed in 29 minutes. Later revisions change only documentation.
+Every row is from one `.ci/run` on a clean clone of revision 6d204fa with an empty home folder and an empty compiler cache, run with `JOBS=3` beside two gate-level builds, which passed in 29 minutes. Later revisions change only documentation and one comment of the model.
 
 ### Synthesis
 
