@@ -417,7 +417,7 @@ Each line was measured with ``make synth UNIT=<unit>``. Slack is the worst setup
      - +711.1
      - +809.7
 
-Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (+367.3 ps, from the input page_start_slot[1] to the trigger register of u_jobs, within the input delay of the constraint file). Every line is from one run of the current RTL with ``SYNTH_JOBS=1``, fi_eq with its ten parts three at a time. The runs took 1 to 16 minutes per unit (fi_tinterp and fi_ls the longest) and about 30 minutes for fi_eq with its parts, on a machine shared with other builds and tests. The worst reset path of most units ends at an output port or a flop whose reset gate is fed by the reset tree that repair_design builds, and in fi_eq at fac_inflight_reg of its own logic, whose reset net is not repaired in the run that links the parts.
+Every unit meets 2,778 ps at the slow corner, fi_ctrl with the least margin (+367.3 ps, from the input page_start_slot[1] to the trigger register of u_jobs, within the input delay of the constraint file). Every line is from one run of the current RTL with ``SYNTH_JOBS=1``, fi_eq with its ten parts one at a time. The runs took 1 to 13 minutes per unit (fi_finterp, fi_tinterp and fi_ls the longest) and 49 minutes for fi_eq with its parts, on a machine shared with other builds and tests. The ten units whose RTL did not change since their previous runs gave the same cells, area, flops and slacks again. The worst reset path of most units ends at an output port or a flop whose reset gate is fed by the reset tree that repair_design builds, and in fi_eq at fac_inflight_reg of its own logic, whose reset net is not repaired in the run that links the parts.
 
 The ABC mapping is not exactly repeatable under a shared load, so a unit whose RTL has not changed can come out a few hundred cells apart between runs (fi_eq.u_gram had 425,433 cells in one run and 424,381 in the run above).
 

@@ -120,7 +120,7 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ctrl | 125,405 | 16,609 | 12,702 | 12 | +367.3 | +1,141.7 |
 | fi_irx, linked | 3,746,858 | 1,356,635 | 295,652 | 1,827 | +367.3 (+765.2 between units) | +809.7 |
 
-Every line is from one synthesis of the current RTL on this flow, each unit alone with `make synth UNIT=<unit>` and `SYNTH_JOBS=1` (fi_eq with its ten parts three at a time), then `make synth UNIT=link`. The least setup margin is inside fi_ctrl (+367.3 ps, from the input page_start_slot[1] to the trigger register of u_jobs, within the input delay of the constraint file), and the worst path between units feeds the same input from fi_fft (+765.2 ps). The worst reset path of the linked design runs from the aresetn port into fi_eq, whose own top level drives the reset of its ten parts and of its own flops without a buffer tree because a linked run does not repair. Synthesis has no wire load, so these reset figures do not include the wire of a net that spans the die, and no layout of the whole block exists to show it (see Known issues).
+Every line is from one synthesis of the current RTL on this flow, each unit alone with `make synth UNIT=<unit>` and `SYNTH_JOBS=1` (fi_eq with its ten parts one at a time), then `make synth UNIT=link`. The ten units whose RTL did not change gave the same figures as their earlier runs. The least setup margin is inside fi_ctrl (+367.3 ps, from the input page_start_slot[1] to the trigger register of u_jobs, within the input delay of the constraint file), and the worst path between units feeds the same input from fi_fft (+765.2 ps). The worst reset path of the linked design runs from the aresetn port into fi_eq, whose own top level drives the reset of its ten parts and of its own flops without a buffer tree because a linked run does not repair. Synthesis has no wire load, so these reset figures do not include the wire of a net that spans the die, and no layout of the whole block exists to show it (see Known issues).
 
 ### Layout
 
