@@ -23,14 +23,31 @@ for block in $blocks; do
   fi
 done
 
+# every parameter of a block line must be one of its top module, because the
+# front end ignores an unknown name and would lay out the default size
+for block in $blocks; do
+  read -r _ unit top settings < <(awk -v block="$block" '$1 == block' $list)
+  for setting in $settings; do
+    [[ $setting == -D* || $setting == @* ]] && continue
+    name=${setting%%=*}
+    if ! python3 syn/flist.py . "$unit" | xargs grep -l "^ *module $top\b" |
+      xargs -r grep -qE "^\s*parameter\s+(integer\s+)?$name\b"; then
+      echo "pnr: $block: $top has no parameter $name"
+      exit 1
+    fi
+  done
+done
+
 # one block: flow, sign-off check, run time and peak memory
 run_block() {
   local block=$1
   local work=build/pnr/$block
   local flow=(make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" BLOCK="$block"
     WORK_HOME="$PWD/$work" NUM_CORES="$cores")
+  # a fresh folder, because the flow keeps the stages of an earlier run whose
+  # inputs look older than its results and would report that layout again
+  rm -rf "$work"
   mkdir -p "$work"
-  rm -f "$work/summary.txt" "$work/time.txt"
 
   # the flow runs in its own process group and is stopped with make pnr,
   # because an orphaned layout would hold one of the two slots for hours

@@ -16,6 +16,38 @@ if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
   set pass 0
 }
 
+# the clock of the constraint file, and every port and endpoint constrained
+set expected_period ""
+set sdc [open $::env(SDC_FILE) r]
+regexp -line {^set clk_period\s+(\S+)} [read $sdc] -> expected_period
+close $sdc
+set clock [get_clocks -quiet aclk]
+if { $expected_period eq "" } {
+  puts $summary "clock period not found in the constraint file"
+  set pass 0
+} elseif { [llength $clock] != 1 } {
+  puts $summary "clock aclk missing"
+  set pass 0
+} else {
+  set period [get_property $clock period]
+  puts $summary [format "clock aclk period %.1f" $period]
+  if { abs($period - $expected_period) > 0.01 } {
+    set pass 0
+  }
+}
+sta::with_output_to_variable setup_report {
+  check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock \
+    -multiple_clock -loops -generated_clocks
+}
+set setup_lines [regexp -all -line -inline {^.*\S.*$} $setup_report]
+puts $summary "constraint_warnings [llength $setup_lines]"
+foreach line [lrange $setup_lines 0 19] {
+  puts $summary "  [string trim $line]"
+}
+if { [llength $setup_lines] > 0 } {
+  set pass 0
+}
+
 # timing at both corners
 foreach corner {WC BC} {
   if { [sta::find_scene $corner] eq "NULL" } {

@@ -47,9 +47,24 @@ run_one() {
     UNIT=$module TAG=$tag PART=$part PARTS=$parts PARAMS="$*" timeout "${SYNTH_TIMEOUT:-10800}" \
       yosys -q -l "$out/synth.log" -c syn/synth.tcl) >"$out/run.out" 2>&1 &&
     grep -q "^SYNTH_DONE $tag" "$out/run.out" && [ -s "$out/timing.txt" ]; then
-    echo "synth $tag: done"
+    :
   else
     echo "synth $tag: FAILED, see $out/synth.log"
+    return 1
+  fi
+
+  # a run passes only with a worst setup slack and no negative setup or reset slack
+  local setup reset
+  setup=$(awk '$1 == "setup" && $2 == "worst_slack" { print $3 }' "$out/timing.txt")
+  reset=$(awk '$1 == "reset" && $2 == "worst_slack" { print $3 }' "$out/timing.txt")
+  if awk -v setup="$setup" -v reset="$reset" 'BEGIN {
+    number = "^[-+]?[0-9]+([.][0-9]+)?$"
+    ok = setup ~ number && setup + 0 >= 0 && (reset == "none" || (reset ~ number && reset + 0 >= 0))
+    exit !ok
+  }'; then
+    echo "synth $tag: done"
+  else
+    echo "synth $tag: FAILED timing, setup worst_slack ${setup:-missing}, reset worst_slack ${reset:-missing}, see $out/timing.txt"
     return 1
   fi
 }
