@@ -1,4 +1,22 @@
-# pins of a RAM bank block on two sides, as they face the unit logic, so that the
-# input and output registers sit together and share a short clock tree
-set_io_pin_constraint -region bottom:* -pin_names [get_ports -quiet {en we addr* wdata* aclk aresetn}]
-set_io_pin_constraint -region left:* -pin_names [get_ports -quiet {rdata*}]
+# pins of a RAM bank block beside the macros that they reach: the data of
+# column 0 on the bottom edge, that of column 1 on the top edge, and address,
+# enables, reset and clock on the left edge between the two macro pairs
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set die [$block getDieArea]
+set middle [expr { ([$die yMin] + [$die yMax]) / 2.0 / $dbu }]
+set width [llength [get_ports -quiet {wdata[*]}]]
+
+set lower {}
+set upper {}
+for { set bit 0 } { $bit < $width } { incr bit } {
+  if { $bit < $width / 2 } {
+    lappend lower [get_ports "wdata\[$bit\]"] [get_ports "rdata\[$bit\]"]
+  } else {
+    lappend upper [get_ports "wdata\[$bit\]"] [get_ports "rdata\[$bit\]"]
+  }
+}
+set_io_pin_constraint -region bottom:* -pin_names $lower
+set_io_pin_constraint -region top:* -pin_names $upper
+set_io_pin_constraint -region left:[expr { $middle - 3 }]-[expr { $middle + 3 }] \
+  -pin_names [get_ports -quiet {en we addr* aclk aresetn}]
