@@ -23,15 +23,27 @@ for block in $blocks; do
   fi
 done
 
-# every parameter of a block line must be one of its top module, because the
-# front end ignores an unknown name and would lay out the default size
+# every parameter of a block line must be one of its top module and every flow
+# setting one of the flow, because both would be ignored under a wrong name
 for block in $blocks; do
   read -r _ unit top settings < <(awk -v block="$block" '$1 == block' $list)
+  file=$(python3 syn/flist.py . "$unit" | xargs grep -lE "^\s*module\s+$top\b" | head -n 1)
+  if [ -z "$file" ]; then
+    echo "pnr: $block: no module $top in the files of $unit"
+    exit 1
+  fi
+  header=$(awk -v top="$top" '$0 ~ "^[ \t]*module[ \t]+" top "([^A-Za-z0-9_]|$)" { inside = 1 }
+    inside { print } inside && /\);/ { exit }' "$file")
   for setting in $settings; do
-    [[ $setting == -D* || $setting == @* ]] && continue
+    [[ $setting == -D* ]] && continue
     name=${setting%%=*}
-    if ! python3 syn/flist.py . "$unit" | xargs grep -l "^ *module $top\b" |
-      xargs -r grep -qE "^\s*parameter\s+(integer\s+)?$name\b"; then
+    if [[ $setting == @* ]]; then
+      name=${name#@}
+      if ! grep -q "^$name:" "$FLOW_HOME/scripts/variables.yaml"; then
+        echo "pnr: $block: the flow has no setting $name"
+        exit 1
+      fi
+    elif ! grep -qE "parameter\s+(integer\s+|\[[^]]*\]\s*)?$name\b" <<<"$header"; then
       echo "pnr: $block: $top has no parameter $name"
       exit 1
     fi

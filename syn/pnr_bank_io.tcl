@@ -1,11 +1,28 @@
-# pins of a RAM bank block beside the macros that they reach: the data of
-# column 0 on the bottom edge, that of column 1 on the top edge, and address,
-# enables, reset and clock on the left edge between the two macro pairs
+# pins of a RAM bank block beside the macros that they reach: data of column 0
+# on the bottom edge, data of column 1 on the top edge, and address, enables,
+# reset and clock on the left edge between the two macro pairs
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set core [$block getCoreArea]
 set die [$block getDieArea]
 set middle [expr { ([$die yMin] + [$die yMax]) / 2.0 / $dbu }]
 set width [llength [get_ports -quiet {wdata[*]}]]
+if { $width == 0 || [llength [get_ports -quiet {rdata[*]}]] != $width } {
+  error "pnr_bank_io: expected wdata and rdata of one width"
+}
+
+# the control pins must fall in the gap between the macro pairs
+lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+set height 0
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    set height [expr { max($height, [[$inst getMaster] getHeight] / double($dbu)) }]
+  }
+}
+set gap [expr { ([$core yMax] - [$core yMin]) / double($dbu) - 2 * ($height + $halo_y) }]
+if { $gap < 6 } {
+  error "pnr_bank_io: gap of $gap um between the macro pairs"
+}
 
 set lower {}
 set upper {}

@@ -16,13 +16,14 @@ if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
   set pass 0
 }
 
-# the clock of the constraint file, and every port and endpoint constrained
+# the clock of the constraint file, every port and endpoint constrained, and no
+# timing exception written back by the flow
 set expected_period ""
 set sdc [open $::env(SDC_FILE) r]
 regexp -line {^set clk_period\s+(\S+)} [read $sdc] -> expected_period
 close $sdc
 set clock [get_clocks -quiet aclk]
-if { $expected_period eq "" } {
+if { ![string is double -strict $expected_period] } {
   puts $summary "clock period not found in the constraint file"
   set pass 0
 } elseif { [llength $clock] != 1 } {
@@ -30,21 +31,34 @@ if { $expected_period eq "" } {
   set pass 0
 } else {
   set period [get_property $clock period]
-  puts $summary [format "clock aclk period %.1f" $period]
+  puts $summary [format "clock aclk period %.1f constraint %.1f" $period $expected_period]
   if { abs($period - $expected_period) > 0.01 } {
     set pass 0
   }
 }
-sta::with_output_to_variable setup_report {
+
+# with_output_to_variable catches an error of its body, so the result must be 1
+set setup_clean [sta::with_output_to_variable setup_report {
   check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock \
     -multiple_clock -loops -generated_clocks
-}
+}]
 set setup_lines [regexp -all -line -inline {^.*\S.*$} $setup_report]
 puts $summary "constraint_warnings [llength $setup_lines]"
 foreach line [lrange $setup_lines 0 19] {
   puts $summary "  [string trim $line]"
 }
-if { [llength $setup_lines] > 0 } {
+if { $setup_clean ne "1" || [llength $setup_lines] > 0 } {
+  puts $summary "check_setup result $setup_clean"
+  set pass 0
+}
+
+set final_sdc [open $::env(RESULTS_DIR)/6_final.sdc r]
+set exceptions [regexp -all -line -inline \
+  {^\s*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_clock_groups|set_clock_latency|set_clock_uncertainty)\M.*$} \
+  [read $final_sdc]]
+close $final_sdc
+puts $summary "sdc_overrides [llength $exceptions]"
+if { [llength $exceptions] > 0 } {
   set pass 0
 }
 

@@ -59,7 +59,8 @@ run_one() {
   reset=$(awk '$1 == "reset" && $2 == "worst_slack" { print $3 }' "$out/timing.txt")
   if awk -v setup="$setup" -v reset="$reset" 'BEGIN {
     number = "^[-+]?[0-9]+([.][0-9]+)?$"
-    ok = setup ~ number && setup + 0 >= 0 && (reset == "none" || (reset ~ number && reset + 0 >= 0))
+    # figures are rounded to 0.1 ps, so -0.0 is a negative slack
+    ok = setup ~ number && setup !~ /^-/ && (reset == "none" || (reset ~ number && reset !~ /^-/))
     exit !ok
   }'; then
     echo "synth $tag: done"
