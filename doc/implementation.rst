@@ -31,7 +31,7 @@ syn/constraint.sdc is the one constraint file for synthesis, timing and layout o
      - 20 ps
      - every output
 
-Neither the layout run nor the synthesis timing run has a timing exception. The reset aresetn is synchronous and reaches the reset gate of every flop of every unit directly, so it is timed like any other input, within one cycle less the input delay. repair_design builds its buffer tree in every unit run before the report, and every run writes its worst reset path and slack into timing.txt (``reset path`` and ``reset worst_slack``). A run whose design has aresetn but no timed path from it fails. In the whole-design run the path goes from the top-level port through the top-level wiring into the boundary model of each unit, whose setup constraint at its aresetn pin includes the unit's own buffer tree.
+Neither the layout run nor the synthesis timing run has a timing exception. The reset aresetn is synchronous and reaches the reset gate of every flop of every unit directly, so it is timed like any other input, within one cycle less the input delay. repair_design builds its buffer tree in every unit run before the report, and every run writes its worst reset path and slack into timing.txt (``reset path`` and ``reset worst_slack``). A run whose design has aresetn but no timed path from it fails, and so does a run without a worst setup slack or with a negative setup or reset slack (figures are rounded to 0.1 ps, so -0.0 fails). In the whole-design run the path goes from the top-level port through the top-level wiring into the boundary model of each unit, whose setup constraint at its aresetn pin includes the unit's own buffer tree.
 
 Synthesis
 ---------
@@ -105,7 +105,9 @@ Layout
 
 A line of the list gives the block name, the unit whose file list is read, the top module and any top-level parameters (``NAME=VALUE``), defines (``-DNAME``) or flow settings of that block alone (``@NAME=VALUE``). The parameters reach the flow through VERILOG_TOP_PARAMS. The block name becomes DESIGN_NICKNAME, so every block has its own work folder build/pnr/<block>/. A whole unit is listed with its own name as block and top module and runs with exactly the settings below.
 
-Five blocks carry flow settings of their own, and none of them touches the constraint file. fi_fft_bank is placed at 15% utilization, because its eight macros with their halos do not tile in the floorplan of 40%. fi_ctrl_commit is placed at 25%, because its 2,400 port pins need a die perimeter of 230 um. fi_loops is placed at 30%, because global routing congested at 40%. fi_fft_bank, fi_tinterp_bank and fi_eq_qnorm source syn/pnr_hold.tcl before clock-tree synthesis and global routing. Their ports reach macro pins (fi_fft_bank) or flops (fi_tinterp_bank and fi_eq_qnorm) with no logic between, so every input bit needs its own hold padding once the clock tree adds its insertion delay, and the flow's repair stops at a buffer count of 20% of the instances, far short of that in a block made mostly of macros or of one register row. The script lets the repair add up to as many buffers as there are instances. fi_tinterp_bank also places its pins with syn/pnr_bank_io.tcl (``@IO_CONSTRAINTS``), the inputs on the bottom edge and the read data on the left, as they would face the logic of fi_tinterp. Spread around the die, the pins pull the input flops apart and the clock tree that reaches them spans the die (see Results, Layout).
+Five blocks carry flow settings of their own, and none of them touches the constraint file. fi_fft_bank is placed at 15% utilization, because its eight macros with their halos do not tile in the floorplan of 40%. fi_ctrl_commit is placed at 25%, because its 2,400 port pins need a die perimeter of 230 um. fi_loops is placed at 30%, because global routing congested at 40%. fi_fft_bank, fi_tinterp_bank and fi_eq_qnorm source syn/pnr_hold.tcl before clock-tree synthesis and global routing. Their ports reach macro pins (fi_fft_bank) or flops (fi_tinterp_bank and fi_eq_qnorm) with no logic between, so every input bit needs its own hold padding once the clock tree adds its insertion delay, and the flow's repair stops at a buffer count of 20% of the instances, far short of that in a block made mostly of macros or of one register row. The script lets the repair add up to as many buffers as there are instances.
+
+fi_tinterp_bank has a floorplan of its own, because the insertion delay of its register clock tree decides how much hold padding its 526 input flops need. syn/pnr_bank_macros.tcl (``@MACRO_PLACEMENT_TCL``) places the four macros in two facing pairs. The row 0 and row 1 tiles of column 0 stand at the bottom and those of column 1 at the top, each pair across one vertical channel with its pins on the channel edges. The upper pair is flipped so that the clock and address pins of all four meet in the middle. Every write-data flop drives two pins at the same height on the two sides of the channel, so the flops sit in the channel and the register clock tree spans it rather than the die. syn/pnr_bank_io.tcl (``@IO_CONSTRAINTS``) puts the data pins of column 0 on the bottom edge, those of column 1 on the top edge, and address, enables, reset and clock on the left edge between the pairs. The core is set to the two pairs and the channel (``@CORE_UTILIZATION=73``, ``@CORE_ASPECT_RATIO=2.08``). The clock tree is built from BUFx12f with up to 30 sinks a cluster (``@CTS_BUF_LIST``, ``@CTS_CLUSTER_SIZE``, ``@CTS_CLUSTER_DIAMETER``), and the hold repair aims at 15 ps of slack (``@HOLD_SLACK_MARGIN=15``) because the extracted parasitics after routing left a few picoseconds less than the estimate it repairs against. The sign-off check still passes at zero slack.
 
 .. list-table::
    :header-rows: 1
@@ -143,13 +145,15 @@ SYNTH_MEMORY_MAX_BITS is raised because the flow counts constant tables as memor
    * - ``PNR_BLOCKS``
      - Blocks to run, by name (default every line of the list)
    * - ``PNR_PARALLEL``
-     - Blocks laid out at once, 1 (default) or 2
+     - Blocks laid out at once, 1 (default) or 2. In list order, 2 puts fi_pilot beside fi_loops, which together peak at about 25 GB, so two-at-a-time runs on a machine of 23 GB name their blocks in ``PNR_BLOCKS``
    * - ``NUM_CORES``
      - Threads of each flow run (default 3)
    * - ``BLOCK``
      - The line of the list that syn/config.mk uses, set by make pnr for each block
 
-After the flow, syn/pnr_check.tcl loads the final database, reads the extracted parasitics (6_final.spef) and propagates the clock. It writes build/pnr/<block>/summary.txt, to which make pnr adds the run time and peak memory of the flow from /usr/bin/time. A block passes when the WC and BC corners have no negative setup or hold slack, every signal net is routed and the detailed router left no violation. A missing parasitics file, router report or corner, or a corner without a constrained path, fails the block.
+make pnr first checks every line it runs. Each parameter must be declared in the header of the top module and each flow setting must be a variable of the flow, because the front end and the flow ignore an unknown name. Every block starts from an empty folder, because the flow keeps a stage whose inputs look older than its results and would report an earlier layout again.
+
+After the flow, syn/pnr_check.tcl loads the final database, reads the extracted parasitics (6_final.spef) and propagates the clock. It writes build/pnr/<block>/summary.txt, to which make pnr adds the run time and peak memory of the flow from /usr/bin/time. A block passes when the WC and BC corners have no negative setup or hold slack, every signal net is routed and the detailed router left no violation. It fails when the clock aclk is missing or its period differs from that of the constraint file, when check_setup reports a port without input or output delay, an unconstrained endpoint, an unclocked register, a loop or a generated clock (or ends in an error), and when the final SDC of the flow holds a timing exception, a clock group or a clock latency or uncertainty. A missing parasitics file, router report or corner, or a corner without a constrained path, fails the block.
 
 A sub-module keeps the input and output delays of the constraint file on its own ports. Where those ports are not registered, the 555.6 ps of the budget stand in for logic of the unit outside the block, so a path through such a port is not the path of the unit. The results below name these paths for each block.
 
@@ -770,7 +774,7 @@ The table below names for each block the paths that leave it. The input or outpu
    * - fi_ctrl_commit
      - Every path, from input to output. The constraint file leaves 1,666.8 ps for its logic, while the path of the unit, from the input page_drop_slot to commit_amount_reg, has 2,222.4 ps less the setup time of the flop.
 
-Results of ``make pnr`` follow, two blocks at a time. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. Twelve blocks pass on the current RTL, and fi_tinterp_bank fails hold in clock-tree synthesis.
+Results of ``make pnr`` follow, two blocks at a time. Cells are those of the final layout without fill and tap cells, area is that of the standard cells and macros, and slack is from the extracted parasitics with propagated clocks. Every block passes on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -813,8 +817,8 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - +21.3
      - 0
      - 0
-     - 46 min
-     - 14.0 GB
+     - 1 h 39 min
+     - 13.3 GB
    * - fi_ingress_meas
      - fi_ingress
      - 23,180
@@ -826,7 +830,7 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - +20.3
      - 0
      - 0
-     - 48 min
+     - 44 min
      - 6.8 GB
    * - fi_search_peak
      - fi_search
@@ -839,8 +843,8 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - +11.3
      - 0
      - 0
-     - 33 min
-     - 2.1 GB
+     - 15 min
+     - 2.5 GB
    * - fi_cpml_final
      - fi_cpml
      - 7,157
@@ -852,8 +856,8 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - +13.6
      - 0
      - 0
-     - 16 min 49 s
-     - 2.6 GB
+     - 18 min
+     - 2.8 GB
    * - fi_fft_twmul
      - fi_fft
      - 8,373
@@ -865,8 +869,8 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - +16.5
      - 0
      - 0
-     - 17 min
-     - 3.2 GB
+     - 16 min
+     - 3.3 GB
    * - fi_fft_bank
      - fi_fft
      - 2,651
@@ -878,8 +882,8 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - +25.5
      - 0
      - 0
-     - 27 min
-     - 3.1 GB
+     - 14 min
+     - 3.0 GB
    * - fi_ssb_sss
      - fi_ssb
      - 21,025
@@ -891,7 +895,7 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - +32.9
      - 0
      - 0
-     - 48 min
+     - 53 min
      - 6.7 GB
    * - fi_ls_cordic
      - fi_ls
@@ -921,17 +925,17 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - 3.2 GB
    * - fi_tinterp_bank
      - fi_tinterp
-     - fails in clock-tree synthesis, hold -197.6 ps at 538 endpoints after repair (see below)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 6,393
+     - 11,856
+     - 75.5
+     - +1,195.7
+     - +27.2
+     - +1,664.8
+     - +11.4
+     - 0
+     - 0
+     - 22 min
+     - 3.6 GB
    * - fi_eq_qnorm
      - fi_eq
      - 12,707
@@ -943,8 +947,8 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - +7.3
      - 0
      - 0
-     - 51 min
-     - 5.4 GB
+     - 1 h 7 min
+     - 5.1 GB
    * - fi_ctrl_commit
      - fi_ctrl
      - 10,372
@@ -956,45 +960,102 @@ Results of ``make pnr`` follow, two blocks at a time. Cells are those of the fin
      - +72.0
      - 0
      - 0
-     - 24 min
+     - 22 min
      - 2.4 GB
 
-Each block was run from the syn/ files of main at the time it started, with ``make pnr PNR_BLOCKS=<block>`` and at most two blocks at a time. fi_ingress_meas, fi_fft_twmul, fi_ssb_sss, fi_ls_cordic, fi_eq_qnorm and fi_ctrl_commit were laid out on revision 2bc6ff9 with ``NUM_CORES=3``. fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan passed on earlier revisions with ``NUM_CORES=2`` (00a0838 for fi_pilot and fi_search_peak, fc42bc0 for fi_fft_bank, 751138a for fi_finterp_plan). fi_cpml_final was laid out again on revision 99ff752 with ``NUM_CORES=2``, because its file changed when the ticket-room comparison moved into it from fi_cpml (a ticket_room output from the depth of its ticket FIFO in place of ticket_count). It has 7,319 nets. On 2bc6ff9 it had passed with 6,999 cells, +1,546.2 ps setup and +35.3 ps hold slack at WC, in 17 min and 2.8 GB. No file of a block has changed since its run apart from one added define, and syn/config.mk, syn/constraint.sdc and the layout scripts are those of the runs, so every result stands for the current RTL. The later RTL changes (fi_ctrl_axil, fi_ctrl_meas, fi_ctrl_regs, fi_eq_ctl, fi_eq_out, fi_ls, fi_ls_corr, fi_ls_meas, fi_ls_tail and fi_ssb_out) lie outside every block. fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
+Each block was run from the syn/ files of main at the time it started, with ``make pnr PNR_BLOCKS=<block>`` and at most two blocks at a time. fi_loops, fi_ingress_meas, fi_search_peak, fi_cpml_final, fi_fft_twmul, fi_fft_bank, fi_ssb_sss, fi_ls_cordic, fi_tinterp_bank, fi_eq_qnorm and fi_ctrl_commit were laid out again on a clean clone of revision d350fbe, whose layout scripts are those of the current revision, with ``NUM_CORES=3``, two at a time, and the run time and memory in the table are those of that run. They pass the sign-off check of that revision and gave the same cells, area and slack as their earlier runs. fi_pilot and fi_finterp_plan were not laid out again, for lack of time. They were laid out on revisions 00a0838 and 751138a with ``NUM_CORES=2``. No file of these two blocks has changed since their runs apart from one added define, and syn/config.mk and syn/constraint.sdc are those of the runs, so the results stand for the current RTL. They were checked with the sign-off script of their time, which had the same pass rule but not the checks of the clock period, check_setup and the final SDC. On netlists from the flow's synthesis step of the current files of every block, check_setup reports nothing and the clock has the period of the constraint file. The later RTL changes (fi_ctrl_axil, fi_ctrl_meas, fi_ctrl_regs, fi_eq_ctl, fi_eq_out, fi_ls, fi_ls_corr, fi_ls_meas, fi_ls_tail and fi_ssb_out) lie outside every block. fi_pilot peaks at 11.1 GB, so two layouts of its size cannot run at once on a machine of 23 GB with other work.
 
 The RAM bank blocks were first laid out at the size of the design. The fi_fft page-ring bank at 3,276 words (52 fakeram7_256x32) failed in clock-tree synthesis. Its input ports reach the macro pins with no register, and after the clock tree the hold repair stopped at the flow's buffer limit with -506.8 ps at a macro write-data pin (2,084 endpoints, 1,531 buffers, an average clock sink wire of 334 um). Both banks were then reduced to 512 words. At 40% utilization the eight macros of fi_fft_bank did not tile (MPL-0003), so it is placed at 15%. With the flow's buffer limit it failed hold by -152.5 ps, and with syn/pnr_hold.tcl it passes with 2,002 hold buffers. fi_tinterp_bank, then a bare fi_ram_sp with 4 fakeram7_256x256, failed hold by -370.1 ps at a macro write-enable pin with the flow's limit and by -275.6 ps with syn/pnr_hold.tcl (5,275 buffers), both in clock-tree synthesis. In the unit, both banks are fed from flops on the same clock tree, so these hold paths are those of the block's ports against the 20 ps minimum input delay of the constraint file.
 
 fi_tinterp's stores were then split into banks that register their own macro inputs, and the block became one of them. In the fi_tinterp of that time every store was a fi_ram_sp whose enable, write enable, address and write data were multiplexers of fi_tinterp state and ports, so the block could only be the bare RAM, with its ports on the macro pins. Every row store (g_entry[e].u_rows) and covariance store (g_entry[e].u_cov) is now a fi_tinterp_bank: one fi_ram_sp behind one register for each of en, we, addr and wdata, shared by reads and writes, with only the enable reset. Read data leave the macros through the column multiplexer without a register, as in the fi_ram_sp before, and in the unit they go through the entry select to r1_data_reg as before. A request is done one cycle after fi_tinterp makes it, so its read data arrive two cycles after it, and fi_tinterp takes one more pipeline stage for the rows (response six cycles after the read instead of five) and keeps its current and next bundle covariance one cycle behind the reads. Every output of fi_tinterp keeps its value and order. The block is a part of the unit as it is. Every macro pin is driven from a flop of the block, and its ports reach flops with no logic between (the enable through its reset gate), as those of fi_eq_qnorm do, so it keeps syn/pnr_hold.tcl. The registers are 526 flops in a row bank and 288 in a covariance bank, and the longer pipeline adds two more. fi_tinterp_bank at 512 words has 1,677 cells in the flow's synthesis against 1,150 for the bare RAM. In the flattened unit the write-data registers of the six row banks, which all take the same row every cycle, are merged into one by Yosys, as are those of the six covariance banks, so ``make synth UNIT=fi_tinterp`` gains 937 flops (Synthesis).
 
-In this form the block fails hold in clock-tree synthesis in two attempts, both with ``NUM_CORES=3``.
+In this form the block failed hold in clock-tree synthesis in two attempts with the flow's floorplan at 40% utilization, both with ``NUM_CORES=3``. In both runs the hold repair stopped at its maximum buffer count.
 
 .. list-table::
    :header-rows: 1
    :widths: 14 30 14 14 14 14
 
    * - Revision
-     - Pins
+     - Floorplan
      - Worst hold before repair (ps)
      - Worst hold after repair (ps)
      - Hold buffers
      - Violating endpoints
    * - 9430fd8
-     - placed by the flow around the die
+     - pins placed by the flow around the die
      - -387.8 (WC)
      - -371.1 (WC)
      - 5,645
      - 1,164
    * - dad4e9c
-     - inputs on the bottom edge, read data on the left (syn/pnr_bank_io.tcl)
+     - inputs on the bottom edge, read data on the left
      - -405.6
      - -197.6
      - 5,442
      - 538
 
-In both runs the hold repair stopped at its maximum buffer count. The cause was measured after the first attempt with OpenSTA, on a clock tree built on the placed design. The clock reaches the input flops 579 ps (WC) and 441 ps (BC) after the clock port, of which a leaf buffer alone takes 280 ps, while the minimum input delay of the constraint file is 20 ps. The 1,039 pins of the block besides the clock are spread around a die of 171 um, the flops follow them, and the register clock tree spans the die. A trial at 55% utilization stopped in macro placement because the four macros did not fit. The second attempt puts the pins on two sides, which more than halves the violating endpoints and leaves -197.6 ps, the best figure of the block. On the chip the inputs come from flops of fi_tinterp on the same clock tree, so the miss is one of the block edge. The pass rule is unchanged, so the block fails and fi_tinterp has no passing layout block.
+The cause was the insertion delay of the register clock tree. With the flow's floorplan the four macros stood in a row along the bottom of a die of 171 um with their pins in channels of 4 um, so the 526 flops spread over 96 by 152 um between the port pins and the macro pins. The clock reached them about 425 ps (WC) after the clock port before repair, 140 ps of it in the wire from the port at the corner of the die to the root buffer and 157 ps in a leaf stage, against the 20 ps minimum input delay of the constraint file. The floorplan of syn/pnr_bank_macros.tcl and syn/pnr_bank_io.tcl (see Layout flow) gathers the flops in one channel of 16 um between facing macro pins, and the worst hold slack before repair went from -405.6 ps to -183.8 ps, with the clock reaching the flops 209 ps after the port. These trials ran the flow to clock-tree synthesis without repair, on the same placement:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Clock tree settings
+     - Worst hold before repair (ps)
+     - Total negative hold slack (ps)
+   * - flow defaults (BUFx24, clusters of 10)
+     - -183.8
+     - -76,318
+   * - clusters of up to 12 sinks within 20 um
+     - -239.1
+     - -97,213
+   * - BUFx24, clusters of up to 30 sinks within 100 um
+     - -172.6
+     - -70,985
+   * - buffers every 30 um (CTS_BUF_DISTANCE)
+     - -202.4
+     - -83,418
+   * - BUFx12f
+     - -159.0
+     - -64,834
+   * - BUFx12f, clusters of up to 30 sinks
+     - -151.2
+     - -60,111
+   * - BUFx16f, clusters of up to 30 sinks
+     - -153.8
+     - -62,829
+   * - BUFx8, clusters of up to 30 sinks
+     - -198.6
+     - -81,680
+   * - BUFx12f, clusters of up to 30 sinks, data pins on the left and right edges at the heights of the macro pins
+     - -155.5
+     - -72,337
+
+A fence region that held the flops in a box of 12 by 40 um at the centre of the channel stopped in detailed placement (DPL-0017), because global placement does not keep instances in a region. Complete runs of the new floorplan, each with ``PNR_BLOCKS=fi_tinterp_bank NUM_CORES=2`` on the RTL of the current revision, follow. The last setting was then run again within the full run on revision d350fbe with ``NUM_CORES=3`` and gave the same figures (Results table).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Settings
+     - Result
+     - Hold buffers
+   * - flow clock tree, no hold margin, macros placed on the site grid by the database
+     - met hold after repair (+0.017 ps), stopped in detailed routing (DRT-0255) at read-data pins of one macro, which place_macro would have aligned with the routing tracks
+     - 3,592
+   * - as above with place_macro, which aligns the pins with the tracks
+     - hold repair stopped at its buffer limit with -19.0 ps
+     - 4,057
+   * - BUFx12f, clusters of up to 30 sinks, no hold margin
+     - routed, but hold -6.4 ps at BC from the extracted parasitics (+2.0 ps at WC)
+     - 2,617
+   * - BUFx12f, clusters of up to 30 sinks, 15 ps hold margin (the line of syn/pnr_blocks.txt)
+     - passes, hold +27.2 ps (WC) and +11.4 ps (BC)
+     - 3,574
 
 fi_eq_qnorm failed hold in clock-tree synthesis by -84.4 ps with the flow's buffer limit, because its 576 data inputs reach flops directly, and it is run with syn/pnr_hold.tcl. Its first run with that script met setup and hold after global routing and was stopped in detailed routing with 3,499 violations, and its second run passes. fi_ctrl_commit failed pin placement at 40% (2,400 pins on a 193 um perimeter) and is placed at 25%. Its first run at 25% was stopped in detailed routing with 4,063 violations, and its second run passes with the least setup margin of all blocks (+158.6 ps at WC).
 
-fi_loops is laid out whole at 30% utilization (``@CORE_UTILIZATION=30`` in its line of syn/pnr_blocks.txt), because global routing congested at 40% in an earlier attempt. The line above is from revision dad4e9c, whose fi_loops files are those of the current RTL, with ``NUM_CORES=4`` and no other layout beside it. It has 44,422 nets, none unrouted. On revision c6607f1, before the lead rule for the first event of a placement and the discard of late estimates, the same setting had passed with 44,477 cells, +425.4 ps setup and +44.6 ps hold slack at WC, in 1 h 11 min and 13.8 GB beside one other layout.
+fi_loops is laid out whole at 30% utilization (``@CORE_UTILIZATION=30`` in its line of syn/pnr_blocks.txt), because global routing congested at 40% in an earlier attempt. The line above is from revision d350fbe with ``NUM_CORES=3`` beside one other layout, and revision dad4e9c gave the same cells and slack with ``NUM_CORES=4`` in 46 min and 14.0 GB. It has 44,422 nets, none unrouted. On revision c6607f1, before the lead rule for the first event of a placement and the discard of late estimates, the same setting had passed with 44,477 cells, +425.4 ps setup and +44.6 ps hold slack at WC, in 1 h 11 min and 13.8 GB beside one other layout.
 
 Two earlier layouts of fi_loops ran on older revisions. One passed with 20,845 cells, +770.2 ps setup and +24.2 ps hold slack at the worst corner, in 2 h 8 min on 3 threads and 6.4 GB, before the numerology conversion states were added. The other was stopped in global routing after 3 h 7 min, with +429.7 ps setup slack at WC and +0.07 ps hold slack at BC after clock-tree synthesis.
 
@@ -1009,7 +1070,7 @@ Which parts of each unit are not laid out:
 - fi_pilot: nothing, the whole unit passes.
 - fi_ls: everything but one CORDIC of u_tail.u_meas, which passes.
 - fi_finterp: u_filter and the logic of fi_finterp itself. The phase plan u_plan passes.
-- fi_tinterp: the whole unit, because its bank block fails hold in clock-tree synthesis.
+- fi_tinterp: everything but one row-store bank (g_entry[e].u_rows), which passes at 512 of its 3,276 words.
 - fi_eq: everything but the normalizer u_load.u_qnorm, which passes at half of its 32 entries.
 - fi_ctrl: everything but the commit decision u_jobs.u_commit, which passes.
 
@@ -1358,4 +1419,4 @@ The fi_ingress netlist was then simulated beside its RTL in Verilator, unit alon
 Not run
 ~~~~~~~
 
-The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement, so the reset net, which spans the die, is timed without its wire. Twelve of the thirteen layout blocks pass make pnr on the current RTL (see Layout), and the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named there, so the routed timing and the hold slack of most of the design are not known. fi_tinterp_bank fails hold in clock-tree synthesis, so fi_tinterp has no passing layout block. No unit was synthesized with ``EFFORT=full``. The gate-level check from X passes on all twelve unit netlists of the current RTL. The top-level test on unit netlists (Gate-level top-level test) was run on the netlists of this synthesis for fi_ctrl, fi_ssb, fi_ls and fi_eq, whose RTL changed, fi_eq in one build with the parts u_ctl, u_fac_fifo, u_front, u_side, u_load and u_out as netlists. The other units and the fi_eq builds with u_gram, u_wgt, u_fac and u_apply ran on the netlists of an earlier synthesis of the same RTL. No build holds the whole fi_eq netlist.
+The whole design was timed from the boundary models of its units, not as one netlist, and without wire load or placement, so the reset net, which spans the die, is timed without its wire. Every layout block passes make pnr on the current RTL (see Layout), and the layout covers only fi_pilot, fi_loops and the sub-modules of the other units named there, so the routed timing and the hold slack of most of the design are not known. No unit was synthesized with ``EFFORT=full``. The gate-level check from X passes on all twelve unit netlists of the current RTL. The top-level test on unit netlists (Gate-level top-level test) was run on the netlists of this synthesis for fi_ctrl, fi_ssb, fi_ls and fi_eq, whose RTL changed, fi_eq in one build with the parts u_ctl, u_fac_fifo, u_front, u_side, u_load and u_out as netlists. The other units and the fi_eq builds with u_gram, u_wgt, u_fac and u_apply ran on the netlists of an earlier synthesis of the same RTL. No build holds the whole fi_eq netlist.

@@ -58,7 +58,7 @@ The test command is `make lint elab test mutants coverage formal cover_top`. `.c
 | `make accuracy` | accuracy sweeps of the double-precision model (outside CI) |
 | `make impl_loss` | implementation loss of the bit-true model against the double-precision model on the same waveforms (outside CI, about 2,000 CPU seconds) |
 | `make evm_floor` | EVM floor of the bit-true model (outside CI) |
-| `make synth` | synthesis of every unit at the slow corner, then the whole design linked from the unit timing models; `make synth UNIT=<unit>` runs one unit, `UNIT=link` only the link |
+| `make synth` | synthesis of every unit at the slow corner, then the whole design linked from the unit timing models, failing on any negative setup or reset slack; `make synth UNIT=<unit>` runs one unit, `UNIT=link` only the link |
 | `make gate_check` | gate-level reset check of the unit netlists from X in Icarus, each cut to the cone of its watched outputs; `GATE_NETLISTS=<folder>` takes netlists from another synthesis run (outside CI) |
 | `make gate_top GATE_UNIT=<unit>` | the top-level test `gate_smoke` in Verilator with the netlist of one unit in place of its RTL, every output against the model (outside CI, `GATE_NETLISTS` names the synthesis folder, `GATE_PARTS` the fi_eq parts that come as netlists, `GATE_TEST` with `GATE_REUSE=1` runs another test on the same build) |
 | `make pnr` | OpenROAD flow in ASAP7, unit by unit from one config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`), because the whole block is far above 40,000 cells |
@@ -98,7 +98,7 @@ Each figure names the make target that measured it.
 | mutants | 27 killed, 2 proved equivalent (M06, M26), 1 waived (M19, proved at a reduced size) of 30 | every survivor killed or proved, at most two waived | `make mutants` |
 | cover points of the test plan | 173 of 173 bins hit | every bin | `make cover_top` |
 
-Every row is from one `.ci/run` on a clean clone of revision 6d204fa with an empty home folder and an empty compiler cache, run with `JOBS=3` beside two gate-level builds, which passed in 29 minutes. Later revisions change only documentation and one comment of the model.
+Every row is from one `.ci/run` on a clean clone of revision d350fbe with an empty home folder and an empty compiler cache, run with `JOBS=2` beside two layouts, which passed in 62 minutes with the same results as the run on revision 6d204fa. Later revisions change only documentation.
 
 ### Synthesis
 
@@ -120,43 +120,39 @@ Each unit was synthesized on its own with `make synth UNIT=<unit>` (`syn/synth.s
 | fi_ctrl | 125,405 | 16,609 | 12,702 | 12 | +367.3 | +1,141.7 |
 | fi_irx, linked | 3,746,858 | 1,356,635 | 295,652 | 1,827 | +367.3 (+765.2 between units) | +809.7 |
 
-Every line is from one synthesis of the current RTL on this flow, each unit alone with `make synth UNIT=<unit>` and `SYNTH_JOBS=1` (fi_eq with its ten parts one at a time), then `make synth UNIT=link`. The ten units whose RTL did not change gave the same figures as their earlier runs. The least setup margin is inside fi_ctrl (+367.3 ps, from the input page_start_slot[1] to the trigger register of u_jobs, within the input delay of the constraint file), and the worst path between units feeds the same input from fi_fft (+765.2 ps). The worst reset path of the linked design runs from the aresetn port into fi_eq, whose own top level drives the reset of its ten parts and of its own flops without a buffer tree because a linked run does not repair. Synthesis has no wire load, so these reset figures do not include the wire of a net that spans the die, and no layout of the whole block exists to show it (see Known issues).
+`make synth` was run whole on a clean clone of revision 66154be, beside two layouts, and passed in 63 minutes with the figures of the table. The gate in syn/synth.sh fails a run with a negative setup or reset slack (-0.0 counts as negative). The -0.0 rule came after that run and was applied to its 23 timing files, which all pass. Every line is from one synthesis of the current RTL on this flow, each unit alone with `make synth UNIT=<unit>` and `SYNTH_JOBS=1` (fi_eq with its ten parts one at a time), then `make synth UNIT=link`. The ten units whose RTL did not change gave the same figures as their earlier runs. The least setup margin is inside fi_ctrl (+367.3 ps, from the input page_start_slot[1] to the trigger register of u_jobs, within the input delay of the constraint file), and the worst path between units feeds the same input from fi_fft (+765.2 ps). The worst reset path of the linked design runs from the aresetn port into fi_eq, whose own top level drives the reset of its ten parts and of its own flops without a buffer tree because a linked run does not repair. Synthesis has no wire load, so these reset figures do not include the wire of a net that spans the die, and no layout of the whole block exists to show it (see Known issues).
 
 ### Layout
 
 `make pnr` lays out the blocks of `syn/pnr_blocks.txt` one or two at a time (`PNR_PARALLEL`), every block from `syn/config.mk` and `syn/constraint.sdc`. It runs unit by unit at reduced sizes because the whole block has about 3.7 million cells in `make synth`, far above the 40,000 cells that the flow lays out in hours on these machines. The list holds fi_pilot and fi_loops whole, one sub-module of every other unit (the one with its worst setup paths in `make synth` where that report existed, at a reduced size where its parameters allow) and two RAM banks with their macros at 512 words. doc/implementation.rst gives the list, the paths that leave each block, the attempts behind each result and the parts of each unit that are not laid out. A block passes with every net routed, no detailed-router violation and no negative setup or hold slack at WC and BC from extracted parasitics.
 
-The figures below are from `make pnr` (`PNR_BLOCKS=<block>`), two blocks at a time at most, with `NUM_CORES=3` for the blocks laid out on revision 2bc6ff9, `NUM_CORES=2` for fi_cpml_final (revision 99ff752) and for fi_pilot, fi_search_peak, fi_fft_bank and fi_finterp_plan, and `NUM_CORES=4` for fi_loops (revision dad4e9c). Every block stands for the current RTL, because its files have not changed since its run. Slack is given at WC and BC.
+The figures below are from `make pnr` (`PNR_BLOCKS=<block>`), two blocks at a time at most. fi_loops, fi_ingress_meas, fi_search_peak, fi_cpml_final, fi_fft_twmul, fi_fft_bank, fi_ssb_sss, fi_ls_cordic, fi_tinterp_bank, fi_eq_qnorm and fi_ctrl_commit were laid out again on revision d350fbe, the revision of the current layout scripts, with `NUM_CORES=3`, and pass the sign-off check of that revision, which also checks the clock period, port delays, unconstrained endpoints and timing exceptions. Every one of them gave the same figures as its earlier run, apart from run time and memory. fi_pilot and fi_finterp_plan were not laid out again, for lack of time. Their figures are from revisions 00a0838 and 751138a with `NUM_CORES=2`, and they stand for the current RTL because no file of these two blocks has changed since. They were checked with the earlier sign-off script, which had the same pass rule without the constraint checks, and check_setup finds nothing to report on their netlists from the flow's synthesis step of the current files. Slack is given at WC and BC.
 
 | block | unit | cells | area (um2) | util. (%) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | router violations | run time | peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | fi_pilot | fi_pilot | 17,730 | 2,352 | 41.0 | +1,156.6 / +1,468.6 | +67.9 / +27.7 | 0 | 0 | 1 h 16 min | 11.1 GB |
-| fi_loops | fi_loops | 44,244 | 5,901.0 | 34.0 | +258.7 / +1,317.2 | +54.7 / +21.3 | 0 | 0 | 46 min | 14.0 GB |
-| fi_ingress_meas | fi_ingress | 23,180 | 2,943 | 41.7 | +636.9 / +1,511.2 | +56.7 / +20.3 | 0 | 0 | 48 min | 6.8 GB |
-| fi_search_peak | fi_search | 4,664 | 702 | 43.1 | +1,519.6 / +1,894.0 | +10.3 / +11.3 | 0 | 0 | 33 min | 2.1 GB |
-| fi_cpml_final | fi_cpml | 7,157 | 916.5 | 45.9 | +1,540.9 / +1,616.1 | +30.1 / +13.6 | 0 | 0 | 16 min 49 s | 2.6 GB |
-| fi_fft_twmul | fi_fft | 8,373 | 1,096 | 41.1 | +703.7 / +1,533.9 | +41.2 / +16.5 | 0 | 0 | 17 min | 3.2 GB |
-| fi_fft_bank | fi_fft | 2,651 | 3,068 | 16.2 | +1,525.3 / +1,778.1 | +67.5 / +25.5 | 0 | 0 | 27 min | 3.1 GB |
-| fi_ssb_sss | fi_ssb | 21,025 | 2,786 | 41.0 | +519.6 / +1,456.7 | +67.6 / +32.9 | 0 | 0 | 48 min | 6.7 GB |
+| fi_loops | fi_loops | 44,244 | 5,901.0 | 34.0 | +258.7 / +1,317.2 | +54.7 / +21.3 | 0 | 0 | 1 h 39 min | 13.3 GB |
+| fi_ingress_meas | fi_ingress | 23,180 | 2,943 | 41.7 | +636.9 / +1,511.2 | +56.7 / +20.3 | 0 | 0 | 44 min | 6.8 GB |
+| fi_search_peak | fi_search | 4,664 | 702 | 43.1 | +1,519.6 / +1,894.0 | +10.3 / +11.3 | 0 | 0 | 15 min | 2.5 GB |
+| fi_cpml_final | fi_cpml | 7,157 | 916.5 | 45.9 | +1,540.9 / +1,616.1 | +30.1 / +13.6 | 0 | 0 | 18 min | 2.8 GB |
+| fi_fft_twmul | fi_fft | 8,373 | 1,096 | 41.1 | +703.7 / +1,533.9 | +41.2 / +16.5 | 0 | 0 | 16 min | 3.3 GB |
+| fi_fft_bank | fi_fft | 2,651 | 3,068 | 16.2 | +1,525.3 / +1,778.1 | +67.5 / +25.5 | 0 | 0 | 14 min | 3.0 GB |
+| fi_ssb_sss | fi_ssb | 21,025 | 2,786 | 41.0 | +519.6 / +1,456.7 | +67.6 / +32.9 | 0 | 0 | 53 min | 6.7 GB |
 | fi_ls_cordic | fi_ls | 13,110 | 1,858 | 41.6 | +1,182.7 / +1,875.1 | +63.0 / +31.5 | 0 | 0 | 26 min | 4.5 GB |
 | fi_finterp_plan | fi_finterp | 6,103 | 754 | 41.2 | +1,049.6 / +1,518.3 | +20.4 / +13.2 | 0 | 0 | 36 min | 3.2 GB |
-| fi_tinterp_bank | fi_tinterp | fails in clock-tree synthesis, hold -197.6 ps at 538 endpoints after repair (see below) | | | | | | | | |
-| fi_eq_qnorm | fi_eq | 12,707 | 1,452 | 53.3 | +1,408.8 / +1,885.8 | +41.9 / +7.3 | 0 | 0 | 51 min | 5.4 GB |
-| fi_ctrl_commit | fi_ctrl | 10,372 | 1,022 | 30.0 | +158.6 / +976.5 | +105.3 / +72.0 | 0 | 0 | 24 min | 2.4 GB |
+| fi_tinterp_bank | fi_tinterp | 6,393 | 11,856 | 75.5 | +1,195.7 / +1,664.8 | +27.2 / +11.4 | 0 | 0 | 22 min | 3.6 GB |
+| fi_eq_qnorm | fi_eq | 12,707 | 1,452 | 53.3 | +1,408.8 / +1,885.8 | +41.9 / +7.3 | 0 | 0 | 1 h 7 min | 5.1 GB |
+| fi_ctrl_commit | fi_ctrl | 10,372 | 1,022 | 30.0 | +158.6 / +976.5 | +105.3 / +72.0 | 0 | 0 | 22 min | 2.4 GB |
 
-Twelve of the thirteen blocks pass on the current RTL, and every unit but fi_tinterp has a passing block. fi_cpml_final was laid out again on revision 99ff752, after the ticket room moved into it. fi_loops was laid out on revision dad4e9c, whose fi_loops files are those of the current RTL, at 30% utilization because global routing had congested at 40% in an earlier attempt, with `NUM_CORES=4` and no other layout beside it.
+All thirteen blocks pass on the current RTL, so every unit has a passing block. fi_loops is laid out at 30% utilization because global routing had congested at 40% in an earlier attempt.
 
-
-fi_tinterp_bank is one store bank of fi_tinterp (rtl/tinterp/fi_tinterp_bank.v), an fi_ram_sp of 512 words of 512 bits in four fakeram7_256x256 behind the flops of en, we, addr and wdata. It fails hold in clock-tree synthesis. The clock reaches its input flops 579 ps (WC) after the clock port, against the 20 ps minimum input delay of the constraint file, because the flops follow the port pins around the die and the clock tree spans it. With the pins on two sides (syn/pnr_bank_io.tcl) the hold repair still stopped at its buffer limit with -197.6 ps at 538 endpoints. On the chip the inputs come from flops of fi_tinterp on the same clock tree, so the miss is one of the block edge, but the pass rule is unchanged, the block fails and fi_tinterp has no passing layout block. Both items are in the known issues.
+fi_tinterp_bank is one store bank of fi_tinterp (rtl/tinterp/fi_tinterp_bank.v), an fi_ram_sp of 512 words of 512 bits in four fakeram7_256x256 behind the 526 flops of en, we, addr and wdata. Its input ports reach these flops directly, so their hold padding grows with the insertion delay of the register clock tree. With the flow's floorplan the flops spread over the die between the pins and the macros, the clock reached them about 425 ps after the clock port, and the hold repair stopped at its buffer limit (-197.6 ps at best). The block has a floorplan of its own (syn/pnr_bank_macros.tcl and syn/pnr_bank_io.tcl). Its macros stand in two facing pairs around one channel, which holds the flops, and its pins face the macros that they reach. The clock tree uses BUFx12f with clusters of up to 30 sinks. The hold repair aims at 15 ps of slack, and the block passes with +27.2 ps (WC) and +11.4 ps (BC). No constraint, corner or limit changed. doc/implementation.rst gives the trials.
 
 ## Release status
 
-Release 1.0 is not declared, because one layout block fails. The design has every feature of the specification. Every port valid and both interrupts fall with aresetn, so no handshake completes at an edge in reset, and the top-level checker holds from the first edge in reset. The delay spread is formed from two lag sums over the same units, so a flat channel reports none and first-path timing equals the mean delay. fi_eq pulses the done of a job's last work item only once its EQ record has been taken, so every record of a job that is sent leaves m_meas ahead of its job status record. fi_eq looks up a page header only for a work item that owns its page, and fi_fft hands a page to its readers only once the last sample of its symbol has been received, so its clip flags are final and no header field changes under a reader. The Doppler takes the exponents of both RS estimates, so a static channel reads near zero whatever the exponents of the two pages. The bound checkers no longer compare across a reset of one edge. The reset input is timed in every synthesis run and across the linked design.
+Release 1.0 is not declared, because one top-level test is listed as known failing. The design has every feature of the specification. Every port valid and both interrupts fall with aresetn, so no handshake completes at an edge in reset, and the top-level checker holds from the first edge in reset. The delay spread is formed from two lag sums over the same units, so a flat channel reports none and first-path timing equals the mean delay. fi_eq pulses the done of a job's last work item only once its EQ record has been taken, so every record of a job that is sent leaves m_meas ahead of its job status record. fi_eq looks up a page header only for a work item that owns its page, and fi_fft hands a page to its readers only once the last sample of its symbol has been received, so its clip flags are final and no header field changes under a reader. The Doppler takes the exponents of both RS estimates, so a static channel reads near zero whatever the exponents of the two pages. The bound checkers no longer compare across a reset of one edge. The reset input is timed in every synthesis run and across the linked design.
 
-These remain before the release:
-
-- `make pnr` passes on twelve of the thirteen layout blocks. fi_tinterp_bank, the store bank of fi_tinterp with the flops of its macro pins, fails hold in clock-tree synthesis after two attempts, at best by -197.6 ps at the block's input ports (see Layout above and Known issues), so fi_tinterp has no passing layout block.
-- `random_reset` is listed as known failing (Known issues).
+`make synth` passes with no negative setup or reset slack in any run, and `make pnr` passes on all thirteen layout blocks (Layout above). `random_reset` remains listed as known failing before the release (Known issues).
 
 `make gate_check` passes from X in Icarus on the netlists of all twelve units of the current RTL, and fails without reset on fi_fft and fi_ls, whose netlists changed. `make gate_top` passes `gate_smoke` on the new netlists of fi_fft and fi_ls. With `GATE_REUSE=1` the fi_fft build also passes `clip_ready_a` and `clip_stall_a` and the fi_ls build `doppler_exp_a`, `doppler_exp_d`, `spread_flat_a` and `spread_flat_d`. The other units passed `gate_smoke` on netlists of the same RTL from earlier synthesis runs, fi_eq in four builds of its parts (see Known issues).
 
@@ -164,7 +160,7 @@ These remain before the release:
 
 Features, targets and tests that are not finished, each with its reason.
 
-- fi_tinterp has no passing layout block. Its block fi_tinterp_bank (one store bank, four fakeram7_256x256 at 512 words behind the flops of their pins) fails hold in clock-tree synthesis in `make pnr`. On revision 9430fd8 the hold repair stopped at its buffer limit after 5,645 buffers with -371.1 ps at WC and 1,164 violating endpoints, because the clock reached the input flops 579 ps after the clock port against the 20 ps minimum input delay of the constraint file. With the pins on two sides (syn/pnr_bank_io.tcl, revision dad4e9c) it stopped at the limit after 5,442 buffers with -197.6 ps at 538 endpoints. In the unit these inputs come from flops on the same clock tree, so the miss is at the block edge only, but the block fails under the pass rule. The earlier bare fi_ram_sp of the same size failed by -275.6 ps.
+- `make pnr` lays out fi_pilot and fi_loops whole and one sub-module of each other unit, about 178,000 cells in the thirteen final layouts against 3.7 million in `make synth`. The other units have no size parameters that would reduce them to a whole-unit layout. The smallest of them, fi_ingress, has 67,387 cells in the flow's synthesis, about 20 GB by the 13.6 GB peak of fi_loops at 44,244 cells, and the next, fi_ctrl, 125,405 cells in `make synth`, more than the machine's 23 GB. No whole-unit layout of these was tried. The routed timing of the parts that are not laid out is therefore not known (doc/implementation.rst lists them).
 - The reset aresetn reaches every reset flop of the block in one cycle. `make synth` times that path in every unit and across the linked design with +809.7 ps at worst, but without wire load, and `make pnr` lays out only blocks of at most about 44,000 cells. Whether the buffered net across the whole die still closes in one cycle is therefore not shown by any run. A reset registered at the edge of every unit would bound the net to one unit, at the cost of one more cycle of reset behind the ports.
 - A timeline event can wait in fi_loops until fi_fft and fi_cpml have room for it. It then leaves more than 64 cycles after its trigger, usually with its window passed, so its symbol gets a page drop and a late estimate. This happens after a placement into the past, where late estimates also wait behind the estimate of the last old region for room among the four tickets of fi_cpml, a second placement before the events of the first have left, a placement within two symbols of a boundary at which the FFT size shrank, or a stop followed by a smaller FFT size and a placement while old windows are still captured (design review CR12). No event and no estimate ticket is dropped (the event-queue tasks of `make formal`, run alone with `FORMAL_ONLY`, and `n256_place_past` in `make test_front`), and a placement whose GO falls in the cyclic prefix of a symbol while the next one is announced does not wait (`n256_place` in `make test_front`, the placement segment of `make test_fft`). `place_cp_cr9` and `place_random` in `make test_top` check the first placed symbol of such placements against the model.
 - A stop, a change to a smaller FFT size and a placement while the old windows are still captured make fi_loops wait for room for thousands of cycles (design review CR12). After the wait fi_loops catches up at up to one event a vector, so symbols whose windows start during the catch-up are announced after their windows and get page drops and late estimates, as do those whose windows passed during the wait. The behaviour is specified in the interface and front-end numerics documents and remains a limitation of the design, and no test of the suite covers it.
