@@ -27,7 +27,10 @@ done
 # setting one of the flow, because both would be ignored under a wrong name
 for block in $blocks; do
   read -r _ unit top settings < <(awk -v block="$block" '$1 == block' $list)
-  file=$(python3 syn/flist.py . "$unit" | xargs grep -lE "^\s*module\s+$top\b" | head -n 1)
+  # no match is an answer here, so the search must not end the script under
+  # errexit before the message below
+  files=$(python3 syn/flist.py . "$unit" | xargs grep -lE "^\s*module\s+$top\b" || true)
+  file=${files%%$'\n'*}
   if [ -z "$file" ]; then
     echo "pnr: $block: no module $top in the files of $unit"
     exit 1
